@@ -1,0 +1,679 @@
+Banbury-JB interface specification
+==================================
+
+Banbury-JB receives eCPRI IQ data messages on two MAC ports, holds them in a
+shared buffer of 8,192 cells of 64 bytes and plays eight continuous sample
+streams into the digital up-converter (DUC). Each stream is resampled by a
+rational factor L/M on the way out. This document specifies everything that
+can be seen at the ports and registers. It is the reference for the
+transaction-level model and every test.
+
+The packet side runs on ``clk_pkt_i`` (600 MHz nominal) and the radio side on
+``clk_radio_i`` (491.52 MHz nominal). The two clocks are asynchronous. All
+times in this document are counted in radio cycles unless a unit is given.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Clock
+     - Description
+   * - ``clk_pkt_i``
+     - in
+     - 1
+     -
+     - Packet clock
+   * - ``rst_pkt_ni``
+     - in
+     - 1
+     - async
+     - Packet domain reset, active low
+   * - ``clk_radio_i``
+     - in
+     - 1
+     -
+     - Radio clock
+   * - ``rst_radio_ni``
+     - in
+     - 1
+     - async
+     - Radio domain reset, active low
+   * - ``macN_tdata_i``
+     - in
+     - 64
+     - pkt
+     - AXI4-Stream data of MAC port N (N is 0 or 1). Byte 0 of the frame is bits 7:0 of the first beat
+   * - ``macN_tkeep_i``
+     - in
+     - 8
+     - pkt
+     - Byte enables. All ones except on the last beat, where they are contiguous from bit 0
+   * - ``macN_tlast_i``
+     - in
+     - 1
+     - pkt
+     - Last beat of a frame
+   * - ``macN_tuser_i``
+     - in
+     - 1
+     - pkt
+     - FCS verdict, read on the last beat only. 1 means the MAC found a bad FCS
+   * - ``macN_tvalid_i``
+     - in
+     - 1
+     - pkt
+     - Beat valid
+   * - ``macN_tready_o``
+     - out
+     - 1
+     - pkt
+     - High whenever the packet domain is out of reset
+   * - ``psel_i`` ... ``pslverr_o``
+     - 
+     - 
+     - pkt
+     - APB4 slave. ``paddr_i`` is 16 bits, data is 32 bits
+   * - ``frame_pulse_i``
+     - in
+     - 1
+     - radio
+     - Radio frame pulse, high for one radio cycle
+   * - ``tod_sec_i``
+     - in
+     - 48
+     - radio
+     - IEEE 1588 seconds, stable on the pulse cycle
+   * - ``tod_nsec_i``
+     - in
+     - 32
+     - radio
+     - IEEE 1588 nanoseconds, stable on the pulse cycle
+   * - ``duc_valid_o``
+     - out
+     - 8
+     - radio
+     - One strobe per stream. High for one cycle per output sample
+   * - ``duc_i_o``, ``duc_q_o``
+     - out
+     - 8 x 16
+     - radio
+     - Signed I and Q of each stream, valid with its strobe
+   * - ``irq_o``
+     - out
+     - 1
+     - pkt
+     - Level interrupt, high while any enabled status bit is set
+
+The MAC ports deliver frames without their FCS. ``macN_tready_o`` never falls
+while the packet domain is out of reset, because a MAC cannot be held off.
+Frames that arrive during a packet reset are lost.
+
+Message format
+--------------
+
+Every frame is Ethernet II with at most one 802.1Q tag. The EtherType is at
+bytes 12 and 13, or at bytes 16 and 17 when bytes 12 and 13 hold 0x8100. A
+frame whose EtherType is not 0xAEFE is dropped and counted as not eCPRI. All
+multi-byte fields are big endian. The destination address is not checked.
+
+After the EtherType come the eCPRI common header, the IQ data message fields
+and the section header of this radio.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Bytes
+     - Field
+     - Rule
+   * - 0
+     - 1
+     - Revision (bits 7:4), reserved (3:1), C (0)
+     - Revision must be 1 and C must be 0. Reserved bits are ignored
+   * - 1
+     - 1
+     - Message type
+     - Must be 0 (IQ data)
+   * - 2
+     - 2
+     - Payload size
+     - Bytes that follow the common header, 20 plus the sample bytes
+   * - 4
+     - 2
+     - PC_ID
+     - The eAxC ID, looked up in the port's eAxC table
+   * - 6
+     - 1
+     - SEQ_ID sequence number
+     - 8 bits, modulo 256 per stream
+   * - 7
+     - 1
+     - E (bit 7) and subsequence (6:0)
+     - E must be 1 and the subsequence 0, otherwise the message is a fragment
+   * - 8
+     - 2
+     - Frame number
+     - 16 bits
+   * - 10
+     - 2
+     - Reserved
+     - Ignored
+   * - 12
+     - 4
+     - Sample index
+     - Position of the first sample within its frame. Bits 31:24 must be 0
+   * - 16
+     - 2
+     - Sample count
+     - At least 1. A multiple of 12 for block floating point
+   * - 18
+     - 1
+     - Packing
+     - 0 for 16-bit, 1 for BFP9, 2 for BFP12. Must equal the stream's configured packing
+   * - 19
+     - 5
+     - Reserved
+     - Ignored
+   * - 24
+     - 
+     - Samples
+     - Layout given by the packing
+
+Offsets are counted from the first byte after the EtherType. The sample bytes
+must be exactly 4 x count for 16-bit packing, 28 x count / 12 for BFP9 and
+37 x count / 12 for BFP12. Bytes after the message are allowed only as padding
+of a frame of 60 bytes. The Ethernet payload, from the byte after the
+EtherType to the end of the frame, must not exceed 1,500 bytes.
+
+With 16-bit packing each sample is 4 bytes: I then Q, each a signed 16-bit
+big-endian value. With block floating point the samples come in groups of 12.
+A group starts with one byte whose bits 3:0 hold a shift (bits 7:4 are
+ignored), followed by 24 mantissas of 9 or 12 bits in the order I0, Q0, I1,
+Q1 and so on, packed most significant bit first with no gaps. A sample is its
+signed mantissa shifted left by the group's shift. The shift must not exceed
+16 minus the mantissa width (7 for BFP9, 4 for BFP12), so every sample fits 16
+bits.
+
+Parser outcomes
+~~~~~~~~~~~~~~~
+
+Every frame that ends with ``tlast`` gets exactly one outcome, counted per
+port. Where several apply, the first in this list wins.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - Outcome
+     - Cause
+   * - 1
+     - Bad FCS
+     - ``tuser`` was 1 on the last beat
+   * - 6
+     - Not eCPRI
+     - EtherType is not 0xAEFE, or the frame ends before the EtherType
+   * - 2
+     - Malformed
+     - A header rule above is broken, the frame ends early, the lengths disagree, the payload exceeds 1,500 bytes, or a BFP shift is too large
+   * - 4
+     - Fragmented
+     - E is 0 or the subsequence is not 0
+   * - 3
+     - Unknown eAxC
+     - No valid entry of the port's table holds the PC_ID
+   * - 5
+     - No cell
+     - The buffer ran out of free cells while the payload was stored
+   * - 0
+     - Accepted
+     - The message goes on to classification
+
+The eAxC table of a port has 16 entries. The lowest-numbered valid entry whose
+eAxC ID equals the PC_ID gives the stream. A packing that differs from the
+stream's configured packing is malformed.
+
+The arrival time of a message is the packet side's view of the radio time on
+the cycle its last beat is accepted.
+
+Time base
+---------
+
+The radio side counts frames. On every cycle in which ``frame_pulse_i`` is
+high, the frame counter moves to the next frame, or to the value of a pending
+frame number load, and that cycle becomes the epoch of the new frame. ToD is
+captured on the same cycle. After a radio reset the counter holds 0xFFFF, so
+the first pulse without a load starts frame 0.
+
+The frame period P (register ``FRAME_PERIOD``) is the distance between
+pulses in radio cycles. It is used to predict the epoch of a frame that has not
+started yet as epoch(f) = epoch(f_now) + (f - f_now) x P, with the frame
+distance taken modulo 2^16 as a signed number. A new P and a frame number load
+are applied at the next pulse. Nothing in the design assumes 10 ms.
+
+A stream's rate gives its cycles per input sample (cps): 4 for 122.88 Msps, 8
+for 61.44 Msps and 16 for 30.72 Msps. A frame holds N_in = P / cps input
+samples, numbered 0 to N_in - 1. Firmware must choose P as a multiple of
+cps x M for every enabled stream, so that every frame starts on a resampler
+block.
+
+The air time of input sample n of frame f is
+
+    air(f, n) = epoch(f) + n x cps + TA
+
+where TA is the stream's timing advance. The packet side sees radio time
+through a synchronizer, so its view lags the radio counter by 1 to 8 radio
+cycles. A test that checks a classification keeps the arrival at least 64
+radio cycles away from every boundary.
+
+Arrival classes
+---------------
+
+Every accepted message gets exactly one class for its stream and bumps one
+counter. The rules are taken in this order, and the first that applies wins.
+The lead of a message is air(f, n) of its first sample minus its arrival
+time, as a signed number.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - Class
+     - Rule
+   * - 5
+     - Disabled
+     - The stream is not running (not enabled, or stopping)
+   * - 6
+     - Misplaced
+     - Sample index plus count exceeds N_in
+   * - 1
+     - Early
+     - Lead greater than the early limit
+   * - 2
+     - Late
+     - Lead less than the late limit
+   * - 4
+     - Outside
+     - The sequence number falls outside the stream's sequence window
+   * - 3
+     - Duplicate
+     - The sequence number's slot already holds a message
+   * - 0
+     - On time
+     - The message is stored for playout
+
+Only on-time messages keep their cells. Time is judged before sequence, so
+the class of a message never depends on how far playout has got.
+
+Sequence window
+~~~~~~~~~~~~~~~
+
+Each stream has a window of 64 slots indexed by sequence number modulo 64,
+with a head H. A sequence number s lies in the window when (s - H) mod 256 is
+less than 64. A stream starts unanchored. The first on-time message with
+sequence number s anchors it with H = s - 27, which leaves 27 slots for
+lower sequence numbers that arrive after it and 36 for higher ones. A message in the window
+whose slot is free is stored, otherwise it is a duplicate.
+
+When playout releases or discards the message with sequence number s, its slot
+is freed and H becomes s + 1. A stream whose window holds no message after
+that becomes unanchored again, so a jump in sequence numbers after a long loss
+re-anchors on the next on-time message.
+
+At the performance point (369-sample messages at 122.88 Msps, 3 us each, a
+window of 25 to 100 us and 75 us of jitter) up to 25 lower-numbered messages
+can arrive after the anchoring one, and messages up to 100 us ahead, about 34
+of them, can be stored before the head moves. A stream whose messages are
+shorter than 100 us / 36, about 2.8 us, can therefore see on-time messages
+classed outside after a re-anchor.
+
+Playout
+-------
+
+Each running stream has a cursor, the next sample position to fill. It starts
+at sample 0 of the arm frame. The positions of every frame from the arm frame
+on are filled in order, each exactly once, either with a stored message or
+with zeros. A position X is decided no earlier than its gate
+
+    gate(X) = air(X) - late limit + G
+
+where G = 128 radio cycles covers the path from a message's last beat to its
+slot and the skew of the packet side's time view. An on-time message is
+therefore always stored before its positions can be decided.
+
+When the gate of the cursor has passed, playout looks at the stored message
+with the lowest sequence number from the head:
+
+* If it starts at the cursor, it is released whole and the cursor moves past it.
+* If it starts before the cursor, its first sample has passed. It is discarded
+  whole and counted.
+* If it starts after the cursor, or no message is stored, the positions from
+  the cursor up to the message, up to the end of the frame and up to the last
+  position whose gate has passed become a zero run, at most 1,024 samples at a
+  time. Zero-filled samples are counted.
+
+Messages of one stream are expected to carry increasing sample positions in
+sequence order. A message that overlaps positions already filled is discarded
+as passed.
+
+Radio side and output timing
+----------------------------
+
+Samples cross to the radio side in order, with sample 0 of every frame tagged.
+The resampler computes the stream's output sequence y as defined under
+Resampler, and the aligner applies the gain, rounds and saturates.
+
+Output sample 0 of frame f is strobed on ``duc_valid_o`` exactly
+TA + D_align radio cycles after the cycle in which the pulse of frame f was
+high, with D_align = 64. Output sample k of the frame follows on the cycle
+
+    pulse(f) + TA + D_align + ceil(k x M x cps / L)
+
+for k from 0 to N_out - 1, where N_out = N_in x L / M. Output sample k of frame
+f is y[(f - arm) x N_out + k + K], where K is the stream's delay drop. The
+valid strobe is low on every other cycle, before the arm frame and after
+N_out samples until the next frame's first strobe.
+
+The stream plays zeros until its first on-time message: positions that no
+message filled enter the resampler as zero samples.
+
+Alignment and last guard
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+At the first strobe of every frame the aligner checks that the next sample is
+output sample 0 of that frame. If a strobe finds no sample ready, a zero is
+sent, counted as a last-guard zero, and one later sample is dropped so that
+the stream stays aligned. If a pulse comes early, the rest of the previous
+frame is dropped, the stream's strobes carry last-guard zeros until its samples
+are aligned again, and an alignment error is counted. If a pulse comes late,
+the valid strobe stays low after N_out samples until the first strobe of the
+new frame, and an alignment error is counted. While a stream owes at least L
+dropped samples, the resampler drops whole blocks of input without using an
+engine cycle, so a stream recovers even when the engine is fully loaded.
+
+Resampler
+---------
+
+For a stream with ratio L/M (coprime, each from 1 to 8) and coefficient set h
+with T taps (1 to 48, 18-bit signed, 17 fraction bits), let D = p x L with
+p = floor((L - 1) x M / L), and let h' be h preceded by D zeros. The output
+sequence is the exact integer sequence
+
+    y = upfirdn(h', x, L, M)
+
+where x is the stream's input sample sequence from sample 0 of the arm frame
+on, with x = 0 before it, computed separately for I and Q. Each output is an
+exact sum of 16 x 18-bit products.
+
+The aligner forms v = y x g, where g is the stream's 18-bit unsigned gain
+(0x20000 is unity), rounds v / 2^34 once to the nearest integer with ties to
+even, and saturates the result to -32,768 to 32,767. Each saturated sample is
+counted.
+
+The sum of the block rates of all running streams, (491.52 MHz / cps) / M per
+stream, must not exceed 491.52 MHz, and no stream may produce more than one
+output per radio cycle (L <= M x cps).
+
+Stream control
+--------------
+
+A stream is configured while it is stopped, then enabled. Enabling checks the
+configuration and is refused with PSLVERR when any of these holds:
+
+* L or M is 0 or above 8, or L and M are not coprime.
+* Rate or packing is not one of the listed codes, or K exceeds 63.
+* The coefficient set has a tap count outside 1 to 48.
+* L > M x cps (more than one output per radio cycle).
+* The block rates of all running streams plus this one exceed 491.52 MHz.
+* P is not a multiple of cps x M.
+* The late limit is below LATE_MIN = 2,048 cycles, or the early limit is not above the late limit.
+* TA + D_align is not below P.
+* The arm frame is not between 2 and 32,767 frames ahead of ``FRAME_NOW``.
+* The stream is not stopped, or the block is busy after a radio reset.
+
+Clearing ENABLE starts a stop. The stream's arrivals are classed disabled at
+once, its queued and stored messages are discarded and their cells freed, its
+radio side is cleared and its strobe stays low. ``STREAM_STOPPED`` shows when
+the stop has finished, typically within a few microseconds. Configuration
+writes and a new enable are refused until then.
+
+If the radio side receives the enable after the arm frame's pulse has passed,
+the stream never starts. The arm-missed status bit and interrupt are set, and
+the stream is stopped as if ENABLE had been cleared.
+
+Resets
+------
+
+A packet reset clears the buffer, every stream, all registers and counters.
+While it is asserted, ``macN_tready_o`` and ``pready_o`` are low. The radio
+side sees the packet reset through a synchronizer and drops every
+``duc_valid_o`` strobe within four radio cycles. After the reset every stream
+is stopped.
+
+A radio reset clears the time base, the sample FIFOs and the resampler and
+aligner. ``duc_valid_o`` is low while it is asserted. The packet side sees it
+through a synchronizer, stops every running stream, frees their cells and sets
+the radio-reset interrupt status. ``STATUS.BUSY`` is set and enables are
+refused until every stream has stopped. Until the first pulse after the radio
+reset the packet side keeps its last epoch. The packet side sends the current
+``FRAME_PERIOD`` again when the radio side leaves reset, and any frame number
+load that was pending is lost.
+
+Registers
+---------
+
+Registers are 32 bits wide at word addresses. A write whose ``pstrb_i`` is not
+all ones, a write to a read-only register, and any access to an unmapped
+address complete with PSLVERR and change nothing (reads return 0). A refused
+write also changes nothing. ``pready_o`` may be held low for up to 8 cycles.
+``pprot_i`` is ignored.
+
+Global registers
+~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Access
+     - Reset
+     - Description
+   * - 0x0000
+     - ID
+     - RO
+     - 0x42424A01
+     - Block identifier
+   * - 0x0004
+     - FRAME_PERIOD
+     - RW
+     - 4,915,200
+     - Bits 23:0: P in radio cycles, applied at the next pulse. Refused while any stream is not stopped, or if below 1,024
+   * - 0x0008
+     - FRAME_LOAD
+     - RW
+     - 0
+     - Bits 15:0: frame number given to the next pulse. Refused while any stream is not stopped
+   * - 0x000C
+     - FRAME_NOW
+     - RO
+     - 0xFFFF
+     - Bits 15:0: frame number of the latest pulse seen by the packet side
+   * - 0x0010
+     - TOD_SEC_LO
+     - RO
+     - 0
+     - ToD seconds 31:0 captured at the latest pulse
+   * - 0x0014
+     - TOD_SEC_HI
+     - RO
+     - 0
+     - Bits 15:0: ToD seconds 47:32
+   * - 0x0018
+     - TOD_NSEC
+     - RO
+     - 0
+     - ToD nanoseconds
+   * - 0x001C
+     - STATUS
+     - RO
+     - 0
+     - Bit 0 BUSY (stopping after a radio reset), bit 1 UPDATE (a period or load is on its way to the radio side)
+   * - 0x0020
+     - FREE_CELLS
+     - RO
+     - 8,192
+     - Bits 13:0: free cells
+   * - 0x0024
+     - HIGH_WATER
+     - RW
+     - 0
+     - Bits 13:0: most cells in use since the last write. Any write sets it to the cells in use now
+   * - 0x0028
+     - IRQ_STATUS
+     - W1C
+     - 0
+     - Interrupt status bits below, each set by its event and cleared by writing 1
+   * - 0x002C
+     - IRQ_ENABLE
+     - RW
+     - 0
+     - Same bit layout. ``irq_o`` = OR of IRQ_STATUS AND IRQ_ENABLE
+   * - 0x0030
+     - STREAM_STOPPED
+     - RO
+     - 0xFF
+     - Bit s is 1 when stream s is stopped
+
+.. list-table:: Interrupt bits
+   :header-rows: 1
+
+   * - Bit
+     - Name
+     - Set when
+   * - 0
+     - RADIO_RESET
+     - The radio domain was reset
+   * - 1
+     - ALIGN_ERROR
+     - Any stream counted an alignment error
+   * - 2
+     - ARM_MISSED
+     - Any stream missed its arm frame
+   * - 3
+     - NO_CELL
+     - A frame was dropped for lack of free cells
+   * - 4
+     - SATURATION
+     - Any stream saturated a sample
+   * - 5
+     - LAST_GUARD
+     - Any stream sent a last-guard zero
+
+eAxC tables
+~~~~~~~~~~~
+
+Entry e of port p is at 0x0100 + 0x40 x p + 4 x e (RW, reset 0). Bits 15:0
+hold the eAxC ID, bits 18:16 the stream and bit 31 marks the entry valid. A
+change applies to frames whose header is parsed after the write.
+
+Coefficient sets
+~~~~~~~~~~~~~~~~
+
+The tap count of set c is at 0x0200 + 4 x c (RW, bits 5:0, reset 0). Tap t of
+set c is at 0x1000 + 0x100 x c + 4 x t (RW, bits 17:0, signed, reset 0) for t
+from 0 to 47. Both are refused while a stream that is not stopped uses the set.
+
+Stream registers
+~~~~~~~~~~~~~~~~
+
+Stream s has its registers at 0x0400 + 0x40 x s. Writes to offsets 0x00 to
+0x14 are refused unless the stream is stopped.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Reset
+     - Description
+   * - 0x00
+     - CFG
+     - 0x00000110
+     - Bits 1:0 rate (0 122.88, 1 61.44, 2 30.72 Msps), 3:2 packing, 7:4 L, 11:8 M, 14:12 coefficient set, 21:16 K
+   * - 0x04
+     - EARLY_LIMIT
+     - 0
+     - Bits 23:0, radio cycles
+   * - 0x08
+     - LATE_LIMIT
+     - 0
+     - Bits 23:0, radio cycles
+   * - 0x0C
+     - TIMING_ADVANCE
+     - 0
+     - Bits 23:0, radio cycles
+   * - 0x10
+     - ARM_FRAME
+     - 0
+     - Bits 15:0
+   * - 0x14
+     - GAIN
+     - 0x20000
+     - Bits 17:0, unsigned, 17 fraction bits
+   * - 0x18
+     - ENABLE
+     - 0
+     - Bit 0. Writing 1 enables after the checks above, writing 0 starts a stop
+   * - 0x1C
+     - STATUS
+     - 0x1
+     - Bit 0 STOPPED (RO), bit 1 ALIGN_ERROR and bit 2 ARM_MISSED (sticky, write 1 to clear)
+
+Counters
+~~~~~~~~
+
+Every counter is 48 bits wide, counts from 0 after a packet reset and wraps.
+The low word is at the counter's address and the high word (bits 15:0) 4 bytes
+above it. Reading the low word latches the high word of the same counter,
+which the next read of the high word returns. Counter writes are refused.
+
+Counter c of stream s is at 0x2000 + 0x100 x s + 8 x c.
+
+.. list-table::
+   :header-rows: 1
+
+   * - c
+     - Counts
+   * - 0 to 6
+     - Arrivals of the class with that code
+   * - 7
+     - Zero-filled samples
+   * - 8
+     - Messages discarded at playout as passed, or by a stop
+   * - 9
+     - Last-guard zeros
+   * - 10
+     - Saturated samples
+   * - 11
+     - Alignment errors
+
+Counter c of port p is at 0x2800 + 0x40 x p + 8 x c, where c is the parser
+outcome code.
+
+Requests that meet
+------------------
+
+* Both ports can end a frame on the same cycle. Their descriptors are
+  classified one per cycle in an order that is not specified. Two copies of
+  one message, one on each port, give one on-time and one duplicate, and which
+  copy is stored is not specified.
+* A register write and a counter event in the same cycle never lose the event.
+* An arrival for a stream whose ENABLE was cleared on an earlier cycle is
+  classed disabled.
+* A coefficient or configuration write is either refused or complete before the
+  enable that uses it.

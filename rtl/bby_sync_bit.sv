@@ -1,0 +1,31 @@
+// Two-flop synchronizer for a level
+module bby_sync_bit #(
+    parameter int unsigned STAGES = 2,
+    parameter bit RESET_VALUE = 1'b0
+) (
+    input  logic clk_i,
+    input  logic rst_ni,
+    input  logic async_i,
+    output logic sync_o
+);
+
+  logic [STAGES-1:0] stage_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage_q <= {STAGES{RESET_VALUE}};
+    end else begin
+      stage_q <= {stage_q[STAGES-2:0], async_i};
+    end
+  end
+
+  assign sync_o = stage_q[STAGES-1];
+
+`ifndef SYNTHESIS
+  initial begin
+    assert (STAGES >= 2)
+    else $fatal(1, "bby_sync_bit needs at least two stages");
+  end
+`endif
+
+endmodule
