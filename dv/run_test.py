@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Compile and run one cocotb test module on the simulator, then fail on any failed test."""
+"""Compile and run one cocotb test module, then fail on any failed or missing test."""
 import argparse
 import os
 import shutil
@@ -9,10 +9,6 @@ import xml.etree.ElementTree as ET
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
-
-
-def cocotb_config(*args):
-    return subprocess.run(["cocotb-config", *args], check=True, capture_output=True, text=True).stdout.strip()
 
 
 def main():
@@ -28,14 +24,14 @@ def main():
     parser.add_argument("--param", action="append", default=[], help="NAME=VALUE")
     parser.add_argument("--pythonpath", action="append", default=[])
     parser.add_argument("--sim-arg", action="append", default=[], help="passed to the simulator as is")
+    parser.add_argument("--random-init", default="", help="module whose state starts random")
     args = parser.parse_args()
 
     build = Path(args.build).resolve()
     shutil.rmtree(build, ignore_errors=True)
     build.mkdir(parents=True)
 
-    cmd = ["poppy", "sim", "--top", args.top, "--timescale", "1ns/1ps",
-           "-vpi", cocotb_config("--lib-name-path", "vpi", "icarus"), "--seed", str(args.seed)]
+    cmd = ["bash", str(ROOT / "tools" / "simulate.sh"), args.top, str(args.seed), args.random_init or "-"]
     for f in args.filelist:
         cmd += ["-F", str(ROOT / f)]
     for d in args.define:
@@ -55,8 +51,6 @@ def main():
     env["COCOTB_RESULTS_FILE"] = str(build / "results.xml")
     if args.testcase:
         env["COCOTB_TEST_FILTER"] = "|".join(f"^{t}$" for t in args.testcase.split(","))
-    env["PYGPI_PYTHON_BIN"] = cocotb_config("--python-bin")
-    env["GPI_USERS"] = cocotb_config("--libpython") + ";" + cocotb_config("--pygpi-entry-point")
 
     log = build / "sim.log"
     with open(log, "w") as handle:

@@ -1,0 +1,49 @@
+# Banbury-JB build and test entry points
+
+ROOT := $(abspath .)
+BUILD ?= $(ROOT)/build
+PYTHON ?= python3
+JOBS ?= $(shell nproc)
+SEED ?= 1
+
+RTL_F := rtl/bby_top.f
+SIM_MACROS_F := rtl/sim_macros.f
+TOP := bby_top
+
+.PHONY: all ci lint lint-verilator lint-slang test test-unit test-top test-model elab model synth pnr coverage formal mutants clean
+
+all: ci
+
+ci: lint test elab
+
+# Lint: Verilator and slang on the shipped file list
+lint: lint-verilator lint-slang
+
+lint-verilator:
+	verilator --lint-only -Wall --top-module $(TOP) lint/verilator.vlt -F $(SIM_MACROS_F) -F $(RTL_F)
+
+lint-slang:
+	slang --top $(TOP) -F $(SIM_MACROS_F) -F $(RTL_F)
+
+# Unit, top-level and model tests; known failures are listed in doc/known_issues.rst
+test:
+	$(PYTHON) dv/run_all.py --build $(BUILD)/test --jobs $(JOBS) --seed $(SEED)
+
+test-unit:
+	$(PYTHON) dv/run_all.py --build $(BUILD)/test --jobs $(JOBS) --seed $(SEED) --only unit
+
+test-top:
+	$(PYTHON) dv/run_all.py --build $(BUILD)/test --jobs $(JOBS) --seed $(SEED) --only top
+
+test-model:
+	$(PYTHON) dv/run_all.py --build $(BUILD)/test --jobs $(JOBS) --seed $(SEED) --only pytest
+
+# Protocol models, outside CI
+model:
+	$(MAKE) -C model BUILD=$(BUILD)/model
+
+clean:
+	rm -rf $(BUILD)
+
+# Elaboration, synthesis and layout steps of the tool flow
+include tools/flow.mk
