@@ -2,6 +2,7 @@
 """Compile and run one cocotb test module, then fail on any failed or missing test."""
 import argparse
 import os
+import re
 import shutil
 import subprocess
 import sys
@@ -50,7 +51,8 @@ def main():
     env["COCOTB_RANDOM_SEED"] = str(args.seed)
     env["COCOTB_RESULTS_FILE"] = str(build / "results.xml")
     if args.testcase:
-        env["COCOTB_TEST_FILTER"] = "|".join(f"^{t}$" for t in args.testcase.split(","))
+        names = [t if "." in t else f"{args.module}.{t}" for t in args.testcase.split(",")]
+        env["COCOTB_TEST_FILTER"] = "|".join("^" + re.escape(name) + "$" for name in names)
 
     log = build / "sim.log"
     with open(log, "w") as handle:

@@ -1,0 +1,5 @@
+../../../rtl/bby_pkg.sv
+../../../rtl/bby_rx_parse_header.sv
+../../../rtl/bby_rx_parse_pack.sv
+../../../rtl/bby_rx_parse_release.sv
+../../../rtl/bby_rx_parse.sv

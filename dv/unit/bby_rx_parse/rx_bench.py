@@ -1,0 +1,389 @@
+"""Testbench of the MAC-port parser: MAC driver, cell manager side and checkers."""
+import random
+from collections import deque
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge, with_timeout
+
+from rx_model import ACCEPTED, NO_CELL, OUTCOME_NAMES, predict
+
+CLOCK_PS = 1666
+CELL_BYTES = 64
+CELL_COUNT = 8192
+TIME_MASK = (1 << 40) - 1
+
+# Packed layouts, most significant field first
+CELL_WRITE = [("cell_id", 13), ("has_next", 1), ("next", 13), ("data", 512)]
+CHAIN = [("head", 13), ("tail", 13), ("length", 5)]
+DESC = [("stream", 3), ("seq", 8), ("arrival", 40), ("frame", 16), ("index", 24),
+        ("count", 12), ("packing", 2)] + CHAIN
+STREAM_CFG = [("rate", 2), ("packing", 2), ("interp", 4), ("decim", 4), ("coef_set", 3),
+              ("delay_drop", 6), ("early", 24), ("late", 24), ("ta", 24), ("arm", 16),
+              ("gain", 18)]
+STREAM_CFG_W = sum(width for _, width in STREAM_CFG)
+EAXC_ENTRY_W = 20
+
+# Extra cycles allowed from a frame's last beat to its outcome
+OUTCOME_LATENCY_MAX = 8
+
+
+def unpack(value, layout):
+    fields = {}
+    for name, width in reversed(layout):
+        fields[name] = value & ((1 << width) - 1)
+        value >>= width
+    return fields
+
+
+def pack(fields, layout):
+    value = 0
+    for name, width in layout:
+        value = (value << width) | (fields.get(name, 0) & ((1 << width) - 1))
+    return value
+
+
+class Ready:
+    """Random ready that is never low for more than max_low cycles in a row."""
+
+    def __init__(self, rng, probability=1.0, max_low=3, period=None):
+        self.rng = rng
+        self.probability = probability
+        self.max_low = max_low
+        self.period = period
+        self.low = 0
+        self.cycle = 0
+
+    def next(self):
+        self.cycle += 1
+        if self.period is not None:
+            ready = self.cycle % self.period == 0
+        else:
+            ready = self.low >= self.max_low or self.rng.random() < self.probability
+        self.low = 0 if ready else self.low + 1
+        return ready
+
+
+class Bench:
+    def __init__(self, dut, seed, table=None, packings=None, supply=None, write_ready=None,
+                 desc_ready=None, drop_ready=None, gap=0.0):
+        self.dut = dut
+        self.rng = random.Random(seed)
+        self.table = table if table is not None else default_table()
+        self.packings = packings if packings is not None else [0, 1, 2, 0, 1, 2, 0, 1]
+        # None: the free list never runs dry; an integer: that many cells, never refilled
+        self.supply_limit = supply
+        self.write_ready = write_ready or Ready(self.rng, 0.6)
+        self.desc_ready = desc_ready or Ready(self.rng, 0.7)
+        self.drop_ready = drop_ready or Ready(self.rng, 0.7)
+        self.gap = gap
+        self.time_base = self.rng.getrandbits(40)
+
+        pool = list(range(CELL_COUNT))
+        self.rng.shuffle(pool)
+        if supply is None:
+            self.free = deque(pool)
+        else:
+            self.free = deque(pool[:supply])
+        self.held = set()
+        self.written = {}
+        self.beats = deque()
+        self.frames = []
+        self.expected = []
+        self.expected_desc = deque()
+        self.outcomes = []
+        self.last_beat_cycle = []
+        self.arrivals = []
+        self.descs = 0
+        self.drops = 0
+        self.cells_left = supply
+        self.errors = []
+        self.cycle = 0
+        self.reset_until = 2
+
+    def error(self, message):
+        if len(self.errors) < 20:
+            self.dut._log.error(message)
+        self.errors.append(message)
+
+    # Configuration and reset
+    def configure(self):
+        table = 0
+        for entry, (valid, eaxc, stream) in enumerate(self.table):
+            table |= ((valid << 19) | (eaxc << 3) | stream) << (EAXC_ENTRY_W * entry)
+        self.dut.eaxc_table_i.value = table
+        config = 0
+        for stream, packing in enumerate(self.packings):
+            fields = {name: self.rng.getrandbits(width) for name, width in STREAM_CFG}
+            fields["packing"] = packing
+            config |= pack(fields, STREAM_CFG) << (STREAM_CFG_W * stream)
+        self.dut.stream_cfg_i.value = config
+
+    async def start(self):
+        dut = self.dut
+        self.configure()
+        dut.s_axis_tvalid_i.value = 0
+        dut.s_axis_tdata_i.value = 0
+        dut.s_axis_tkeep_i.value = 0
+        dut.s_axis_tlast_i.value = 0
+        dut.s_axis_tuser_i.value = 0
+        dut.alloc_valid_i.value = 0
+        dut.alloc_cell_i.value = 0
+        dut.cell_wr_ready_i.value = 0
+        dut.drop_ready_i.value = 0
+        dut.desc_ready_i.value = 0
+        dut.time_now_i.value = self.time_base
+        dut.rst_ni.value = 0
+        Clock(dut.clk_i, CLOCK_PS, unit="ps").start()
+        await ClockCycles(dut.clk_i, 4)
+        await FallingEdge(dut.clk_i)
+        dut.rst_ni.value = 1
+        cocotb.start_soon(self.loop())
+
+    # Stimulus
+    def send(self, frame, bad_fcs=False):
+        prediction = predict(frame, bad_fcs, self.table, self.packings)
+        if prediction.store and self.cells_left is not None:
+            needed = prediction.cells
+            if prediction.outcome == ACCEPTED and needed > self.cells_left:
+                prediction.outcome = NO_CELL
+            self.cells_left -= min(needed, self.cells_left)
+        self.frames.append(frame)
+        self.expected.append(prediction)
+        if prediction.outcome == ACCEPTED:
+            self.expected_desc.append((len(self.frames) - 1, prediction))
+        for offset in range(0, len(frame), 8):
+            chunk = frame[offset:offset + 8]
+            last = offset + 8 >= len(frame)
+            self.beats.append((int.from_bytes(chunk, "little"), (1 << len(chunk)) - 1, last,
+                               bad_fcs and last))
+        return prediction
+
+    async def reset_midway(self, cycles=3):
+        """Reset in the middle of traffic and forget every frame without an outcome."""
+        dut = self.dut
+        dut.rst_ni.value = 0
+        self.reset_until = self.cycle + cycles + 2
+        done = len(self.outcomes)
+        self.beats.clear()
+        del self.frames[done:], self.expected[done:], self.arrivals[done:]
+        del self.last_beat_cycle[done:]
+        self.expected_desc.clear()
+        self.held.clear()
+        self.written.clear()
+        await ClockCycles(dut.clk_i, cycles)
+        await FallingEdge(dut.clk_i)
+        dut.rst_ni.value = 1
+        return done
+
+    # One cycle: sample outputs and settle this cycle's inputs at the falling edge
+    async def loop(self):
+        dut = self.dut
+        while True:
+            await FallingEdge(dut.clk_i)
+            self.cycle += 1
+            now = (self.time_base + self.cycle) & TIME_MASK
+            dut.time_now_i.value = now
+
+            tready = bool(dut.s_axis_tready_o.value)
+            if self.cycle > self.reset_until and not tready:
+                self.error(f"tready low out of reset at cycle {self.cycle}")
+
+            # MAC side, one beat per cycle unless a gap is drawn
+            if self.beats and tready and not (self.gap and self.rng.random() < self.gap):
+                data, keep, last, user = self.beats.popleft()
+                dut.s_axis_tvalid_i.value = 1
+                dut.s_axis_tdata_i.value = data
+                dut.s_axis_tkeep_i.value = keep
+                dut.s_axis_tlast_i.value = int(last)
+                dut.s_axis_tuser_i.value = int(user)
+                if last:
+                    self.arrivals.append(now)
+                    self.last_beat_cycle.append(self.cycle)
+            else:
+                dut.s_axis_tvalid_i.value = 0
+                dut.s_axis_tdata_i.value = self.rng.getrandbits(64)
+                dut.s_axis_tlast_i.value = self.rng.getrandbits(1)
+
+            # Free cells
+            if self.free:
+                dut.alloc_valid_i.value = 1
+                dut.alloc_cell_i.value = self.free[0]
+                if bool(dut.alloc_ready_o.value):
+                    cell = self.free.popleft()
+                    self.held.add(cell)
+                    self.written.pop(cell, None)
+            else:
+                dut.alloc_valid_i.value = 0
+                dut.alloc_cell_i.value = self.rng.getrandbits(13)
+
+            # Chains and descriptors see only writes of earlier cycles
+            ready = self.desc_ready.next()
+            dut.desc_ready_i.value = int(ready)
+            if ready and bool(dut.desc_valid_o.value):
+                self.on_desc(unpack(dut.desc_o.value.to_unsigned(), DESC))
+            ready = self.drop_ready.next()
+            dut.drop_ready_i.value = int(ready)
+            if ready and bool(dut.drop_valid_o.value):
+                self.on_drop(unpack(dut.drop_chain_o.value.to_unsigned(), CHAIN))
+            ready = self.write_ready.next()
+            dut.cell_wr_ready_i.value = int(ready)
+            if ready and bool(dut.cell_wr_valid_o.value):
+                self.on_write(self.read_write())
+
+            if bool(dut.outcome_valid_o.value):
+                self.on_outcome(dut.outcome_o.value.to_unsigned())
+
+    def read_write(self):
+        """Cell write, where bytes past the payload may be unknown and read as 0."""
+        text = str(self.dut.cell_wr_o.value)
+        control = text[:-512]
+        if any(bit not in "01" for bit in control):
+            self.error(f"cell write with unknown control bits {control}")
+        clean = "".join(bit if bit in "01" else "0" for bit in text)
+        return unpack(int(clean, 2), CELL_WRITE)
+
+    # Checkers
+    def on_write(self, write):
+        cell = write["cell_id"]
+        if cell not in self.held:
+            self.error(f"write to cell {cell}, which the parser does not hold")
+        if write["has_next"] and write["next"] not in self.held:
+            self.error(f"cell {cell} links to {write['next']}, which the parser does not hold")
+        self.written[cell] = write
+
+    def walk(self, chain, kind):
+        cells = [chain["head"]]
+        for _ in range(chain["length"] - 1):
+            write = self.written.get(cells[-1])
+            if write is None or not write["has_next"]:
+                self.error(f"{kind} chain {chain}: cell {cells[-1]} has no link written")
+                return None
+            cells.append(write["next"])
+        if cells[-1] != chain["tail"]:
+            self.error(f"{kind} chain {chain}: walk ends at {cells[-1]}, not at the tail")
+            return None
+        if len(set(cells)) != len(cells):
+            self.error(f"{kind} chain {chain} has a loop")
+            return None
+        for cell in cells:
+            if cell not in self.held:
+                self.error(f"{kind} chain {chain} holds cell {cell}, not held or given twice")
+                return None
+        return cells
+
+    def release(self, cells):
+        for cell in cells:
+            self.held.discard(cell)
+            if self.supply_limit is None:
+                self.free.append(cell)
+
+    def on_drop(self, chain):
+        self.drops += 1
+        if chain["length"] == 0:
+            self.error("dropped chain of length 0")
+            return
+        cells = self.walk(chain, "dropped")
+        if cells is not None:
+            self.release(cells)
+
+    def on_desc(self, desc):
+        self.descs += 1
+        if not self.expected_desc:
+            self.error(f"unexpected descriptor {desc}")
+            return
+        number, prediction = self.expected_desc.popleft()
+        if number >= len(self.arrivals):
+            self.error(f"descriptor of frame {number} before its last beat")
+            return
+        expected = dict(stream=prediction.stream, seq=prediction.seq,
+                        arrival=self.arrivals[number], frame=prediction.frame,
+                        index=prediction.index & 0xFFFFFF, count=prediction.count,
+                        packing=prediction.packing, length=prediction.cells)
+        for name, value in expected.items():
+            if desc[name] != value:
+                self.error(f"frame {number}: descriptor {name} is {desc[name]:#x}, "
+                           f"expected {value:#x}")
+        cells = self.walk(desc, "descriptor")
+        if cells is None:
+            return
+        data = b""
+        for cell in cells:
+            write = self.written.get(cell)
+            if write is None:
+                self.error(f"frame {number}: descriptor before the write of cell {cell}")
+                return
+            data += write["data"].to_bytes(CELL_BYTES, "little")
+        payload = data[:len(prediction.payload)]
+        if payload != prediction.payload:
+            wrong = next(i for i in range(len(payload)) if payload[i] != prediction.payload[i])
+            self.error(f"frame {number}: payload differs from byte {wrong} of "
+                       f"{len(prediction.payload)}")
+        self.release(cells)
+
+    def on_outcome(self, code):
+        number = len(self.outcomes)
+        self.outcomes.append(code)
+        if number >= len(self.expected):
+            self.error(f"outcome {code} without a frame")
+            return
+        expected = self.expected[number].outcome
+        if code != expected:
+            self.error(f"frame {number}: outcome {OUTCOME_NAMES.get(code, code)}, expected "
+                       f"{OUTCOME_NAMES[expected]} {self.expected[number].reasons}")
+        if number >= len(self.last_beat_cycle):
+            self.error(f"frame {number}: outcome before its last beat")
+        elif self.cycle - self.last_beat_cycle[number] > OUTCOME_LATENCY_MAX:
+            self.error(f"frame {number}: outcome {self.cycle - self.last_beat_cycle[number]} "
+                       "cycles after its last beat")
+
+    # Completion
+    def idle(self):
+        return (not self.beats and len(self.outcomes) >= len(self.expected)
+                and not self.expected_desc and not self.held)
+
+    async def finish(self, cycles_per_frame=400):
+        limit = 2000 + cycles_per_frame * len(self.frames) + 2 * len(self.beats)
+        waited = 0
+        while not self.idle() and not self.errors:
+            await RisingEdge(self.dut.clk_i)
+            waited += 1
+            if waited > limit:
+                break
+        await ClockCycles(self.dut.clk_i, 20)
+        summary = (f"{len(self.frames)} frames, {len(self.outcomes)} outcomes, {self.descs} "
+                   f"descriptors, {self.drops} drops, {len(self.held)} cells held, "
+                   f"{len(self.expected_desc)} descriptors missing, {len(self.beats)} beats unsent")
+        self.dut._log.info(summary)
+        assert waited <= limit, f"watchdog: no completion after {limit} cycles ({summary})"
+        assert not self.errors, f"{len(self.errors)} errors, first: {self.errors[0]}"
+        assert len(self.outcomes) == len(self.expected), summary
+        assert not self.held, f"cells never returned: {sorted(self.held)[:8]}"
+        tally = {}
+        for code in self.outcomes:
+            tally[OUTCOME_NAMES[code]] = tally.get(OUTCOME_NAMES[code], 0) + 1
+        return tally
+
+
+def default_table():
+    """Entries 2 and 9 share an ID and entry 0 matches it too but is not valid."""
+    table = [(0, 0, 0)] * 16
+    table[0] = (0, 0x0202, 7)
+    table[1] = (1, 0x0101, 0)
+    table[2] = (1, 0x0202, 1)
+    table[3] = (1, 0x0303, 2)
+    table[5] = (1, 0x0404, 3)
+    table[7] = (1, 0x0505, 4)
+    table[9] = (1, 0x0202, 6)
+    table[11] = (1, 0x0606, 5)
+    table[15] = (1, 0x0707, 6)
+    return table
+
+
+# Stream 0 is 16-bit, 1 is BFP9 and 2 is BFP12 under the default packings
+PC_ID_OF_PACKING = {0: 0x0101, 1: 0x0202, 2: 0x0303}
+UNKNOWN_PC_ID = 0x0909
+
+
+async def run_bench(bench, timeout_us):
+    return await with_timeout(bench.finish(), timeout_us, "us")

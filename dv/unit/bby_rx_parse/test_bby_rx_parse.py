@@ -1,0 +1,291 @@
+"""Unit tests of the MAC-port parser against the reference model."""
+import random
+
+import cocotb
+from cocotb.triggers import ClockCycles
+
+from rx_bench import PC_ID_OF_PACKING, UNKNOWN_PC_ID, Bench, Ready, run_bench
+from rx_frames import build, max_count, random_message, random_samples
+from rx_model import ACCEPTED, BAD_FCS, FRAGMENTED, MALFORMED, NOT_ECPRI, UNKNOWN_EAXC
+
+
+def good(stream_packing, vlan, rng, count=None, **changes):
+    message = random_message(rng, PC_ID_OF_PACKING[stream_packing], stream_packing, vlan=vlan,
+                             small=True)
+    if count is not None:
+        message.count = count
+    for name, value in changes.items():
+        setattr(message, name, value)
+    return message
+
+
+def directed_cases(rng, vlan):
+    """Frames for every outcome cause, each with the outcome the specification gives."""
+    cases = []
+
+    def add(outcome, message, bad_fcs=False, frame=None):
+        cases.append((outcome, frame if frame is not None else build(message, rng), bad_fcs))
+
+    for packing in (0, 1, 2):
+        add(ACCEPTED, good(packing, vlan, rng))
+    add(BAD_FCS, good(0, vlan, rng), bad_fcs=True)
+    add(BAD_FCS, good(0, vlan, rng, ethertype=0x0800), bad_fcs=True)
+
+    # Not eCPRI
+    add(NOT_ECPRI, good(0, vlan, rng, ethertype=0x0800))
+    add(NOT_ECPRI, None, frame=bytes(rng.getrandbits(8) for _ in range(13)))
+    add(NOT_ECPRI, None, frame=bytes(12) + bytes([0x81, 0x00, 0x00, 0x05]))
+    add(NOT_ECPRI, good(0, vlan, rng, ethertype=0xAEFF))
+
+    # Malformed header fields
+    add(MALFORMED, good(0, vlan, rng, revision=2))
+    add(MALFORMED, good(0, vlan, rng, concatenated=1))
+    add(MALFORMED, good(0, vlan, rng, message_type=2))
+    add(MALFORMED, good(0, vlan, rng, index=0x01000000))
+    add(MALFORMED, good(0, vlan, rng, count=0, samples=b""))
+    add(MALFORMED, good(0, vlan, rng, packing=3, samples=bytes(16)))
+    add(MALFORMED, good(1, vlan, rng, packing=0, samples=bytes(48), count=12))
+    add(MALFORMED, good(1, vlan, rng, count=13, samples=bytes(31)))
+    add(MALFORMED, good(2, vlan, rng, count=18, samples=bytes(56)))
+    add(MALFORMED, good(0, vlan, rng, count=3, payload_size=20 + 16))
+    # Lengths
+    add(MALFORMED, good(0, vlan, rng, count=20, trailer=bytes(4)))
+    add(MALFORMED, good(0, vlan, rng, count=20, truncate=(18 if vlan else 14) + 24 + 70))
+    add(MALFORMED, good(0, vlan, rng, count=3, truncate=(18 if vlan else 14) + 10, pad=False))
+    add(MALFORMED, good(0, vlan, rng, count=2, trailer=bytes(30)))
+    add(MALFORMED, good(0, vlan, rng, count=max_count(0, vlan) + 1))
+    big = max_count(1, vlan) + 12
+    add(MALFORMED, good(1, vlan, rng, count=big, samples=random_samples(rng, big, 1)))
+    # Shifts
+    for packing in (1, 2):
+        samples = random_samples(rng, 36, packing, bad_group=2)
+        add(MALFORMED, good(packing, vlan, rng, count=36, samples=samples))
+        samples = random_samples(rng, 12, packing, bad_group=0)
+        add(MALFORMED, good(packing, vlan, rng, count=12, samples=samples))
+
+    # Shift limits exactly
+    for packing, limit in ((1, 7), (2, 4)):
+        samples = random_samples(rng, 24, packing, bad_group=1, shift=limit)
+        add(ACCEPTED, good(packing, vlan, rng, count=24, samples=samples))
+        samples = random_samples(rng, 24, packing, bad_group=1, shift=limit + 1)
+        add(MALFORMED, good(packing, vlan, rng, count=24, samples=samples))
+    # A 60-byte frame that cuts the message short is not padding
+    add(MALFORMED, good(0, vlan, rng, count=6 if vlan else 7, truncate=60))
+    add(ACCEPTED, good(0, vlan, rng, count=4 if vlan else 5))
+    # Jumbo frame whose sizes agree
+    add(MALFORMED, good(0, vlan, rng, count=2000))
+
+    # Fragments, unknown eAxC and precedence between them
+    add(FRAGMENTED, good(0, vlan, rng, e_bit=0))
+    add(FRAGMENTED, good(0, vlan, rng, subsequence=3))
+    add(UNKNOWN_EAXC, good(0, vlan, rng, pc_id=UNKNOWN_PC_ID))
+    add(UNKNOWN_EAXC, good(0, vlan, rng, pc_id=0x0000))
+    add(FRAGMENTED, good(0, vlan, rng, e_bit=0, pc_id=UNKNOWN_PC_ID))
+    add(MALFORMED, good(0, vlan, rng, e_bit=0, revision=3))
+    add(MALFORMED, good(0, vlan, rng, pc_id=UNKNOWN_PC_ID, packing=3, samples=bytes(8)))
+    samples = random_samples(rng, 24, 1, bad_group=1)
+    add(MALFORMED, good(1, vlan, rng, count=24, samples=samples, e_bit=0, pc_id=UNKNOWN_PC_ID))
+    add(ACCEPTED, good(0, vlan, rng, count=1))
+    add(ACCEPTED, good(0, vlan, rng, count=1, pad=False))
+    add(ACCEPTED, good(0, vlan, rng, count=2, pad=False))
+    add(ACCEPTED, good(0, vlan, rng, count=5))
+    return cases
+
+
+async def send_and_check(bench, cases, timeout_us=400):
+    for outcome, frame, bad_fcs in cases:
+        prediction = bench.send(frame, bad_fcs)
+        assert prediction.outcome == outcome, (
+            f"model gives {prediction.outcome} {prediction.reasons}, the case expects {outcome}")
+    return await run_bench(bench, timeout_us)
+
+
+@cocotb.test()
+async def test_outcome_causes(dut):
+    """Every outcome cause, with and without a VLAN tag, with backpressure."""
+    rng = random.Random(11)
+    bench = Bench(dut, seed=11, gap=0.1)
+    await bench.start()
+    cases = directed_cases(rng, vlan=False) + directed_cases(rng, vlan=True)
+    tally = await send_and_check(bench, cases)
+    dut._log.info(f"outcomes {tally}")
+    assert len(tally) == 6, f"not every outcome seen: {tally}"
+
+
+@cocotb.test()
+async def test_packings(dut):
+    """All three packings and every size class, tagged and untagged."""
+    rng = random.Random(12)
+    bench = Bench(dut, seed=12)
+    await bench.start()
+    for packing in (0, 1, 2):
+        for vlan in (False, True):
+            counts = [1, 2, 12, 16, 17, 100] if packing == 0 else [12, 24, 60, 120, 228, 336]
+            for count in counts:
+                bench.send(build(good(packing, vlan, rng, count=count), rng))
+    await run_bench(bench, 400)
+    assert bench.descs == 36
+
+
+@cocotb.test()
+async def test_mtu_frames(dut):
+    """Frames whose Ethernet payload is 1,500 bytes or just under."""
+    rng = random.Random(13)
+    bench = Bench(dut, seed=13, gap=0.05)
+    await bench.start()
+    for packing in (0, 1, 2):
+        for vlan in (False, True):
+            count = max_count(packing, vlan)
+            frame = build(good(packing, vlan, rng, count=count), rng)
+            bench.send(frame)
+    await run_bench(bench, 400)
+    assert bench.descs == 6
+
+
+@cocotb.test()
+async def test_min_back_to_back(dut):
+    """Minimum frames at one beat per cycle, with the slowest write port allowed."""
+    rng = random.Random(14)
+    bench = Bench(dut, seed=14, write_ready=Ready(rng, period=4),
+                  desc_ready=Ready(rng, 0.3, max_low=3), drop_ready=Ready(rng, 0.3, max_low=3))
+    await bench.start()
+    for number in range(120):
+        packing = number % 3 if number % 5 else 0
+        vlan = bool(number & 1)
+        count = 12 if packing else rng.randint(1, 4 if vlan else 5)
+        message = good(packing, vlan, rng, count=count)
+        if packing:
+            message.packing = packing
+        if number % 7 == 3:
+            message.pc_id = UNKNOWN_PC_ID
+        bench.send(build(message, rng), bad_fcs=number % 11 == 5)
+    await run_bench(bench, 400)
+
+
+@cocotb.test()
+async def test_short_frames_back_to_back(dut):
+    """Runts, cut headers and minimum frames with no idle cycle between them."""
+    rng = random.Random(18)
+    bench = Bench(dut, seed=18, write_ready=Ready(rng, period=4))
+    await bench.start()
+    for _ in range(200):
+        packing = rng.choice((0, 0, 1, 2))
+        message = good(packing, rng.random() < 0.5, rng, count=None)
+        draw = rng.random()
+        if draw < 0.4:
+            message.truncate = rng.randint(1, 48)
+            message.pad = False
+        elif draw < 0.7 and packing == 0:
+            # Exact-length runts, whose last word may come only with the end token
+            message.count = rng.randint(1, 3)
+            message.pad = False
+        bench.send(build(message, rng), bad_fcs=rng.random() < 0.05)
+    await run_bench(bench, 400)
+
+
+@cocotb.test()
+async def test_reset_midway(dut):
+    """A reset in the middle of a frame, then clean traffic again."""
+    rng = random.Random(19)
+    bench = Bench(dut, seed=19, gap=0.05)
+    await bench.start()
+    for _ in range(30):
+        packing = rng.choice((0, 1, 2))
+        bench.send(build(random_message(rng, PC_ID_OF_PACKING[packing], packing), rng))
+    await ClockCycles(dut.clk_i, rng.randint(300, 600))
+    assert bench.beats, "traffic ended before the reset"
+    kept = await bench.reset_midway()
+    dut._log.info(f"reset after {kept} outcomes")
+    for _ in range(30):
+        packing = rng.choice((0, 1, 2))
+        bench.send(build(random_message(rng, PC_ID_OF_PACKING[packing], packing), rng))
+    tally = await run_bench(bench, 400)
+    assert tally.get("accepted", 0) >= 30, tally
+
+
+@cocotb.test()
+async def test_two_cell_bursts(dut):
+    """Frames that end with a full and a partial cell close together, back to back."""
+    rng = random.Random(15)
+    bench = Bench(dut, seed=15, write_ready=Ready(rng, period=4))
+    await bench.start()
+    for number in range(60):
+        vlan = bool(number & 1)
+        count = rng.choice([17, 18, 33, 34, 49, 50])
+        bench.send(build(good(0, vlan, rng, count=count), rng))
+    await run_bench(bench, 400)
+
+
+@cocotb.test()
+async def test_no_cell(dut):
+    """The free list runs dry part way through a frame and stays dry."""
+    rng = random.Random(16)
+    bench = Bench(dut, seed=16, supply=7)
+    await bench.start()
+    bench.send(build(good(0, False, rng, count=40), rng))
+    bench.send(build(good(0, True, rng, count=40), rng), bad_fcs=True)
+    bench.send(build(good(0, False, rng, count=3, pc_id=UNKNOWN_PC_ID), rng))
+    bench.send(build(good(0, True, rng, count=100), rng))
+    bench.send(build(good(1, False, rng, count=24), rng))
+    bench.send(build(good(2, True, rng, count=12), rng))
+    bench.send(build(good(0, True, rng, count=2, e_bit=0), rng))
+    tally = await run_bench(bench, 200)
+    assert tally.get("no cell") == 3 and tally.get("accepted") == 1, tally
+
+
+@cocotb.test()
+async def test_no_cell_at_start(dut):
+    """No free cell at all: every frame that would be stored ends as no cell."""
+    rng = random.Random(17)
+    bench = Bench(dut, seed=17, supply=0)
+    await bench.start()
+    for packing in (0, 1, 2):
+        for vlan in (False, True):
+            bench.send(build(good(packing, vlan, rng), rng))
+    bench.send(build(good(0, False, rng), rng), bad_fcs=True)
+    tally = await run_bench(bench, 200)
+    assert tally.get("no cell") == 6, tally
+
+
+async def random_mix(dut, seed, frames):
+    rng = random.Random(seed)
+    bench = Bench(dut, seed=seed, gap=0.1)
+    await bench.start()
+    for _ in range(frames):
+        packing = rng.choice((0, 1, 2))
+        message = random_message(rng, PC_ID_OF_PACKING[packing], packing,
+                                 small=rng.random() < 0.6)
+        bad_fcs = False
+        draw = rng.random()
+        if draw < 0.05:
+            bad_fcs = True
+        elif draw < 0.10:
+            message.pc_id = rng.choice((UNKNOWN_PC_ID, 0x0404, 0x0505, 0x0606, 0x0707))
+        elif draw < 0.13:
+            message.e_bit = 0
+        elif draw < 0.16:
+            message.samples = random_samples(rng, message.count, packing)
+            message.count += 1
+        elif draw < 0.19:
+            message.truncate = rng.randint(1, 90)
+            message.pad = False
+        elif draw < 0.22 and packing:
+            message.samples = random_samples(rng, message.count, packing,
+                                             bad_group=rng.randrange(message.count // 12))
+        elif draw < 0.24:
+            message.ethertype = rng.choice((0x0800, 0x86DD))
+        bench.send(build(message, rng), bad_fcs)
+    tally = await run_bench(bench, 2000)
+    dut._log.info(f"seed {seed}: {tally}")
+
+
+@cocotb.test()
+async def test_random_mix_1(dut):
+    """Random mix of good and broken frames, seed 101."""
+    await random_mix(dut, 101, 150)
+
+
+@cocotb.test()
+async def test_random_mix_2(dut):
+    """Random mix of good and broken frames, seed 202."""
+    await random_mix(dut, 202, 150)

@@ -1,0 +1,453 @@
+// eCPRI parser of one MAC port
+//
+// Each registered beat feeds the header unit and a realigner that joins it
+// with the previous beat into a payload word starting at sample byte 0.
+// Words and one closing token per frame pass two more stages, by which time
+// the header verdict is ready, and the pack unit turns them into cell writes,
+// a descriptor or a dropped chain. The MAC is never held off.
+
+// The assertions read rst_ni in disable iff, which lint counts as a synchronous use.
+// verilator lint_off SYNCASYNCNET
+module bby_rx_parse
+  import bby_pkg::*;
+(
+    input  logic                                 clk_i,
+    input  logic                                 rst_ni,
+    // MAC stream
+    input  logic        [       AXIS_DATA_W-1:0] s_axis_tdata_i,
+    input  logic        [       AXIS_KEEP_W-1:0] s_axis_tkeep_i,
+    input  logic                                 s_axis_tlast_i,
+    input  logic                                 s_axis_tuser_i,
+    input  logic                                 s_axis_tvalid_i,
+    output logic                                 s_axis_tready_o,
+    // Configuration and time
+    input  eaxc_entry_t [EAXC_TABLE_ENTRIES-1:0] eaxc_table_i,
+    input  stream_cfg_t [       NUM_STREAMS-1:0] stream_cfg_i,
+    input  time_t                                time_now_i,
+    // Free cells
+    input  logic                                 alloc_valid_i,
+    input  cell_t                                alloc_cell_i,
+    output logic                                 alloc_ready_o,
+    // Cell writes
+    output logic                                 cell_wr_valid_o,
+    output cell_write_t                          cell_wr_o,
+    input  logic                                 cell_wr_ready_i,
+    // Dropped chains
+    output logic                                 drop_valid_o,
+    output chain_t                               drop_chain_o,
+    input  logic                                 drop_ready_i,
+    // Descriptors
+    output logic                                 desc_valid_o,
+    output msg_desc_t                            desc_o,
+    input  logic                                 desc_ready_i,
+    // Outcome per frame
+    output logic                                 outcome_valid_o,
+    output rx_outcome_e                          outcome_o
+);
+
+  localparam int unsigned BEAT_W = 11;
+  localparam int unsigned LENGTH_W = BEAT_W + 3;
+  localparam int unsigned BYTES_W = 11;
+  localparam int unsigned END_W = 17;
+  localparam int unsigned WRITE_DEPTH = 2;
+  localparam int unsigned WRITE_COUNT_W = 2;
+  localparam int unsigned DESC_DEPTH = 2;
+  localparam int unsigned DROP_DEPTH = 2;
+  localparam int unsigned UNTAGGED_HEADER = 14;
+  localparam int unsigned TAGGED_HEADER = 18;
+  localparam int unsigned ECPRI_BLOCK = 24;
+  localparam int unsigned MIN_FRAME = 60;
+  localparam logic [BEAT_W-1:0] BEAT_MAX = '1;
+  localparam logic [BEAT_W-1:0] UNTAGGED_FIRST_WORD = BEAT_W'(5);
+  localparam logic [BEAT_W-1:0] TAGGED_FIRST_WORD = BEAT_W'(6);
+  localparam int unsigned UNTAGGED_LANE = 6;
+  localparam int unsigned TAGGED_LANE = 2;
+
+  // Input register
+  logic tready_q, accept;
+  logic [BEAT_W-1:0] beat_count_q;
+  logic beat_valid_q;
+  logic [AXIS_DATA_W-1:0] beat_data_q;
+  logic [AXIS_DATA_W-1:8*TAGGED_LANE] previous_data_q;
+  logic [AXIS_KEEP_W-1:0] beat_keep_q;
+  logic beat_last_q, beat_user_q;
+  logic [BEAT_W-1:0] beat_index_q;
+  time_t beat_time_q;
+
+  assign accept = s_axis_tvalid_i && tready_q;
+  assign s_axis_tready_o = tready_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tready_q     <= 1'b0;
+      beat_valid_q <= 1'b0;
+      beat_count_q <= '0;
+    end else begin
+      tready_q     <= 1'b1;
+      beat_valid_q <= accept;
+      if (accept) begin
+        if (s_axis_tlast_i) begin
+          beat_count_q <= '0;
+        end else if (beat_count_q != BEAT_MAX) begin
+          beat_count_q <= beat_count_q + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (accept) begin
+      beat_data_q  <= s_axis_tdata_i;
+      beat_keep_q  <= s_axis_tkeep_i;
+      beat_last_q  <= s_axis_tlast_i;
+      beat_user_q  <= s_axis_tuser_i;
+      beat_index_q <= beat_count_q;
+      beat_time_q  <= time_now_i;
+    end
+    if (beat_valid_q) begin
+      previous_data_q <= beat_data_q[AXIS_DATA_W-1:8*TAGGED_LANE];
+    end
+  end
+
+  // Header fields
+  logic vlan, outer_ecpri, inner_ecpri;
+  logic [END_W-1:0] message_end;
+  logic hdr_store_ok, hdr_malformed, hdr_fragment, hdr_hit;
+  stream_t hdr_stream;
+  seq_t hdr_seq;
+  frame_t hdr_frame;
+  index_t hdr_index;
+  count_t hdr_count;
+  logic [1:0] hdr_packing;
+  logic [BYTES_W-1:0] hdr_bytes;
+
+  bby_rx_parse_header #(
+      .BEAT_W (BEAT_W),
+      .BYTES_W(BYTES_W),
+      .END_W  (END_W)
+  ) u_header (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .beat_valid_i (beat_valid_q),
+      .beat_index_i (beat_index_q),
+      .beat_data_i  (beat_data_q),
+      .eaxc_table_i (eaxc_table_i),
+      .stream_cfg_i (stream_cfg_i),
+      .vlan_o       (vlan),
+      .outer_ecpri_o(outer_ecpri),
+      .inner_ecpri_o(inner_ecpri),
+      .message_end_o(message_end),
+      .store_ok_o   (hdr_store_ok),
+      .malformed_o  (hdr_malformed),
+      .fragment_o   (hdr_fragment),
+      .hit_o        (hdr_hit),
+      .stream_o     (hdr_stream),
+      .seq_o        (hdr_seq),
+      .frame_o      (hdr_frame),
+      .index_o      (hdr_index),
+      .count_o      (hdr_count),
+      .packing_o    (hdr_packing),
+      .bytes_o      (hdr_bytes)
+  );
+
+  // Payload realignment
+  logic [BEAT_W-1:0] first_word_beat;
+  logic beat_word;
+  logic [AXIS_DATA_W-1:0] realigned;
+
+  assign first_word_beat = vlan ? TAGGED_FIRST_WORD : UNTAGGED_FIRST_WORD;
+  assign beat_word = beat_valid_q && beat_index_q >= first_word_beat;
+  assign realigned = vlan
+      ? {beat_data_q[8*TAGGED_LANE-1:0], previous_data_q[AXIS_DATA_W-1:8*TAGGED_LANE]}
+      : {beat_data_q[8*UNTAGGED_LANE-1:0], previous_data_q[AXIS_DATA_W-1:8*UNTAGGED_LANE]};
+
+  // Frame end, one cycle after the last beat so the last fields are in
+  logic [3:0] keep_bytes;
+  logic [LENGTH_W-1:0] last_length;
+  logic last_residual;
+  logic end_valid_q, end_fcs_q, end_residual_q, end_first_q;
+  logic [LENGTH_W-1:0] end_length_q;
+  time_t end_time_q;
+
+  always_comb begin
+    keep_bytes = '0;
+    for (int unsigned lane = 0; lane < AXIS_KEEP_W; lane++) begin
+      if (beat_keep_q[lane]) begin
+        keep_bytes = 4'(lane + 1);
+      end
+    end
+  end
+
+  assign last_length = {beat_index_q, 3'b000} + LENGTH_W'(keep_bytes);
+  assign last_residual = vlan
+      ? beat_index_q >= TAGGED_FIRST_WORD - 1'b1 && keep_bytes > 4'(TAGGED_LANE)
+      : beat_index_q >= UNTAGGED_FIRST_WORD - 1'b1 && keep_bytes > 4'(UNTAGGED_LANE);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      end_valid_q <= 1'b0;
+    end else begin
+      end_valid_q <= beat_valid_q && beat_last_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (beat_valid_q && beat_last_q) begin
+      end_fcs_q      <= beat_user_q;
+      end_residual_q <= last_residual;
+      end_first_q    <= beat_index_q < first_word_beat;
+      end_length_q   <= last_length;
+      end_time_q     <= beat_time_q;
+    end
+  end
+
+  logic [LENGTH_W-1:0] header_bytes;
+  logic end_not_ecpri, end_short, end_length_ok;
+
+  assign header_bytes = vlan ? LENGTH_W'(TAGGED_HEADER) : LENGTH_W'(UNTAGGED_HEADER);
+  assign end_not_ecpri = end_length_q < LENGTH_W'(UNTAGGED_HEADER)
+      || !(vlan ? end_length_q >= LENGTH_W'(TAGGED_HEADER) && inner_ecpri : outer_ecpri);
+  assign end_short = end_length_q < header_bytes + LENGTH_W'(ECPRI_BLOCK);
+  assign end_length_ok = END_W'(end_length_q) == message_end
+      || (end_length_q == LENGTH_W'(MIN_FRAME) && message_end < END_W'(MIN_FRAME));
+
+  // Token stages, the second one lines words up with the header verdict
+  logic a_valid_q, a_end_q, a_word_q, a_first_q, a_fcs_q, a_not_ecpri_q, a_length_bad_q;
+  logic b_valid_q, b_end_q, b_word_q, b_first_q, b_fcs_q, b_not_ecpri_q, b_length_bad_q;
+  logic [AXIS_DATA_W-1:0] a_data_q, b_data_q;
+  time_t a_time_q, b_time_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      a_valid_q <= 1'b0;
+      b_valid_q <= 1'b0;
+    end else begin
+      a_valid_q <= end_valid_q || beat_word;
+      b_valid_q <= a_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    a_end_q        <= end_valid_q;
+    a_word_q       <= end_valid_q ? end_residual_q : 1'b1;
+    a_first_q      <= end_valid_q ? end_first_q : beat_index_q == first_word_beat;
+    a_fcs_q        <= end_fcs_q;
+    a_not_ecpri_q  <= end_not_ecpri;
+    a_length_bad_q <= end_short || !end_length_ok;
+    a_data_q       <= realigned;
+    a_time_q       <= end_time_q;
+
+    b_end_q        <= a_end_q;
+    b_word_q       <= a_word_q;
+    b_first_q      <= a_first_q;
+    b_fcs_q        <= a_fcs_q;
+    b_not_ecpri_q  <= a_not_ecpri_q;
+    b_length_bad_q <= a_length_bad_q;
+    b_data_q       <= a_data_q;
+    b_time_q       <= a_time_q;
+  end
+
+  // Packing and verdict
+  logic pack_write_valid, end_valid;
+  cell_write_t pack_write;
+  rx_outcome_e end_outcome;
+  msg_desc_t   end_desc;
+
+  bby_rx_parse_pack #(
+      .BYTES_W(BYTES_W)
+  ) u_pack (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .token_valid_i     (b_valid_q),
+      .token_end_i       (b_end_q),
+      .token_word_valid_i(b_word_q),
+      .token_first_i     (b_first_q),
+      .token_word_i      (b_data_q),
+      .token_bad_fcs_i   (b_fcs_q),
+      .token_not_ecpri_i (b_not_ecpri_q),
+      .token_length_bad_i(b_length_bad_q),
+      .token_arrival_i   (b_time_q),
+      .hdr_store_ok_i    (hdr_store_ok),
+      .hdr_malformed_i   (hdr_malformed),
+      .hdr_fragment_i    (hdr_fragment),
+      .hdr_hit_i         (hdr_hit),
+      .hdr_stream_i      (hdr_stream),
+      .hdr_seq_i         (hdr_seq),
+      .hdr_frame_i       (hdr_frame),
+      .hdr_index_i       (hdr_index),
+      .hdr_count_i       (hdr_count),
+      .hdr_packing_i     (hdr_packing),
+      .hdr_bytes_i       (hdr_bytes),
+      .alloc_valid_i     (alloc_valid_i),
+      .alloc_cell_i      (alloc_cell_i),
+      .alloc_ready_o     (alloc_ready_o),
+      .write_valid_o     (pack_write_valid),
+      .write_o           (pack_write),
+      .end_valid_o       (end_valid),
+      .end_outcome_o     (end_outcome),
+      .end_desc_o        (end_desc)
+  );
+
+  // Cell write queue
+  // Two entries are enough. Writes come 8 words apart, except that the last
+  // cell of a frame can follow a full one on the next cycle, and the next
+  // frame's first write is at least 5 cycles later. With one write taken in
+  // every 4 cycles the queue holds at most 2.
+  cell_write_t [WRITE_DEPTH-1:0] write_data_q;
+  logic write_read_q, write_write_q;
+  logic [WRITE_COUNT_W-1:0] write_count_q, write_count_next;
+  logic write_pop;
+
+  assign cell_wr_valid_o = write_count_q != '0;
+  assign cell_wr_o = write_data_q[write_read_q];
+  assign write_pop = cell_wr_valid_o && cell_wr_ready_i;
+  assign write_count_next = write_count_q + WRITE_COUNT_W'(pack_write_valid)
+      - WRITE_COUNT_W'(write_pop);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_read_q  <= 1'b0;
+      write_write_q <= 1'b0;
+      write_count_q <= '0;
+    end else begin
+      if (pack_write_valid) begin
+        write_write_q <= !write_write_q;
+      end
+      if (write_pop) begin
+        write_read_q <= !write_read_q;
+      end
+      write_count_q <= write_count_next;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (pack_write_valid) begin
+      write_data_q[write_write_q] <= pack_write;
+    end
+  end
+
+  // Descriptors and dropped chains wait for their writes
+  logic desc_push, drop_push, desc_full, drop_full;
+
+  assign desc_push = end_valid && end_outcome == RX_ACCEPTED;
+  assign drop_push = end_valid && end_outcome != RX_ACCEPTED && end_desc.body.chain.length != '0;
+
+  bby_rx_parse_release #(
+      .DEPTH (DESC_DEPTH),
+      .WIDTH ($bits(msg_desc_t)),
+      .WAIT_W(WRITE_COUNT_W)
+  ) u_desc_queue (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_i      (desc_push),
+      .push_data_i (end_desc),
+      .push_wait_i (write_count_next),
+      .write_done_i(write_pop),
+      .full_o      (desc_full),
+      .valid_o     (desc_valid_o),
+      .data_o      (desc_o),
+      .ready_i     (desc_ready_i)
+  );
+
+  bby_rx_parse_release #(
+      .DEPTH (DROP_DEPTH),
+      .WIDTH ($bits(chain_t)),
+      .WAIT_W(WRITE_COUNT_W)
+  ) u_drop_queue (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_i      (drop_push),
+      .push_data_i (end_desc.body.chain),
+      .push_wait_i (write_count_next),
+      .write_done_i(write_pop),
+      .full_o      (drop_full),
+      .valid_o     (drop_valid_o),
+      .data_o      (drop_chain_o),
+      .ready_i     (drop_ready_i)
+  );
+
+  // Outcome pulse
+  logic outcome_valid_q;
+  rx_outcome_e outcome_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      outcome_valid_q <= 1'b0;
+      outcome_q       <= RX_ACCEPTED;
+    end else begin
+      outcome_valid_q <= end_valid;
+      if (end_valid) begin
+        outcome_q <= end_outcome;
+      end
+    end
+  end
+
+  assign outcome_valid_o = outcome_valid_q;
+  assign outcome_o       = outcome_q;
+
+`ifndef SYNTHESIS
+  // Writes still queued for a cell
+  function automatic logic write_queued(cell_t target, logic link);
+    logic queued;
+    queued = 1'b0;
+    for (int unsigned count = 0; count < WRITE_DEPTH; count++) begin
+      if (count < int'(write_count_q)) begin
+        if (link ? write_data_q[write_read_q^1'(count)].has_next
+                   && write_data_q[write_read_q^1'(count)].next == target
+                 : write_data_q[write_read_q^1'(count)].cell_id == target) begin
+          queued = 1'b1;
+        end
+      end
+    end
+    return queued;
+  endfunction
+
+  a_tready_out_of_reset :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 1'b1 |=> s_axis_tready_o);
+  a_write_no_overflow :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pack_write_valid |-> write_count_q < WRITE_COUNT_W'(WRITE_DEPTH) || write_pop);
+  a_desc_no_overflow :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) desc_push |-> !desc_full);
+  a_drop_no_overflow :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) drop_push |-> !drop_full);
+  a_token_single :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(end_valid_q && beat_word));
+  a_desc_after_writes :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) desc_valid_o |-> !write_queued(
+      desc_o.body.chain.tail, 1'b0
+  ) && !write_queued(
+      desc_o.body.chain.tail, 1'b1
+  ));
+  a_drop_after_writes :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) drop_valid_o |-> !write_queued(
+      drop_chain_o.tail, 1'b0
+  ) && !write_queued(
+      drop_chain_o.tail, 1'b1
+  ));
+  a_chain_length :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (desc_valid_o |-> desc_o.body.chain.length inside {[1 : MAX_MSG_CELLS]})
+      and (drop_valid_o |-> drop_chain_o.length inside {[1 : MAX_MSG_CELLS]}));
+  a_write_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      cell_wr_valid_o && !cell_wr_ready_i |=> cell_wr_valid_o && $stable(
+      cell_wr_o
+  ));
+  a_desc_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      desc_valid_o && !desc_ready_i |=> desc_valid_o && $stable(
+      desc_o
+  ));
+  a_drop_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      drop_valid_o && !drop_ready_i |=> drop_valid_o && $stable(
+      drop_chain_o
+  ));
+  a_outcome_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) outcome_valid_o |-> !$isunknown(
+      outcome_o
+  ));
+`endif
+
+endmodule

@@ -1,0 +1,305 @@
+// eCPRI header fields and verdict of the parser
+//
+// Fields are taken from the beats that carry them, in the layout that the
+// VLAN tag in beat 1 selects. Two register stages look up the eAxC table and
+// judge the header, so the verdict trails the fields by two cycles. Nothing
+// is cleared between frames because the parser checks the frame length.
+
+// The assertions read rst_ni in disable iff, which lint counts as a synchronous use.
+// verilator lint_off SYNCASYNCNET
+module bby_rx_parse_header
+  import bby_pkg::*;
+#(
+    parameter int unsigned BEAT_W  = 11,
+    parameter int unsigned BYTES_W = 11,
+    parameter int unsigned END_W   = 17
+) (
+    input  logic                                 clk_i,
+    input  logic                                 rst_ni,
+    // Beat stage
+    input  logic                                 beat_valid_i,
+    input  logic        [            BEAT_W-1:0] beat_index_i,
+    input  logic        [       AXIS_DATA_W-1:0] beat_data_i,
+    // Configuration
+    input  eaxc_entry_t [EAXC_TABLE_ENTRIES-1:0] eaxc_table_i,
+    input  stream_cfg_t [       NUM_STREAMS-1:0] stream_cfg_i,
+    // Ethernet fields, valid once their beat has passed
+    output logic                                 vlan_o,
+    output logic                                 outer_ecpri_o,
+    output logic                                 inner_ecpri_o,
+    output logic        [             END_W-1:0] message_end_o,
+    // Header verdict, two cycles behind the fields
+    output logic                                 store_ok_o,
+    output logic                                 malformed_o,
+    output logic                                 fragment_o,
+    output logic                                 hit_o,
+    output stream_t                              stream_o,
+    output seq_t                                 seq_o,
+    output frame_t                               frame_o,
+    output index_t                               index_o,
+    output count_t                               count_o,
+    output logic        [                   1:0] packing_o,
+    output logic        [           BYTES_W-1:0] bytes_o
+);
+
+  localparam int unsigned PAYLOAD_SIZE_W = 16;
+  localparam int unsigned SAMPLE_INDEX_W = 32;
+  localparam int unsigned SAMPLE_COUNT_W = 16;
+  localparam int unsigned PRODUCT_W = 22;
+  localparam logic [PAYLOAD_SIZE_W-1:0] SIZE_OVERHEAD = 16'd20;
+  localparam logic [PAYLOAD_SIZE_W-1:0] SIZE_MAX = 16'(ETH_MTU_BYTES - 4);
+  localparam logic [END_W-1:0] UNTAGGED_START = END_W'(14 + 4);
+  localparam logic [END_W-1:0] TAGGED_START = END_W'(18 + 4);
+  localparam logic [3:0] ECPRI_REVISION = 4'd1;
+
+  // Byte k of the beat
+  function automatic logic [7:0] beat_byte(logic [AXIS_DATA_W-1:0] data, int unsigned k);
+    return data[8*k+:8];
+  endfunction
+
+  // Residue modulo 3, one base-4 digit at a time because 4 is 1 modulo 3
+  function automatic logic [1:0] residue3(logic [SAMPLE_COUNT_W-3:0] value);
+    logic [1:0] sum;
+    logic [2:0] wide;
+    sum = 2'd0;
+    for (int unsigned digit = 0; digit < (SAMPLE_COUNT_W - 2) / 2; digit++) begin
+      wide = {1'b0, sum} + {1'b0, value[2*digit+:2]};
+      sum  = (wide >= 3'd3) ? 2'(wide - 3'd3) : wide[1:0];
+    end
+    return sum;
+  endfunction
+
+  // Field capture
+  logic vlan_q;
+  logic [15:0] outer_type_q, inner_type_q;
+  logic [3:0] revision_q;
+  logic revision_c_q;
+  logic [7:0] message_type_q;
+  logic [PAYLOAD_SIZE_W-1:0] payload_size_q;
+  logic [EAXC_W-1:0] pc_id_q;
+  seq_t seq_q;
+  logic [7:0] subsequence_q;
+  frame_t frame_q;
+  logic [SAMPLE_INDEX_W-1:0] index_q;
+  logic [SAMPLE_COUNT_W-1:0] count_q;
+  logic [7:0] packing_q;
+  logic [END_W-1:0] message_end_q;
+  logic beat_tag;
+
+  assign beat_tag = {beat_byte(beat_data_i, 4), beat_byte(beat_data_i, 5)} == ETHERTYPE_VLAN;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      vlan_q <= 1'b0;
+    end else if (beat_valid_i && beat_index_i == BEAT_W'(1)) begin
+      vlan_q <= beat_tag;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (beat_valid_i) begin
+      unique case (beat_index_i)
+        BEAT_W'(1): begin
+          outer_type_q <= {beat_byte(beat_data_i, 4), beat_byte(beat_data_i, 5)};
+          if (!beat_tag) begin
+            revision_q     <= beat_data_i[8*6+4+:4];
+            revision_c_q   <= beat_data_i[8*6];
+            message_type_q <= beat_byte(beat_data_i, 7);
+          end
+        end
+        BEAT_W'(2): begin
+          if (vlan_q) begin
+            inner_type_q <= {beat_byte(beat_data_i, 0), beat_byte(beat_data_i, 1)};
+            revision_q <= beat_data_i[8*2+4+:4];
+            revision_c_q <= beat_data_i[8*2];
+            message_type_q <= beat_byte(beat_data_i, 3);
+            payload_size_q <= {beat_byte(beat_data_i, 4), beat_byte(beat_data_i, 5)};
+            message_end_q <= TAGGED_START + END_W'({beat_byte(
+                beat_data_i, 4
+            ), beat_byte(
+                beat_data_i, 5
+            )});
+            pc_id_q <= {beat_byte(beat_data_i, 6), beat_byte(beat_data_i, 7)};
+          end else begin
+            payload_size_q <= {beat_byte(beat_data_i, 0), beat_byte(beat_data_i, 1)};
+            message_end_q <= UNTAGGED_START + END_W'({beat_byte(
+                beat_data_i, 0
+            ), beat_byte(
+                beat_data_i, 1
+            )});
+            pc_id_q <= {beat_byte(beat_data_i, 2), beat_byte(beat_data_i, 3)};
+            seq_q <= beat_byte(beat_data_i, 4);
+            subsequence_q <= beat_byte(beat_data_i, 5);
+            frame_q <= {beat_byte(beat_data_i, 6), beat_byte(beat_data_i, 7)};
+          end
+        end
+        BEAT_W'(3): begin
+          if (vlan_q) begin
+            seq_q          <= beat_byte(beat_data_i, 0);
+            subsequence_q  <= beat_byte(beat_data_i, 1);
+            frame_q        <= {beat_byte(beat_data_i, 2), beat_byte(beat_data_i, 3)};
+            index_q[31:16] <= {beat_byte(beat_data_i, 6), beat_byte(beat_data_i, 7)};
+          end else begin
+            index_q <= {
+              beat_byte(beat_data_i, 2),
+              beat_byte(beat_data_i, 3),
+              beat_byte(beat_data_i, 4),
+              beat_byte(beat_data_i, 5)
+            };
+            count_q <= {beat_byte(beat_data_i, 6), beat_byte(beat_data_i, 7)};
+          end
+        end
+        BEAT_W'(4): begin
+          if (vlan_q) begin
+            index_q[15:0] <= {beat_byte(beat_data_i, 0), beat_byte(beat_data_i, 1)};
+            count_q       <= {beat_byte(beat_data_i, 2), beat_byte(beat_data_i, 3)};
+            packing_q     <= beat_byte(beat_data_i, 4);
+          end else begin
+            packing_q <= beat_byte(beat_data_i, 0);
+          end
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  assign vlan_o        = vlan_q;
+  assign outer_ecpri_o = outer_type_q == ETHERTYPE_ECPRI;
+  assign inner_ecpri_o = inner_type_q == ETHERTYPE_ECPRI;
+  assign message_end_o = message_end_q;
+
+  // Stage 1: table lookup, field rules and size products
+  logic lookup_hit;
+  stream_t lookup_stream;
+
+  always_comb begin
+    lookup_hit    = 1'b0;
+    lookup_stream = '0;
+    for (int entry = EAXC_TABLE_ENTRIES - 1; entry >= 0; entry--) begin
+      if (eaxc_table_i[entry].valid && eaxc_table_i[entry].eaxc == pc_id_q) begin
+        lookup_hit    = 1'b1;
+        lookup_stream = eaxc_table_i[entry].stream;
+      end
+    end
+  end
+
+  logic check_ecpri_q, check_field_bad_q, check_fragment_q, check_multiple_q;
+  logic check_hit_q;
+  stream_t check_stream_q;
+  logic [1:0] check_packing_q;
+  logic [PRODUCT_W-1:0] size_16bit_q, size_payload3_q, size_count7_q;
+  logic [PRODUCT_W-1:0] size_payload12_q, size_count37_q;
+  logic [PAYLOAD_SIZE_W-1:0] check_payload_size_q;
+  seq_t check_seq_q;
+  frame_t check_frame_q;
+  index_t check_index_q;
+  count_t check_count_q;
+  logic [BYTES_W-1:0] check_bytes_q;
+  logic [PRODUCT_W-1:0] count_wide, payload_wide;
+
+  assign count_wide   = PRODUCT_W'(count_q);
+  assign payload_wide = PRODUCT_W'(payload_size_q);
+
+  // A payload size above the MTU less the common header only comes with a frame
+  // that is too long or of the wrong length. Refusing it here also keeps every
+  // stored chain within MAX_MSG_CELLS.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      check_ecpri_q     <= 1'b0;
+      check_field_bad_q <= 1'b0;
+      check_fragment_q  <= 1'b0;
+      check_multiple_q  <= 1'b0;
+      check_hit_q       <= 1'b0;
+      check_stream_q    <= '0;
+      check_packing_q   <= '0;
+    end else begin
+      check_ecpri_q <= vlan_q ? inner_type_q == ETHERTYPE_ECPRI : outer_type_q == ETHERTYPE_ECPRI;
+      check_field_bad_q <= revision_q != ECPRI_REVISION
+          || revision_c_q
+          || message_type_q != 8'd0
+          || index_q[31:24] != 8'd0
+          || count_q == '0
+          || packing_q > 8'(PACK_BFP12)
+          || payload_size_q > SIZE_MAX;
+      check_fragment_q <= !subsequence_q[7] || subsequence_q[6:0] != 7'd0;
+      check_multiple_q <= count_q[1:0] == 2'd0 && residue3(count_q[SAMPLE_COUNT_W-1:2]) == 2'd0;
+      check_hit_q <= lookup_hit;
+      check_stream_q <= lookup_stream;
+      check_packing_q <= packing_q[1:0];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    size_16bit_q <= (count_wide << 2) + PRODUCT_W'(SIZE_OVERHEAD);
+    size_payload3_q <= (payload_wide << 1) + payload_wide;
+    size_count7_q <= (count_wide << 3) - count_wide + PRODUCT_W'(3 * SIZE_OVERHEAD);
+    size_payload12_q <= (payload_wide << 3) + (payload_wide << 2);
+    size_count37_q       <= (count_wide << 5) + (count_wide << 2) + count_wide
+        + PRODUCT_W'(12 * SIZE_OVERHEAD);
+    check_payload_size_q <= payload_size_q;
+    check_seq_q <= seq_q;
+    check_frame_q <= frame_q;
+    check_index_q <= index_q[INDEX_W-1:0];
+    check_count_q <= count_q[COUNT_W-1:0];
+    check_bytes_q <= BYTES_W'(payload_size_q - SIZE_OVERHEAD);
+  end
+
+  // Stage 2: verdict
+  logic size_bad, packing_bad, block_float;
+
+  always_comb begin
+    unique case (check_packing_q)
+      2'(PACK_16BIT): size_bad = size_16bit_q != PRODUCT_W'(check_payload_size_q);
+      2'(PACK_BFP9): size_bad = size_payload3_q != size_count7_q;
+      2'(PACK_BFP12): size_bad = size_payload12_q != size_count37_q;
+      default: size_bad = 1'b1;
+    endcase
+  end
+
+  assign block_float = check_packing_q == 2'(PACK_BFP9) || check_packing_q == 2'(PACK_BFP12);
+  assign packing_bad = check_hit_q && check_packing_q != 2'(stream_cfg_i[check_stream_q].packing);
+
+  logic verdict_malformed_q, verdict_fragment_q, verdict_hit_q, verdict_store_ok_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      verdict_malformed_q <= 1'b0;
+      verdict_fragment_q  <= 1'b0;
+      verdict_hit_q       <= 1'b0;
+      verdict_store_ok_q  <= 1'b0;
+    end else begin
+      verdict_malformed_q <= check_field_bad_q || size_bad || packing_bad
+          || (block_float && !check_multiple_q);
+      verdict_fragment_q <= check_fragment_q;
+      verdict_hit_q <= check_hit_q;
+      verdict_store_ok_q <= check_ecpri_q && check_hit_q && !check_fragment_q
+          && !(check_field_bad_q || size_bad || packing_bad || (block_float && !check_multiple_q));
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    stream_o  <= check_stream_q;
+    seq_o     <= check_seq_q;
+    frame_o   <= check_frame_q;
+    index_o   <= check_index_q;
+    count_o   <= check_count_q;
+    packing_o <= check_packing_q;
+    bytes_o   <= check_bytes_q;
+  end
+
+  assign malformed_o = verdict_malformed_q;
+  assign fragment_o  = verdict_fragment_q;
+  assign hit_o       = verdict_hit_q;
+  assign store_ok_o  = verdict_store_ok_q;
+
+`ifndef SYNTHESIS
+  a_index_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) beat_valid_i |-> !$isunknown(
+      beat_index_i
+  ));
+  a_store_needs_fit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      verdict_store_ok_q |-> !verdict_malformed_q && verdict_hit_q && !verdict_fragment_q);
+`endif
+
+endmodule
