@@ -1,0 +1,511 @@
+"""Unit tests of the resampler against scipy's upfirdn."""
+import os
+import random
+from collections import deque
+from math import gcd
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, ReadOnly
+
+from src_model import (COEF_SETS, COPRIME_PAIRS, CFG_W, FIFO_WORDS, LANES, LATENCY, NUM_STREAMS,
+                       OBUF_DEPTH, RATIO_MAX, TAPS_MAX, WORD_W, extra_delay, pack_cfg,
+                       pack_coefs, pack_tap_counts, pack_word, resample, unpack_block)
+
+COEF_MIN = -(1 << 17)
+COEF_MAX = (1 << 17) - 1
+SAMPLE_MIN = -(1 << 15)
+SAMPLE_MAX = (1 << 15) - 1
+
+# Passes over the pair list. The first runs every pair with all 48 taps, and
+# the next two cover every tap count from 1 to 48.
+PAIR_PASSES = int(os.environ.get("SRC_PAIR_PASSES", "3"))
+
+
+class Stream:
+    def __init__(self, index):
+        self.index = index
+        self.running = False
+        self.interp = 1
+        self.decim = 1
+        self.coef_set = 0
+        self.fifo = deque()
+        self.words = []
+        self.next_word = 0
+        self.x_i = []
+        self.x_q = []
+        self.tags = []
+        self.blocks = []
+        self.grants = []
+        self.skips = []
+        self.skip_grants = []
+        self.held = 0
+        self.fifo_peak = 0
+        self.expect = None
+        self.push_chance = 1.0
+        self.release_chance = 1.0
+        self.push_period = 0
+        self.push_phase = 0
+        self.skip = False
+        self.clear = False
+
+    def load(self, interp, decim, coef_set, x_i, x_q, tags):
+        assert len(x_i) % LANES == 0
+        self.interp = interp
+        self.decim = decim
+        self.coef_set = coef_set
+        self.x_i = list(x_i)
+        self.x_q = list(x_q)
+        self.tags = list(tags)
+        self.words = [pack_word(self.x_i[n:n + LANES], self.x_q[n:n + LANES], self.tags[n:n + LANES])
+                      for n in range(0, len(self.x_i), LANES)]
+        self.next_word = 0
+        self.fifo.clear()
+        self.blocks = []
+        self.grants = []
+        self.skips = []
+        self.skip_grants = []
+        self.held = 0
+        self.fifo_peak = 0
+
+    @property
+    def block_count(self):
+        return len(self.x_i) // self.decim
+
+
+class Bench:
+    def __init__(self, dut, salt):
+        # The run's fixed seed picks the stimulus, so every run line is repeatable
+        self.dut = dut
+        self.rng = random.Random(cocotb.RANDOM_SEED * 100 + salt)
+        self.streams = [Stream(s) for s in range(NUM_STREAMS)]
+        self.cycle = 0
+        self.coefs = [[0] * TAPS_MAX for _ in range(COEF_SETS)]
+        self.tap_counts = [0] * COEF_SETS
+        self.errors = []
+        self.last_words = None
+        self.pending = {}
+
+    async def start(self):
+        dut = self.dut
+        cocotb.start_soon(Clock(dut.clk_i, 2, unit="ns").start())
+        dut.rst_ni.value = 0
+        dut.fifo_valid_i.value = 0
+        dut.fifo_word_i.value = 0
+        dut.stream_cfg_i.value = 0
+        dut.stream_run_i.value = 0
+        dut.stream_clear_i.value = 0
+        dut.coef_i.value = 0
+        dut.tap_count_i.value = 0
+        dut.obuf_release_i.value = 0
+        dut.skip_req_i.value = 0
+        for _ in range(3):
+            await FallingEdge(dut.clk_i)
+        dut.rst_ni.value = 1
+        await FallingEdge(dut.clk_i)
+
+    def write_coefs(self):
+        self.pending["coef_i"] = pack_coefs(self.coefs)
+        self.pending["tap_count_i"] = pack_tap_counts(self.tap_counts)
+
+    def random_set(self, coef_set, taps, extreme=False):
+        if extreme:
+            values = [self.rng.choice([COEF_MIN, COEF_MAX]) for _ in range(TAPS_MAX)]
+        else:
+            values = [self.rng.randint(COEF_MIN, COEF_MAX) for _ in range(TAPS_MAX)]
+        self.coefs[coef_set] = values
+        self.tap_counts[coef_set] = taps
+
+    def taps_of(self, stream):
+        return self.coefs[stream.coef_set][:self.tap_counts[stream.coef_set]]
+
+    def write_config(self):
+        cfg = 0
+        for s, stream in enumerate(self.streams):
+            cfg |= pack_cfg(stream.interp, stream.decim, stream.coef_set) << (s * CFG_W)
+        self.pending["stream_cfg_i"] = cfg
+
+    def release_count(self, stream):
+        if stream.held == 0 or self.rng.random() >= stream.release_chance:
+            return 0
+        return min(stream.held, self.rng.randint(1, 3))
+
+    def push(self, stream):
+        if not stream.running or stream.next_word >= len(stream.words):
+            return
+        if stream.push_period:
+            if self.cycle % stream.push_period != stream.push_phase:
+                return
+            if len(stream.fifo) >= FIFO_WORDS:
+                self.errors.append(f"stream {stream.index}: FIFO full at cycle {self.cycle}")
+                return
+        elif self.rng.random() >= stream.push_chance or len(stream.fifo) >= FIFO_WORDS:
+            return
+        stream.fifo.append(stream.words[stream.next_word])
+        stream.next_word += 1
+        stream.fifo_peak = max(stream.fifo_peak, len(stream.fifo))
+
+    async def step(self):
+        dut = self.dut
+        await FallingEdge(dut.clk_i)
+        for name, value in self.pending.items():
+            getattr(dut, name).value = value
+        self.pending = {}
+        valid = 0
+        words = 0
+        release = 0
+        run = 0
+        clear = 0
+        skip = 0
+        for s, stream in enumerate(self.streams):
+            self.push(stream)
+            if stream.fifo:
+                valid |= 1 << s
+                words |= stream.fifo[0] << (s * WORD_W)
+            count = self.release_count(stream)
+            stream.held -= count
+            release |= count << (4 * s)
+            run |= int(stream.running) << s
+            clear |= int(stream.clear) << s
+            skip |= int(stream.skip) << s
+        dut.fifo_valid_i.value = valid
+        if words != self.last_words:
+            dut.fifo_word_i.value = words
+            self.last_words = words
+        dut.obuf_release_i.value = release
+        dut.stream_run_i.value = run
+        dut.stream_clear_i.value = clear
+        dut.skip_req_i.value = skip
+
+        await ReadOnly()
+        ready = int(dut.fifo_ready_o.value)
+        for s, stream in enumerate(self.streams):
+            if (valid >> s) & 1 and (ready >> s) & 1:
+                stream.fifo.popleft()
+        skips = int(dut.skip_done_o.value)
+        for s, stream in enumerate(self.streams):
+            if (skips >> s) & 1:
+                stream.skips.append(self.cycle)
+        if int(dut.u_sched.grant_valid_o.value):
+            granted = self.streams[int(dut.u_sched.grant_stream_o.value)]
+            granted.grants.append(self.cycle)
+            if granted.skip:
+                granted.skip_grants.append(self.cycle)
+        if int(dut.block_valid_o.value):
+            stream_index, count, start, i_sum, q_sum = unpack_block(int(dut.block_o.value))
+            stream = self.streams[stream_index]
+            stream.blocks.append((self.cycle, count, start, i_sum, q_sum))
+            stream.held += count
+            if stream.held > OBUF_DEPTH:
+                self.errors.append(f"stream {stream_index}: {stream.held} outputs held, credit exceeded")
+        self.cycle += 1
+
+    async def run_until(self, done, limit):
+        start = self.cycle
+        while not done():
+            if self.cycle - start > limit:
+                raise AssertionError(f"watchdog: no completion after {limit} cycles")
+            await self.step()
+        assert not self.errors, self.errors[:5]
+
+    def finished(self, streams):
+        return all(len(st.blocks) + len(st.skips) >= st.block_count and st.held == 0 for st in streams)
+
+    def check(self, stream, taps=None):
+        """Put grants and skips in block order and compare every block with the model."""
+        taps = self.taps_of(stream) if taps is None else taps
+        interp = stream.interp
+        events = sorted([(c, "grant") for c in stream.grants] + [(c, "skip") for c in stream.skips])
+        assert len(events) == stream.block_count, \
+            f"stream {stream.index}: {len(events)} blocks for {stream.block_count} expected"
+        assert len(stream.blocks) == len(stream.grants), f"stream {stream.index}: blocks lost"
+        y_i = resample(stream.x_i, taps, interp, stream.decim, stream.block_count * interp)
+        y_q = resample(stream.x_q, taps, interp, stream.decim, stream.block_count * interp)
+        outputs = iter(stream.blocks)
+        compared = 0
+        for block_index, (cycle, kind) in enumerate(events):
+            first_input = block_index * stream.decim
+            if kind == "skip":
+                assert not stream.tags[first_input], f"stream {stream.index}: tagged block {block_index} skipped"
+                continue
+            arrival, count, start, i_sum, q_sum = next(outputs)
+            if cycle in stream.skip_grants:
+                assert stream.tags[first_input], \
+                    f"stream {stream.index}: untagged block {block_index} granted during skip"
+            assert arrival - cycle == LATENCY, \
+                f"stream {stream.index}: block {block_index} took {arrival - cycle} cycles"
+            assert count == interp, f"stream {stream.index}: count {count}, L {interp}"
+            assert start == int(stream.tags[first_input]), \
+                f"stream {stream.index}: block {block_index} start_of_frame {start}"
+            expect_i = y_i[block_index * interp:(block_index + 1) * interp] + [0] * (RATIO_MAX - interp)
+            expect_q = y_q[block_index * interp:(block_index + 1) * interp] + [0] * (RATIO_MAX - interp)
+            assert i_sum == expect_i, \
+                f"stream {stream.index} L{interp} M{stream.decim} T{len(taps)} block {block_index} I: {i_sum} != {expect_i}"
+            assert q_sum == expect_q, \
+                f"stream {stream.index} L{interp} M{stream.decim} T{len(taps)} block {block_index} Q: {q_sum} != {expect_q}"
+            compared += 1
+        return compared
+
+    def random_input(self, samples, tag_every=0):
+        x_i = [self.rng.randint(SAMPLE_MIN, SAMPLE_MAX) for _ in range(samples)]
+        x_q = [self.rng.randint(SAMPLE_MIN, SAMPLE_MAX) for _ in range(samples)]
+        tags = [bool(tag_every) and n % tag_every == 0 for n in range(samples)]
+        return x_i, x_q, tags
+
+    async def clear(self, streams):
+        for stream in streams:
+            stream.running = False
+            stream.clear = True
+        await self.step()
+        # The output buffer is emptied with the clear, as the aligner does
+        for stream in streams:
+            stream.clear = False
+            stream.fifo.clear()
+            stream.held = 0
+        await self.step()
+
+
+def blocks_for(decim, blocks):
+    """Sample count that fills whole words and whole blocks."""
+    unit = LANES * decim // gcd(LANES, decim)
+    return ((blocks * decim + unit - 1) // unit) * unit
+
+
+@cocotb.test()
+async def test_pairs(dut):
+    """Every coprime (L, M) pair, tap counts 1 to 48, random gaps and backpressure."""
+    bench = Bench(dut, 11)
+    await bench.start()
+    rng = bench.rng
+    used_counts = set()
+    pairs = [pair for _ in range(PAIR_PASSES) for pair in COPRIME_PAIRS]
+    full_runs = len(COPRIME_PAIRS)
+    tap_counts = []
+    batch_index = 0
+    compared = 0
+    while pairs:
+        batch, pairs = pairs[:NUM_STREAMS], pairs[NUM_STREAMS:]
+        active = []
+        for s, (interp, decim) in enumerate(batch):
+            if not tap_counts:
+                tap_counts = list(range(1, TAPS_MAX + 1))
+                rng.shuffle(tap_counts)
+            if full_runs:
+                full_runs -= 1
+                taps = TAPS_MAX
+            else:
+                taps = tap_counts.pop()
+            used_counts.add(taps)
+            bench.random_set(s, taps)
+            stream = bench.streams[s]
+            samples = blocks_for(decim, rng.randint(12, 24) + (TAPS_MAX // interp) // decim)
+            frame = decim * rng.randint(3, 9)
+            stream.load(interp, decim, s, *bench.random_input(samples, frame))
+            stream.push_chance = rng.choice([1.0, 0.5, 0.2])
+            stream.release_chance = rng.choice([1.0, 0.6, 0.1])
+            active.append(stream)
+        bench.write_coefs()
+        bench.write_config()
+        await bench.step()
+        for stream in active:
+            stream.running = True
+        await bench.run_until(lambda: bench.finished(active), 20000)
+        for stream in active:
+            compared += bench.check(stream)
+        await bench.clear(active)
+        batch_index += 1
+    dut._log.info("%d blocks compared over %d batches", compared, batch_index)
+    if len(COPRIME_PAIRS) * (PAIR_PASSES - 1) >= TAPS_MAX:
+        assert used_counts == set(range(1, TAPS_MAX + 1)), "tap counts not all covered"
+
+
+
+@cocotb.test()
+async def test_paper_example(dut):
+    """L = 3, M = 5 with 15 taps, one coefficient per path, checked by impulse.
+
+    This is the example of "Polyphase Realisation of Fractional Sample Rate
+    Converters", Section 3.
+    """
+    bench = Bench(dut, 12)
+    await bench.start()
+    interp, decim, taps = 3, 5, 15
+    # Branch table of that example: p_l, the mapped index (l M) mod L, and the
+    # extra delay of 9 high-rate periods, which is three input samples.
+    branch_p = [0, 1, 3]
+    mapped = [0, 2, 1]
+    assert extra_delay(interp, decim) == 9
+    assert [(l * decim) % interp for l in range(interp)] == mapped
+    assert [(l * decim) // interp for l in range(interp)] == branch_p
+    delay_inputs = branch_p[interp - 1]
+    amplitude = 12345
+    weight = -77777
+    for first in (0, NUM_STREAMS):
+        active = []
+        for s in range(NUM_STREAMS):
+            tap = first + s
+            if tap >= taps:
+                continue
+            values = [bench.rng.randint(COEF_MIN, COEF_MAX) for _ in range(TAPS_MAX)]
+            values[:taps] = [0] * taps
+            values[tap] = weight
+            bench.coefs[s] = values
+            bench.tap_counts[s] = taps
+            # Impulse on an input that tap reaches: n0 + p - p_l + floor(k / L) = j M
+            branch = mapped.index(tap % interp)
+            impulse = next(n for n in range(decim, 3 * decim)
+                           if (n + delay_inputs - branch_p[branch] + tap // interp) % decim == 0)
+            block = (impulse + delay_inputs - branch_p[branch] + tap // interp) // decim
+            samples = blocks_for(decim, block + 4)
+            x_i = [0] * samples
+            x_q = [0] * samples
+            x_i[impulse] = amplitude
+            x_q[impulse] = -amplitude
+            stream = bench.streams[s]
+            stream.load(interp, decim, s, x_i, x_q, [False] * samples)
+            stream.expect = (block, branch)
+            active.append(stream)
+        bench.write_coefs()
+        bench.write_config()
+        await bench.step()
+        for stream in active:
+            stream.running = True
+        await bench.run_until(lambda: bench.finished(active), 5000)
+        for stream in active:
+            bench.check(stream)
+            hits = [(b, l, blk[3][l], blk[4][l]) for b, blk in enumerate(stream.blocks)
+                    for l in range(RATIO_MAX) if blk[3][l] or blk[4][l]]
+            block, branch = stream.expect
+            assert hits == [(block, branch, amplitude * weight, -amplitude * weight)], \
+                f"tap {stream.coef_set + first}: impulse response {hits}, expected block {block} output {branch}"
+        await bench.clear(active)
+
+
+@cocotb.test()
+async def test_full_scale(dut):
+    """Full-scale alternating input and extreme coefficients never wrap the sums."""
+    bench = Bench(dut, 13)
+    await bench.start()
+    ratios = [(1, 1), (1, 8), (2, 1), (3, 2), (8, 7), (7, 8), (5, 3), (4, 1)]
+    for c in range(COEF_SETS):
+        bench.coefs[c] = [COEF_MIN if t % 2 == 0 else COEF_MAX for t in range(TAPS_MAX)]
+        bench.tap_counts[c] = TAPS_MAX
+    bench.coefs[1] = [COEF_MIN] * TAPS_MAX
+    bench.write_coefs()
+    active = []
+    for s, (interp, decim) in enumerate(ratios):
+        samples = blocks_for(decim, 24 + TAPS_MAX // decim)
+        x_i = [SAMPLE_MAX if n % 2 == 0 else SAMPLE_MIN for n in range(samples)]
+        x_q = [SAMPLE_MIN] * samples if s == 0 else [SAMPLE_MIN if n % 2 == 0 else SAMPLE_MAX for n in range(samples)]
+        stream = bench.streams[s]
+        stream.load(interp, decim, {0: 1, 1: 0}.get(s, s), x_i, x_q, [False] * samples)
+        active.append(stream)
+    bench.write_config()
+    await bench.step()
+    for stream in active:
+        stream.running = True
+    await bench.run_until(lambda: bench.finished(active), 5000)
+    for stream in active:
+        bench.check(stream)
+    # 48 products of 2**32 need 39 bits, so a narrower sum would have failed above
+    peak = max(abs(v) for blk in bench.streams[0].blocks for v in blk[4][:1])
+    assert peak == TAPS_MAX * (1 << 32), f"peak Q sum {peak}"
+    peak_i = max(abs(v) for st in active for blk in st.blocks for v in blk[3])
+    assert peak_i >= 1 << 37, f"alternating peak {peak_i}"
+
+
+@cocotb.test()
+async def test_full_load(dut):
+    """Eight streams at 3/2 from 122.88 Msps keep the engine busy every cycle."""
+    bench = Bench(dut, 14)
+    await bench.start()
+    interp, decim, cps = 3, 2, 4
+    for c in range(COEF_SETS):
+        bench.random_set(c, TAPS_MAX)
+    bench.write_coefs()
+    active = []
+    blocks = 240
+    for s, stream in enumerate(bench.streams):
+        stream.load(interp, decim, s, *bench.random_input(blocks * decim, 32))
+        # One word of four samples every 16 cycles, half of the streams in step
+        stream.push_period = LANES * cps
+        stream.push_phase = 0 if s < NUM_STREAMS // 2 else LANES * cps // 2
+        stream.release_chance = 1.0
+        active.append(stream)
+    bench.write_config()
+    await bench.step()
+    for stream in active:
+        stream.running = True
+    await bench.run_until(lambda: bench.finished(active), 4000)
+    grants = sorted(c for st in active for c in st.grants)
+    # Steady state: the middle of the run sees a grant on every cycle
+    window = grants[len(grants) // 4: 3 * len(grants) // 4]
+    span = window[-1] - window[0] + 1
+    assert len(window) >= span * 0.98, f"{len(window)} grants in {span} cycles"
+    peak = max(st.fifo_peak for st in active)
+    dut._log.info("%d grants in %d steady cycles, deepest FIFO %d words", len(window), span, peak)
+    assert peak < FIFO_WORDS, f"FIFO reached {peak} words"
+    for stream in active:
+        bench.check(stream)
+
+
+@cocotb.test()
+async def test_skip_clear(dut):
+    """Skip drops untagged blocks without an engine cycle; clear restarts a stream."""
+    bench = Bench(dut, 15)
+    await bench.start()
+    rng = bench.rng
+    for c in range(COEF_SETS):
+        bench.random_set(c, rng.randint(1, TAPS_MAX))
+    bench.write_coefs()
+    ratios = [(3, 2), (1, 4), (5, 7), (8, 3)]
+    active = []
+    for s, (interp, decim) in enumerate(ratios):
+        samples = blocks_for(decim, 60)
+        stream = bench.streams[s]
+        stream.load(interp, decim, s, *bench.random_input(samples, decim * 16))
+        stream.push_chance = 0.7
+        active.append(stream)
+    bench.write_config()
+    await bench.step()
+    for stream in active:
+        stream.running = True
+    start = bench.cycle
+    while not bench.finished(active):
+        if bench.cycle - start > 8000:
+            raise AssertionError("watchdog: skip run did not finish")
+        phase = (bench.cycle - start) // 40
+        for s, stream in enumerate(active):
+            stream.skip = (phase + s) % 3 == 0
+        await bench.step()
+    assert not bench.errors, bench.errors[:5]
+    for stream in active:
+        stream.skip = False
+        assert stream.skips, f"stream {stream.index} never skipped"
+        bench.check(stream)
+    assert any(st.skip_grants for st in active), "no tagged block met a skip request"
+
+    # Clear with blocks in flight, then restart with a new ratio and fresh history
+    stream = bench.streams[0]
+    stream.load(2, 3, 0, *bench.random_input(blocks_for(3, 40), 0))
+    bench.write_config()
+    await bench.step()
+    stream.running = True
+    while len(stream.grants) < 5 or stream.grants[-1] != bench.cycle - 2:
+        if bench.cycle > start + 20000:
+            raise AssertionError("watchdog: no grant before clear")
+        await bench.step()
+    in_flight = len(stream.grants) - len(stream.blocks)
+    assert in_flight > 0, "no block in flight at the clear"
+    cleared_at = bench.cycle
+    await bench.clear([stream])
+    for _ in range(2 * LATENCY):
+        await bench.step()
+    late = [b for b in stream.blocks if b[0] > cleared_at]
+    assert not late, f"{len(late)} blocks left after clear"
+    stream.load(7, 4, 2, *bench.random_input(blocks_for(4, 30), 8))
+    bench.write_config()
+    await bench.step()
+    stream.running = True
+    await bench.run_until(lambda: bench.finished([stream]), 5000)
+    bench.check(stream)

@@ -1,0 +1,136 @@
+// Rational polyphase resampler of the eight radio-side streams
+//
+// Every stream stages its FIFO words into a sample history of its own. Once M
+// new samples have entered, the stream asks for an engine cycle, and a
+// round-robin scheduler grants one stream per cycle while its output buffer
+// has room for L more outputs. The engine returns the block of L exact sums
+// five cycles after the grant (bby_src_engine LATENCY).
+
+// The history line and the engine datapath carry no reset
+// verilator lint_off SYNCASYNCNET
+module bby_src
+  import bby_pkg::*;
+(
+    input  logic                                         clk_i,
+    input  logic                                         rst_ni,
+    input  logic         [NUM_STREAMS-1:0]               fifo_valid_i,
+    input  sample_word_t [NUM_STREAMS-1:0]               fifo_word_i,
+    output logic         [NUM_STREAMS-1:0]               fifo_ready_o,
+    input  stream_cfg_t  [NUM_STREAMS-1:0]               stream_cfg_i,
+    input  logic         [NUM_STREAMS-1:0]               stream_run_i,
+    input  logic         [NUM_STREAMS-1:0]               stream_clear_i,
+    input  coef_t        [  COEF_SETS-1:0][TAPS_MAX-1:0] coef_i,
+    input  logic         [  COEF_SETS-1:0][     TAP_W:0] tap_count_i,
+    output logic                                         block_valid_o,
+    output block_out_t                                   block_o,
+    input  logic         [NUM_STREAMS-1:0][ RATIO_W-1:0] obuf_release_i,
+    input  logic         [NUM_STREAMS-1:0]               skip_req_i,
+    output logic         [NUM_STREAMS-1:0]               skip_done_o
+);
+
+  // History of 48 taps at L = 1 behind the M - 1 newer inputs of a block
+  localparam int unsigned WINDOW = TAPS_MAX + RATIO_MAX - 1;
+
+  ratio_t [NUM_STREAMS-1:0] interp;
+  ratio_t [NUM_STREAMS-1:0] decim;
+  logic [NUM_STREAMS-1:0][COEF_SET_W-1:0] coef_set;
+  logic [NUM_STREAMS-1:0] request;
+  logic [NUM_STREAMS-1:0] start_tag;
+  logic [NUM_STREAMS-1:0] grant;
+  logic grant_valid;
+  stream_t grant_stream;
+  sample_t [NUM_STREAMS-1:0][WINDOW-1:0] window_i;
+  sample_t [NUM_STREAMS-1:0][WINDOW-1:0] window_q;
+  logic [NUM_STREAMS-1:0][$clog2(WINDOW+1)-1:0] fill;
+
+  always_comb begin
+    for (int s = 0; s < NUM_STREAMS; s++) begin
+      interp[s]   = stream_cfg_i[s].interp;
+      decim[s]    = stream_cfg_i[s].decim;
+      coef_set[s] = stream_cfg_i[s].coef_set;
+    end
+  end
+
+  // Staging and history
+  for (genvar s = 0; s < NUM_STREAMS; s++) begin : g_stream
+    bby_src_history #(
+        .WINDOW(WINDOW)
+    ) u_history (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .run_i       (stream_run_i[s]),
+        .clear_i     (stream_clear_i[s]),
+        .decim_i     (decim[s]),
+        .fifo_valid_i(fifo_valid_i[s]),
+        .fifo_word_i (fifo_word_i[s]),
+        .fifo_ready_o(fifo_ready_o[s]),
+        .skip_req_i  (skip_req_i[s]),
+        .skip_done_o (skip_done_o[s]),
+        .request_o   (request[s]),
+        .start_tag_o (start_tag[s]),
+        .grant_i     (grant[s]),
+        .window_i_o  (window_i[s]),
+        .window_q_o  (window_q[s]),
+        .fill_o      (fill[s])
+    );
+  end
+
+  // Scheduler
+  bby_src_sched u_sched (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .request_i     (request),
+      .interp_i      (interp),
+      .clear_i       (stream_clear_i),
+      .release_i     (obuf_release_i),
+      .grant_o       (grant),
+      .grant_valid_o (grant_valid),
+      .grant_stream_o(grant_stream)
+  );
+
+  // Engine
+  bby_src_engine #(
+      .WINDOW(WINDOW)
+  ) u_engine (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .grant_valid_i (grant_valid),
+      .grant_stream_i(grant_stream),
+      .start_tag_i   (start_tag),
+      .interp_i      (interp),
+      .decim_i       (decim),
+      .coef_set_i    (coef_set),
+      .window_i_i    (window_i),
+      .window_q_i    (window_q),
+      .fill_i        (fill),
+      .coef_i        (coef_i),
+      .tap_count_i   (tap_count_i),
+      .clear_i       (stream_clear_i),
+      .block_valid_o (block_valid_o),
+      .block_o       (block_o)
+  );
+
+  // Assertions
+`ifndef SYNTHESIS
+  property p_grant_matches;
+    @(posedge clk_i) disable iff (!rst_ni)
+      grant_valid == (grant != '0) && (!grant_valid || grant[grant_stream]);
+  endproperty
+  assert property (p_grant_matches)
+  else $error("src: grant vector and granted stream disagree");
+
+  property p_skip_no_grant;
+    @(posedge clk_i) disable iff (!rst_ni) (skip_done_o & grant) == '0;
+  endproperty
+  assert property (p_skip_no_grant)
+  else $error("src: block both skipped and granted");
+
+  property p_block_count;
+    @(posedge clk_i) disable iff (!rst_ni)
+      block_valid_o |-> block_o.count >= ratio_t'(1) && block_o.count <= ratio_t'(RATIO_MAX);
+  endproperty
+  assert property (p_block_count)
+  else $error("src: block with an output count outside 1 to %0d", RATIO_MAX);
+`endif
+
+endmodule
