@@ -79,6 +79,7 @@ package bby_pkg;
   localparam int unsigned K_W = 6;
   localparam int unsigned OBUF_DEPTH = 32;
   localparam int unsigned HISTORY_DEPTH = 64;
+  localparam int unsigned SRC_LATENCY = 5;
   localparam int unsigned CDC_FIFO_WORDS = 16;
 
   // Counters

@@ -34,7 +34,7 @@ module bby_src_engine
 );
 
   // Grant to block_valid_o, in cycles
-  localparam int unsigned LATENCY = 5;
+  localparam int unsigned LATENCY = SRC_LATENCY;
 
   localparam int unsigned SLOTS = TAPS_MAX;
   localparam int unsigned PAIRS = RATIO_MAX * RATIO_MAX;

@@ -1,0 +1,216 @@
+Clock domain crossing
+=====================
+
+The packet side runs on ``clk_pkt_i`` (600 MHz) and the radio side on
+``clk_radio_i`` (491.52 MHz). The two clocks are asynchronous, and every
+signal that passes between them goes through ``bby_cdc``. We use three kinds
+of crossing only: a Gray-coded count that moves by one step per source cycle,
+a value held stable by a request and acknowledge handshake, and a
+quasi-static value that only changes while its consumer ignores it. Single
+bits pass through ``bby_sync_bit`` and resets through ``bby_sync_reset``.
+Data synchronizers have three stages and peer-reset synchronizers two, for a
+reason explained under Resets.
+
+Normal operation
+----------------
+
+Samples
+~~~~~~~
+
+Each stream has its own asynchronous FIFO (``bby_cdc_fifo``) of 16 words of
+``sample_word_t``. The write pointer is kept in binary and Gray form on the
+packet side, and the Gray form is synchronized to the radio side, and the
+same is done for the read pointer in the other direction. The storage is a
+flop array written on the packet clock. The radio side reads the word at its
+read pointer directly, which is safe because a word is only read after its
+write pointer step has been synchronized, three radio cycles or more after
+the write.
+
+The packet side sees ``fifo_free_o``, the free words computed from its own
+pointer and the synchronized read pointer. The count is registered from the
+pointer after the current write, so it already covers every write of earlier
+cycles. Because the read pointer arrives late, the count can be lower than
+the truth but never higher.
+
+The radio side sees the oldest word on ``fifo_rd_word_o`` whenever
+``fifo_rd_valid_o`` is high and takes it with ``fifo_rd_ready_i``. A word
+written on packet cycle n is visible about three to four radio cycles later.
+A flush (``fifo_flush_i``) walks the read pointer up to the synchronized
+write pointer one word per cycle, with ``fifo_rd_valid_o`` held low. We avoid
+a jump of the read pointer because a jump changes several Gray bits at once,
+and the packet side could then see a pointer that never existed. A full FIFO
+is therefore flushed in 16 cycles. The aligner keeps the flush high for its
+whole stop sequence and while a stream is stopped, so this is never the
+limit.
+
+Time
+~~~~
+
+The radio cycle counter of ``bby_timebase`` is turned into Gray code in a
+radio register and synchronized to the packet side, where it is converted
+back to binary and registered as ``time_now_o``. The count steps by exactly
+one per radio cycle, so only one bit moves at a time. The packet side view
+lags the radio counter by 1 to 8 radio cycles. In simulation with random
+clock phases it stayed at 3 to 4 cycles.
+
+Frame epochs
+~~~~~~~~~~~~
+
+``bby_timebase`` raises ``frame_start_o`` one cycle after the cycle in which
+``frame_pulse_i`` was high, with the new frame number and period on its
+outputs. The epoch of a frame is the pulse cycle itself, so the crossing keeps
+the cycle count and ToD of the previous cycle in registers and captures
+those at frame start. For example, a pulse on radio cycle 1000 gives
+``frame_start_o`` on cycle 1001 and an epoch of 1000, with the ToD that was
+on ``tod_sec_i`` and ``tod_nsec_i`` during cycle 1000.
+
+The captured frame, epoch, period and ToD cross together in one handshake
+(``bby_cdc_hold``). The source keeps the newest value and sends it once the
+previous transfer has been acknowledged, so a quick run of frame starts ends
+with the latest one on the packet side. A transfer takes about eight packet
+cycles.
+
+Period and frame load
+~~~~~~~~~~~~~~~~~~~~~
+
+A pulse on ``period_update_i`` or ``frame_load_update_i`` copies the value
+into a register of the crossing, which then sends it with its own handshake.
+The radio side receives it as a one-cycle ``period_radio_valid_o`` or
+``frame_load_radio_valid_o``. ``update_busy_o`` is high from the cycle after
+the update pulse until the acknowledge has returned, about eight packet
+cycles. The current ``FRAME_PERIOD`` is sent again by itself whenever the
+crossing comes back from either reset, so the radio side never keeps a period
+that the registers no longer hold.
+
+Run levels and events
+~~~~~~~~~~~~~~~~~~~~~
+
+Each stream's run level goes to the radio side, and its acknowledge comes
+back, through a two-stage ``bby_sync_bit``. Both are levels that change
+rarely, and the stream control waits for the acknowledge before it relies on
+the other side.
+
+Radio events (``radio_event_t`` per stream) are pulses of at most one per
+kind and cycle. Each of the 32 event bits drives a three-bit running count on
+the radio side, stored in Gray code, which steps by at most one per radio
+cycle. The packet side follows each count by one step per packet cycle and
+pulses ``radio_event_o`` once per step. The packet clock is the faster one,
+so the follower never falls more than one step behind, and an assertion
+checks exactly that.
+
+Crossing paths
+--------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Direction
+     - Width
+     - Kind
+     - Reason it is safe
+   * - FIFO write pointer
+     - pkt to radio
+     - 5 per stream
+     - Gray
+     - Moves by one word per packet cycle or returns to zero while the radio side is blocked
+   * - FIFO read pointer
+     - radio to pkt
+     - 5 per stream
+     - Gray
+     - Moves by one word per radio cycle, also during a flush, or returns to zero while the packet side is blocked
+   * - FIFO storage
+     - pkt to radio
+     - 132 x 16 per stream
+     - Held
+     - A word is read only after its write pointer step has been synchronized, and is not written again before the read pointer step has come back
+   * - Radio cycle count
+     - radio to pkt
+     - 40
+     - Gray
+     - Steps by one per radio cycle
+   * - Epoch, period and ToD
+     - radio to pkt
+     - 160
+     - Handshake
+     - Held in the source register from request until the acknowledge returns
+   * - Period
+     - pkt to radio
+     - 24
+     - Handshake
+     - Held in the source register from request until the acknowledge returns
+   * - Frame load
+     - pkt to radio
+     - 16
+     - Handshake
+     - Held in the source register from request until the acknowledge returns
+   * - Request and acknowledge toggles
+     - both
+     - 1 each
+     - Bit
+     - Single bits, three-stage synchronizers
+   * - Run level, run acknowledge
+     - both
+     - 1 per stream
+     - Bit
+     - Single levels, two-stage synchronizers
+   * - Radio events
+     - radio to pkt
+     - 3 per event bit
+     - Gray
+     - Steps by at most one per radio cycle, and the faster packet clock keeps up
+   * - Peer reset
+     - both
+     - 1 each
+     - Bit
+     - Single levels, held for eight cycles beyond the reset itself
+   * - Stream configuration
+     - pkt to radio
+     - 127 per stream
+     - Quasi-static
+     - Writes are refused unless the stream is stopped, and the aligner captures it when the synchronized run level rises
+   * - Coefficients and tap counts
+     - pkt to radio
+     - 18 x 48 x 8
+     - Quasi-static
+     - Writes are refused while a stream that uses the set is not stopped
+
+The Gray buses and the FIFO storage need a maximum delay constraint of one
+destination clock period, with clock skew excluded, so that the bits of one
+value arrive within a cycle of each other. All other crossings only need
+their synchronizer input flop excluded from timing. The quasi-static
+configuration paths can be treated as false paths.
+
+Resets
+------
+
+Each domain resets its own flops asynchronously, and learns of the other
+domain's reset through a two-stage synchronizer (``radio_in_reset_o`` on the
+packet side, ``pkt_in_reset_o`` on the radio side). A side that sees its peer
+in reset first blocks its FIFO access and its valid strobes, and then returns
+its half of every crossing to idle on its own clock. The free counts read
+zero, the FIFO pointers go to zero, handshakes drop their request or
+acknowledge and forget pending values, and the event followers clear their
+counts. Nothing is cleared asynchronously by the peer's reset. We do it this
+way because an asynchronous clear of flops that feed running logic in the
+other domain lets some flops see the old value and some the new, so a FIFO
+word can be lost or freed twice.
+
+Three details make this safe:
+
+* A reset announcement is stretched to eight cycles beyond the reset itself
+  (``bby_sync_reset`` with eight stages, ``SETTLE_STAGES``). The peer
+  therefore always sees it, even for a reset pulse shorter than one of its
+  clock cycles, and the resetting side stays blocked until the peer has
+  cleared its half and the result has travelled back through the
+  synchronizers.
+* Data synchronizers have three stages and the peer-reset synchronizers two.
+  When a reset disturbs a Gray pointer or a request toggle, the peer learns of
+  the reset no later than it sees the disturbed value, so it never acts on it.
+* While the radio side is away, the packet side holds ``time_now_o`` and the
+  last epoch. The first pulse after the radio reset replaces the epoch.
+
+After a radio reset the packet side sends the current period again, and a
+frame load that was still on its way is lost. After a packet reset the radio
+side keeps its time base running and receives the period again once the
+packet side is back.

@@ -1,0 +1,360 @@
+"""Testbench pieces for the aligner: field packing, a resampler stand-in and the output checker."""
+
+import random
+
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, RisingEdge
+
+import resampler as model
+
+NUM_STREAMS = 8
+RATIO_MAX = 8
+ACC_W = 40
+ACC_MASK = (1 << ACC_W) - 1
+SAMPLE_W = 16
+RATIO_W = 4
+OBUF_DEPTH = 32
+D_ALIGN = 64
+SRC_LATENCY = 5
+CPS = {0: 4, 1: 8, 2: 16}
+CFG_FIELDS = ("rate", 2), ("packing", 2), ("interp", 4), ("decim", 4), ("coef_set", 3), \
+    ("delay_drop", 6), ("early", 24), ("late", 24), ("ta", 24), ("arm", 16), ("gain", 18)
+CFG_W = sum(w for _, w in CFG_FIELDS)
+EVENT_LAST_GUARD, EVENT_SATURATED, EVENT_ALIGN_ERROR, EVENT_ARM_MISSED = range(4)
+CLOCK_PS = 2034
+
+
+def to_signed(value, width):
+    value &= (1 << width) - 1
+    return value - (1 << width) if value >> (width - 1) else value
+
+
+def pack_cfg(cfg):
+    value = 0
+    for name, width in CFG_FIELDS:
+        value = (value << width) | (cfg.get(name, 0) & ((1 << width) - 1))
+    return value
+
+
+def pack_block(stream, count, tag, i_sums, q_sums):
+    value = (stream << (RATIO_W + 1)) | (count << 1) | int(tag)
+    for sums in (i_sums, q_sums):
+        for lane in reversed(range(RATIO_MAX)):
+            word = sums[lane] if lane < len(sums) else 0
+            value = (value << ACC_W) | (word & ACC_MASK)
+    return value
+
+
+class StreamSource:
+    """One stream of the resampler stand-in: its y sequence cut into blocks of L."""
+
+    def __init__(self, index, rate, interp, decim, delay_drop, ta, gain, arm, y_i, y_q, period,
+                 lead=None):
+        self.index = index
+        self.rate = rate
+        self.interp = interp
+        self.decim = decim
+        self.delay_drop = delay_drop
+        self.ta = ta
+        self.gain = gain
+        self.arm = arm
+        self.y_i = y_i
+        self.y_q = y_q
+        self.period = period
+        self.cps = CPS[rate]
+        self.cadence = decim * self.cps
+        assert period % self.cadence == 0
+        self.n_out = period * interp // self.cadence
+        self.blocks_per_frame = self.n_out // interp
+        self.lead = lead
+        self.hold_until = {}
+        self.reset()
+
+    def reset(self):
+        self.block = 0
+        self.outstanding = 0
+        self.next_action = 0
+        self.skipped = 0
+        self.granted = 0
+
+    def cfg(self):
+        return {"rate": self.rate, "interp": self.interp, "decim": self.decim,
+                "delay_drop": self.delay_drop, "ta": self.ta, "arm": self.arm, "gain": self.gain}
+
+    def tagged(self, block):
+        return block % self.blocks_per_frame == 0
+
+    def block_sums(self, block):
+        first = block * self.interp
+        return self.y_i[first:first + self.interp], self.y_q[first:first + self.interp]
+
+    def available(self, cycle, timing):
+        """Inputs of a block arrive a fixed lead ahead of their air time, judged on the latest pulse."""
+        if cycle < self.hold_until.get(self.block, 0):
+            return False
+        if self.block * self.interp + self.interp > len(self.y_i):
+            return False
+        if self.lead is None:
+            return True
+        frame_offset, within = divmod(self.block, self.blocks_per_frame)
+        air = timing.frame_air(self.arm + frame_offset)
+        if air is None:
+            return False
+        air += within * self.cadence + self.ta
+        return cycle >= air - self.lead
+
+
+class PulseTiming:
+    """Frame pulses as the testbench drives them, and the epoch view the stand-in uses."""
+
+    def __init__(self):
+        self.pulses = {}
+        self.latest = None
+
+    def add(self, frame, cycle):
+        self.pulses[frame] = cycle
+        self.latest = (frame, cycle)
+
+    def frame_air(self, frame):
+        if self.latest is None:
+            return None
+        last_frame, last_cycle = self.latest
+        period = self.period
+        return last_cycle + (frame - last_frame) * period
+
+
+class AlignBench:
+    """Clock, reset, pulses, resampler stand-in and output capture around tb_align."""
+
+    def __init__(self, dut, seed, period):
+        self.dut = dut
+        self.rng = random.Random(seed)
+        self.period = period
+        self.streams = {}
+        self.timing = PulseTiming()
+        self.timing.period = period
+        self.cycle = 0
+        self.frame = 0xFFFF
+        self.pipe = []
+        self.round_robin = 0
+        self.strobes = {s: [] for s in range(NUM_STREAMS)}
+        self.events = {s: [[] for _ in range(4)] for s in range(NUM_STREAMS)}
+        self.run = 0
+        self.pulse_at = set()
+        self.pkt_reset_cycles = set()
+        self.max_cycles = 0
+        self.violations = []
+        self.release_total = {s: 0 for s in range(NUM_STREAMS)}
+        self.driven = {}
+        self.handles = {}
+
+    def drive(self, name, value):
+        """Write an input only when it changes, handle writes dominate the run time."""
+        if self.driven.get(name) != value:
+            self.driven[name] = value
+            self.handle(name).value = value
+
+    def read(self, name):
+        return int(self.handle(name).value)
+
+    def handle(self, name):
+        if name not in self.handles:
+            self.handles[name] = getattr(self.dut, name)
+        return self.handles[name]
+
+    async def start(self):
+        dut = self.dut
+        Clock(dut.clk_i, CLOCK_PS, unit="ps").start()
+        dut.rst_ni.value = 0
+        dut.pkt_in_reset_i.value = 0
+        dut.frame_pulse_i.value = 0
+        dut.period_i.value = 0
+        dut.period_valid_i.value = 0
+        dut.stream_cfg_i.value = 0
+        dut.run_i.value = 0
+        dut.block_valid_i.value = 0
+        dut.block_i.value = 0
+        dut.skip_done_i.value = 0
+        for _ in range(3):
+            await RisingEdge(dut.clk_i)
+        dut.rst_ni.value = 1
+        await FallingEdge(dut.clk_i)
+        dut.period_i.value = self.period
+        dut.period_valid_i.value = 1
+        await FallingEdge(dut.clk_i)
+        dut.period_valid_i.value = 0
+        self.driven = {"pkt_in_reset_i": 0, "frame_pulse_i": 0, "stream_cfg_i": 0, "run_i": 0,
+                       "block_valid_i": 0, "block_i": 0, "skip_done_i": 0}
+        self.cycle = self.read("cycle_o")
+
+    def add_stream(self, source):
+        self.streams[source.index] = source
+
+    def write_cfg(self):
+        value = 0
+        for s in reversed(range(NUM_STREAMS)):
+            cfg = self.streams[s].cfg() if s in self.streams else {"interp": 1, "decim": 1}
+            value = (value << CFG_W) | pack_cfg(cfg)
+        self.drive("stream_cfg_i", value)
+
+    def set_run(self, stream, level):
+        if level:
+            self.run |= 1 << stream
+        else:
+            self.run &= ~(1 << stream)
+        self.drive("run_i", self.run)
+
+    async def step(self):
+        """One cycle: sample outputs at the falling edge, then drive the next inputs."""
+        dut = self.dut
+        await FallingEdge(dut.clk_i)
+        self.cycle = self.read("cycle_o")
+        if self.max_cycles and self.cycle > self.max_cycles:
+            raise AssertionError(f"watchdog: cycle {self.cycle} passed the budget {self.max_cycles}")
+        self.frame = self.read("frame_o")
+        self._capture()
+        self._source()
+        self.drive("frame_pulse_i", int(self.cycle in self.pulse_at))
+        self.drive("pkt_in_reset_i", int(self.cycle in self.pkt_reset_cycles))
+
+    async def run_until(self, cycle):
+        while self.cycle < cycle:
+            await self.step()
+            if self.cycle in self.pulse_at:
+                frame = (self.frame + 1) & 0xFFFF
+                self.timing.add(frame, self.cycle)
+
+    def _capture(self):
+        dut = self.dut
+        valid = self.read("duc_valid_o")
+        events = self.read("event_o")
+        if self.driven.get("pkt_in_reset_i") and valid:
+            self.violations.append(f"strobe {valid:#x} at cycle {self.cycle} during packet reset")
+        if valid:
+            i_all = int(dut.duc_i_o.value)
+            q_all = int(dut.duc_q_o.value)
+            for s in range(NUM_STREAMS):
+                if valid >> s & 1:
+                    i_val = to_signed(i_all >> (SAMPLE_W * s), SAMPLE_W)
+                    q_val = to_signed(q_all >> (SAMPLE_W * s), SAMPLE_W)
+                    guard = bool(events >> (4 * s + EVENT_LAST_GUARD) & 1)
+                    sat = bool(events >> (4 * s + EVENT_SATURATED) & 1)
+                    self.strobes[s].append((self.cycle, i_val, q_val, guard, sat))
+        if events:
+            for s in range(NUM_STREAMS):
+                for kind in range(4):
+                    if events >> (4 * s + kind) & 1:
+                        self.events[s][kind].append(self.cycle)
+
+    def _source(self):
+        release = self.read("obuf_release_o")
+        skip_req = self.read("skip_req_o")
+        src_run = self.read("src_run_o")
+        src_clear = self.read("src_clear_o")
+        skip_done = 0
+        candidates = []
+        for s, src in self.streams.items():
+            released = (release >> (RATIO_W * s)) & ((1 << RATIO_W) - 1)
+            self.release_total[s] += released
+            if src_clear >> s & 1:
+                src.reset()
+                continue
+            src.outstanding -= released
+            if src.outstanding < 0:
+                self.violations.append(f"stream {s}: more released than granted at {self.cycle}")
+            if not (src_run >> s & 1) or self.cycle < src.next_action:
+                continue
+            if not src.available(self.cycle, self.timing):
+                continue
+            if skip_req >> s & 1 and not src.tagged(src.block):
+                skip_done |= 1 << s
+                src.block += 1
+                src.skipped += 1
+                src.next_action = self.cycle + src.decim
+                continue
+            if src.outstanding + src.interp <= OBUF_DEPTH:
+                candidates.append(s)
+        grant = None
+        for offset in range(NUM_STREAMS):
+            s = (self.round_robin + offset) % NUM_STREAMS
+            if s in candidates:
+                grant = s
+                break
+        if grant is not None:
+            src = self.streams[grant]
+            self.round_robin = (grant + 1) % NUM_STREAMS
+            i_sums, q_sums = src.block_sums(src.block)
+            word = pack_block(grant, src.interp, src.tagged(src.block), i_sums, q_sums)
+            self.pipe.append((self.cycle + SRC_LATENCY, word))
+            src.outstanding += src.interp
+            src.block += 1
+            src.granted += 1
+            src.next_action = self.cycle + src.decim
+        self.drive("skip_done_i", skip_done)
+        if self.pipe and self.pipe[0][0] == self.cycle:
+            self.drive("block_valid_i", 1)
+            self.drive("block_i", self.pipe.pop(0)[1])
+        else:
+            self.drive("block_valid_i", 0)
+
+    # Expected outputs
+
+    def expected(self, stream, frames):
+        """Strobe cycle -> (i, q, saturated) for every frame of the list, from the pulses seen."""
+        src = self.streams[stream]
+        result = {}
+        for frame in frames:
+            pulse = self.timing.pulses[frame]
+            start = pulse + src.ta + D_ALIGN
+            stop = start + self.period
+            following = self.timing.pulses.get(frame + 1)
+            if following is not None:
+                stop = min(stop, following + src.ta + D_ALIGN)
+            base = (frame - src.arm) * src.n_out + src.delay_drop
+            for k in range(src.n_out):
+                cycle = start + model.output_offset(k, src.interp, src.decim, src.cps)
+                if cycle >= stop:
+                    break
+                i_val, i_sat = model.align(src.y_i[base + k], src.gain)
+                q_val, q_sat = model.align(src.y_q[base + k], src.gain)
+                result[cycle] = (i_val, q_val, i_sat or q_sat, frame, k)
+        return result
+
+    def check_stream(self, stream, frames, first_cycle, last_cycle, exact_after=None, log=None):
+        """Compare strobes in [first_cycle, last_cycle] with the model.
+
+        Strobe cycles must match exactly. A strobe flagged last guard must carry zeros, and after
+        exact_after every strobe must carry its model value. Returns the number of guard zeros.
+        """
+        want = self.expected(stream, frames)
+        seen = [t for t in self.strobes[stream] if first_cycle <= t[0] <= last_cycle]
+        want_cycles = sorted(c for c in want if first_cycle <= c <= last_cycle)
+        seen_cycles = [t[0] for t in seen]
+        errors = []
+        if seen_cycles != want_cycles:
+            missing = sorted(set(want_cycles) - set(seen_cycles))[:5]
+            extra = sorted(set(seen_cycles) - set(want_cycles))[:5]
+            errors.append(f"stream {stream}: strobe cycles differ, missing {missing}, extra {extra},"
+                          f" seen {len(seen_cycles)} want {len(want_cycles)}")
+        guards = 0
+        for cycle, i_val, q_val, guard, sat in seen:
+            if cycle not in want:
+                continue
+            w_i, w_q, w_sat, frame, k = want[cycle]
+            if guard:
+                guards += 1
+                if (i_val, q_val) != (0, 0):
+                    errors.append(f"stream {stream}: guard strobe at {cycle} carries {i_val},{q_val}")
+                if exact_after is not None and cycle > exact_after:
+                    errors.append(f"stream {stream}: guard zero at {cycle} after {exact_after}")
+                continue
+            if (i_val, q_val) != (w_i, w_q):
+                errors.append(f"stream {stream}: frame {frame} output {k} at {cycle} is"
+                              f" {i_val},{q_val}, model {w_i},{w_q}")
+            elif sat != w_sat:
+                errors.append(f"stream {stream}: saturation flag at {cycle} is {sat}")
+        if log is not None:
+            for line in errors[:10]:
+                log.error(line)
+        assert not errors, f"{len(errors)} mismatches on stream {stream}, first: {errors[0]}"
+        return guards

@@ -1,0 +1,8 @@
+../../../rtl/bby_pkg.sv
+../../../rtl/bby_sync_bit.sv
+../../../rtl/bby_sync_reset.sv
+../../../rtl/bby_timebase.sv
+../../../rtl/bby_align_gain.sv
+../../../rtl/bby_align_stream.sv
+../../../rtl/bby_align.sv
+tb_align.sv

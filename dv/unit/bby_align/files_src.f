@@ -1,0 +1,12 @@
+../../../rtl/bby_pkg.sv
+../../../rtl/bby_sync_bit.sv
+../../../rtl/bby_sync_reset.sv
+../../../rtl/bby_timebase.sv
+../../../rtl/bby_src_history.sv
+../../../rtl/bby_src_sched.sv
+../../../rtl/bby_src_engine.sv
+../../../rtl/bby_src.sv
+../../../rtl/bby_align_gain.sv
+../../../rtl/bby_align_stream.sv
+../../../rtl/bby_align.sv
+tb_radio.sv

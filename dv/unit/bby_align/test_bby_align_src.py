@@ -1,0 +1,168 @@
+"""Aligner behind the real resampler, fed sample words as the FIFOs would deliver them."""
+
+import random
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, RisingEdge
+
+import resampler as model
+from align_harness import (CLOCK_PS, CPS, D_ALIGN, EVENT_ALIGN_ERROR, EVENT_LAST_GUARD,
+                           NUM_STREAMS, AlignBench, StreamSource)
+
+FIRST_PULSE = 200
+LANES = 4
+SAMPLE_MASK = 0xFFFF
+COEF_W = 18
+TAPS_MAX = 48
+TAP_COUNT_W = 7
+
+
+class FedStream(StreamSource):
+    """A stream's input samples in FIFO words, with the model outputs for checking."""
+
+    def __init__(self, rng, index, rate, interp, decim, delay_drop, ta, taps, period, frames,
+                 gain=0x20000, arm=2):
+        cps = CPS[rate]
+        n_in = period // cps
+        count_in = (frames + 2) * n_in
+        x_i = [rng.randint(-30000, 30000) for _ in range(count_in)]
+        x_q = [rng.randint(-30000, 30000) for _ in range(count_in)]
+        n_out = period * interp // (decim * cps)
+        count_out = (frames + 1) * n_out + delay_drop
+        y_i = [int(v) for v in model.upfirdn_int64(taps, x_i, interp, decim, count_out)]
+        y_q = [int(v) for v in model.upfirdn_int64(taps, x_q, interp, decim, count_out)]
+        super().__init__(index, rate, interp, decim, delay_drop, ta, gain, arm, y_i, y_q, period)
+        self.coef_set = index
+        self.taps = taps
+        self.words = []
+        for first in range(0, count_in, LANES):
+            tags = 0
+            lanes_i = 0
+            lanes_q = 0
+            for lane in range(LANES):
+                n = first + lane
+                if n % n_in == 0:
+                    tags |= 1 << lane
+                lanes_i |= (x_i[n] & SAMPLE_MASK) << (16 * lane)
+                lanes_q |= (x_q[n] & SAMPLE_MASK) << (16 * lane)
+            self.words.append((tags << 128) | (lanes_i << 64) | lanes_q)
+        self.next_word = 0
+
+    def cfg(self):
+        return dict(super().cfg(), coef_set=self.coef_set)
+
+
+class RadioBench(AlignBench):
+    """The aligner bench with the resampler in place of the stand-in."""
+
+    async def start(self):
+        dut = self.dut
+        Clock(dut.clk_i, CLOCK_PS, unit="ps").start()
+        for name in ("pkt_in_reset_i", "frame_pulse_i", "period_i", "period_valid_i",
+                     "stream_cfg_i", "run_i", "fifo_valid_i", "fifo_word_i"):
+            getattr(dut, name).value = 0
+        coef = 0
+        counts = 0
+        for c in reversed(range(NUM_STREAMS)):
+            taps = self.streams[c].taps if c in self.streams else []
+            counts = (counts << TAP_COUNT_W) | len(taps)
+            for t in reversed(range(TAPS_MAX)):
+                coef = (coef << COEF_W) | ((taps[t] if t < len(taps) else 0) & ((1 << COEF_W) - 1))
+        dut.coef_i.value = coef
+        dut.tap_count_i.value = counts
+        dut.rst_ni.value = 0
+        for _ in range(3):
+            await RisingEdge(dut.clk_i)
+        dut.rst_ni.value = 1
+        await FallingEdge(dut.clk_i)
+        dut.period_i.value = self.period
+        dut.period_valid_i.value = 1
+        await FallingEdge(dut.clk_i)
+        dut.period_valid_i.value = 0
+        self.driven = {"pkt_in_reset_i": 0, "frame_pulse_i": 0, "stream_cfg_i": 0, "run_i": 0,
+                       "fifo_valid_i": 0, "fifo_word_i": 0}
+        self.skips = {s: 0 for s in range(NUM_STREAMS)}
+        self.ready_before = 0
+        self.cycle = self.read("cycle_o")
+
+    def _source(self):
+        # A word was taken at the edge that began this cycle if it was offered and ready
+        # in the cycle before. Ready only depends on resampler and aligner registers.
+        taken = self.driven["fifo_valid_i"] & self.ready_before
+        self.ready_before = self.read("fifo_ready_o")
+        skips = self.read("skip_done_o")
+        word_all = self.driven["fifo_word_i"]
+        width = 4 + 128
+        for s, src in self.streams.items():
+            self.skips[s] += skips >> s & 1
+            if taken >> s & 1:
+                src.next_word += 1
+        valid = 0
+        for s, src in self.streams.items():
+            if src.next_word < len(src.words):
+                valid |= 1 << s
+                word_all &= ~(((1 << width) - 1) << (width * s))
+                word_all |= src.words[src.next_word] << (width * s)
+        self.drive("fifo_word_i", word_all)
+        self.drive("fifo_valid_i", valid)
+
+
+async def run_bench(dut, seed, period, plans, pulses, frames):
+    rng = random.Random(seed)
+    bench = RadioBench(dut, seed, period)
+    for s, (rate, interp, decim, drop, ta, tap_count) in enumerate(plans):
+        taps = [rng.randint(-12000, 12000) for _ in range(tap_count)]
+        bench.add_stream(FedStream(rng, s, rate, interp, decim, drop, ta, taps, period, frames))
+    bench.max_cycles = pulses[-1] + 2 * period
+    await bench.start()
+    bench.pulse_at = set(pulses)
+    bench.write_cfg()
+    await bench.run_until(FIRST_PULSE + 20)
+    for s in bench.streams:
+        bench.set_run(s, 1)
+    await bench.run_until(pulses[-1] + period)
+    assert not bench.violations, bench.violations[0]
+    return bench
+
+
+def span(bench, stream, frame):
+    src = bench.streams[stream]
+    start = bench.timing.pulses[frame] + src.ta + D_ALIGN
+    return start, start + bench.period - 1
+
+
+@cocotb.test()
+async def test_resampler_outputs(dut):
+    """Model outputs of mixed ratios, rates, K and taps through the resampler and aligner."""
+    period = 1536
+    frames = 3
+    plans = [(0, 3, 2, 0, 0, 48), (1, 1, 1, 5, 100, 17), (1, 8, 1, 0, 37, 48),
+             (2, 2, 3, 9, 500, 30), (0, 5, 4, 2, 13, 7), (2, 7, 6, 0, 900, 48),
+             (0, 4, 1, 63, 1, 1), (1, 5, 8, 1, 250, 40)]
+    pulses = [FIRST_PULSE + n * period for n in range(frames + 2)]
+    bench = await run_bench(dut, 31, period, plans, pulses, frames)
+    for s in range(NUM_STREAMS):
+        guards = bench.check_stream(s, [2, 3], span(bench, s, 2)[0], span(bench, s, 3)[1],
+                                    exact_after=0, log=dut._log)
+        assert guards == 0
+        assert not bench.events[s][EVENT_ALIGN_ERROR]
+
+
+@cocotb.test()
+async def test_early_pulse_full_engine(dut):
+    """Eight 3/2 streams at 122.88 Msps fill the engine, an 800-cycle early pulse recovers."""
+    period = 1536
+    plans = [(0, 3, 2, 0, 30, 48)] * NUM_STREAMS
+    pulses = [FIRST_PULSE + n * period for n in range(4)]
+    early = pulses[-1] + period - 800
+    pulses += [early + n * period for n in range(3)]
+    bench = await run_bench(dut, 32, period, plans, pulses, 6)
+    for s in range(NUM_STREAMS):
+        guards = bench.check_stream(s, [2, 3, 4, 5], span(bench, s, 2)[0], span(bench, s, 5)[1],
+                                    exact_after=span(bench, s, 4)[0] + 700, log=dut._log)
+        assert guards > 0 and bench.skips[s] > 0, f"stream {s}: no recovery through skips"
+        assert len(bench.events[s][EVENT_ALIGN_ERROR]) == 1
+        assert len([c for c in bench.events[s][EVENT_LAST_GUARD] if c <= span(bench, s, 5)[1]]) \
+            == guards
+        dut._log.info(f"stream {s}: {guards} guard zeros, {bench.skips[s]} skips")

@@ -1,0 +1,179 @@
+// Gain, cadence and alignment of the eight radio streams
+//
+// Each block from the resampler is scaled by its stream's gain, rounded once
+// and saturated in a shared pipeline, then handed to the stream's own output
+// buffer and cadence. Skip notices of the resampler are delayed to stay in
+// order with its blocks. Every stream also captures its configuration at run
+// rise and controls its FIFO and resampler state.
+
+// The reset also disables the assertions, which lint takes for a synchronous use.
+// verilator lint_off SYNCASYNCNET
+module bby_align
+  import bby_pkg::*;
+#(
+    // Cycles from a resampler grant to its block, equal to the engine latency
+    parameter int unsigned ENGINE_LATENCY = SRC_LATENCY
+) (
+    input  logic                                         clk_i,
+    input  logic                                         rst_ni,
+    input  logic                                         pkt_in_reset_i,
+    // Control
+    input  stream_cfg_t  [NUM_STREAMS-1:0]               stream_cfg_i,
+    input  logic         [NUM_STREAMS-1:0]               run_i,
+    output logic         [NUM_STREAMS-1:0]               run_ack_o,
+    output stream_cfg_t  [NUM_STREAMS-1:0]               shadow_cfg_o,
+    output logic         [NUM_STREAMS-1:0]               src_run_o,
+    output logic         [NUM_STREAMS-1:0]               src_clear_o,
+    output logic         [NUM_STREAMS-1:0]               fifo_flush_o,
+    // Time base
+    input  logic                                         frame_start_i,
+    input  frame_t                                       frame_i,
+    input  period_t                                      period_i,
+    // Resampler
+    input  logic                                         block_valid_i,
+    input  block_out_t                                   block_i,
+    output logic         [NUM_STREAMS-1:0][ RATIO_W-1:0] obuf_release_o,
+    output logic         [NUM_STREAMS-1:0]               skip_req_o,
+    input  logic         [NUM_STREAMS-1:0]               skip_done_i,
+    // Up-converter
+    output logic         [NUM_STREAMS-1:0]               duc_valid_o,
+    output logic         [NUM_STREAMS-1:0][SAMPLE_W-1:0] duc_i_o,
+    output logic         [NUM_STREAMS-1:0][SAMPLE_W-1:0] duc_q_o,
+    output radio_event_t [NUM_STREAMS-1:0]               event_o
+);
+  // verilator lint_on SYNCASYNCNET
+
+  // Input register plus the gain pipeline
+  localparam int unsigned GAIN_LATENCY = 3;
+  localparam int unsigned PIPE_DEPTH = 1 + GAIN_LATENCY;
+  localparam int unsigned SKIP_DELAY = ENGINE_LATENCY + PIPE_DEPTH;
+
+  // Input register
+  logic block_valid_q;
+  block_out_t block_q;
+  logic [GAIN_W-1:0] gain_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      block_valid_q <= 1'b0;
+    end else begin
+      block_valid_q <= block_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    block_q <= block_i;
+    gain_q  <= shadow_cfg_o[block_i.stream].gain;
+  end
+
+  // Gain of every output of the block
+  sample_t [RATIO_MAX-1:0] out_i;
+  sample_t [RATIO_MAX-1:0] out_q;
+  logic [RATIO_MAX-1:0] sat_i;
+  logic [RATIO_MAX-1:0] sat_q;
+
+  for (genvar o = 0; o < RATIO_MAX; o++) begin : g_gain
+    bby_align_gain u_gain_i (
+        .clk_i      (clk_i),
+        .sum_i      (block_q.i_sum[o]),
+        .gain_i     (gain_q),
+        .sample_o   (out_i[o]),
+        .saturated_o(sat_i[o])
+    );
+
+    bby_align_gain u_gain_q (
+        .clk_i      (clk_i),
+        .sum_i      (block_q.q_sum[o]),
+        .gain_i     (gain_q),
+        .sample_o   (out_q[o]),
+        .saturated_o(sat_q[o])
+    );
+  end
+
+  // Block fields alongside the gain pipeline
+  logic [GAIN_LATENCY-1:0] pipe_valid_q;
+  stream_t [GAIN_LATENCY-1:0] pipe_stream_q;
+  ratio_t [GAIN_LATENCY-1:0] pipe_count_q;
+  logic [GAIN_LATENCY-1:0] pipe_tag_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pipe_valid_q <= '0;
+    end else begin
+      pipe_valid_q <= {pipe_valid_q[GAIN_LATENCY-2:0], block_valid_q};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    pipe_stream_q <= {pipe_stream_q[GAIN_LATENCY-2:0], block_q.stream};
+    pipe_count_q  <= {pipe_count_q[GAIN_LATENCY-2:0], block_q.count};
+    pipe_tag_q    <= {pipe_tag_q[GAIN_LATENCY-2:0], block_q.start_of_frame};
+  end
+
+  // Skip notices delayed to the block they replace
+  logic [SKIP_DELAY-1:0][NUM_STREAMS-1:0] skip_pipe_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      skip_pipe_q <= '0;
+    end else begin
+      skip_pipe_q <= {skip_pipe_q[SKIP_DELAY-2:0], skip_done_i};
+    end
+  end
+
+  // Streams
+  for (genvar s = 0; s < NUM_STREAMS; s++) begin : g_stream
+    bby_align_stream u_stream (
+        .clk_i(clk_i),
+        .rst_ni(rst_ni),
+        .clear_i(pkt_in_reset_i),
+        .cfg_i(stream_cfg_i[s]),
+        .run_i(run_i[s]),
+        .run_ack_o(run_ack_o[s]),
+        .shadow_cfg_o(shadow_cfg_o[s]),
+        .src_run_o(src_run_o[s]),
+        .src_clear_o(src_clear_o[s]),
+        .fifo_flush_o(fifo_flush_o[s]),
+        .frame_start_i(frame_start_i),
+        .frame_i(frame_i),
+        .period_i(period_i),
+        .block_valid_i    (pipe_valid_q[GAIN_LATENCY-1] && (pipe_stream_q[GAIN_LATENCY-1] == stream_t'(s))),
+        .block_count_i(pipe_count_q[GAIN_LATENCY-1]),
+        .block_tag_i(pipe_tag_q[GAIN_LATENCY-1]),
+        .block_i_i(out_i),
+        .block_q_i(out_q),
+        .block_saturated_i(sat_i | sat_q),
+        .skip_i(skip_pipe_q[SKIP_DELAY-1][s]),
+        .skip_issue_i(skip_done_i[s]),
+        .skip_req_o(skip_req_o[s]),
+        .release_o(obuf_release_o[s]),
+        .valid_o(duc_valid_o[s]),
+        .i_o(duc_i_o[s]),
+        .q_o(duc_q_o[s]),
+        .event_o(event_o[s])
+    );
+  end
+
+`ifndef SYNTHESIS
+  // Assertions
+  a_block_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(block_valid_i))
+  else $error("align: block valid unknown");
+
+  a_block_count :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      block_valid_i |-> block_i.count != '0 && block_i.count <= ratio_t'(RATIO_MAX))
+  else $error("align: block count out of range");
+
+  a_strobes_in_reset :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pkt_in_reset_i |-> duc_valid_o == '0)
+  else $error("align: strobe while the packet side is in reset");
+
+  for (genvar s = 0; s < NUM_STREAMS; s++) begin : g_check
+    a_skip_known :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(skip_done_i[s]))
+    else $error("align: skip done unknown");
+  end
+`endif
+
+endmodule
