@@ -33,6 +33,7 @@ package bby_pkg;
   localparam int unsigned BANK_DEPTH = 4096;
   localparam int unsigned BANK_ADDR_W = 12;
   localparam int unsigned BANK_DATA_W = 128;
+  localparam int unsigned RAM_READ_LATENCY = 2;
 
   // Sequence window
   localparam int unsigned SEQ_W = 8;

@@ -1,0 +1,429 @@
+"""Cycle-level bench of bby_cellmgr with a shadow model of cells, links and ownership."""
+import random
+from collections import deque
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge
+
+CELL_COUNT = 8192
+CELL_W = 13
+CELL_DATA_W = 512
+CHAIN_LEN_W = 5
+CHAIN_W = 2 * CELL_W + CHAIN_LEN_W
+WRITE_W = 2 * CELL_W + 1 + CELL_DATA_W
+NUM_PORTS = 2
+RETURN_PORTS = 5
+MAX_MSG_CELLS = 24
+MAX_READ_LATENCY = 16
+MAX_WRITE_WAIT = 4
+STALL_LIMIT = 2000
+
+
+
+def pack_write(cell, has_next, following, data):
+    word = cell
+    word = (word << 1) | int(has_next)
+    word = (word << CELL_W) | following
+    return (word << CELL_DATA_W) | data
+
+
+def pack_chain(cells):
+    return (cells[0] << (CELL_W + CHAIN_LEN_W)) | (cells[-1] << CHAIN_LEN_W) | len(cells)
+
+
+def known_field(value, low, width, what):
+    """Bits [low +: width] of a signal value, which must hold no X or Z."""
+    text = str(value)
+    start = len(text) - low - width
+    bits = text[start:start + width]
+    assert set(bits) <= {"0", "1"}, f"{what} is {bits}"
+    return int(bits, 2)
+
+
+class Chain:
+    """Cells of one message held by the bench, head first."""
+
+    def __init__(self, cells):
+        self.cells = cells
+        self.reading = 0
+        self.returning = False
+        self.at_once = False
+
+
+class Bench:
+    def __init__(self, dut, seed, held_limit=512):
+        self.dut = dut
+        self.rng = random.Random(seed)
+        self.held_limit = held_limit
+        self.cycle = 0
+        self.last_progress = 0
+
+        # Shadow state
+        self.owned = set()
+        self.pool = [[] for _ in range(NUM_PORTS)]
+        self.memory = {}
+        self.links = {}
+        self.chains = []
+        self.high_water = 0
+        self.checked_reads = 0
+        self.returned_cells = 0
+        self.allocated_cells = 0
+        self.max_read_latency = 0
+
+        # Knobs, changed by the tests
+        self.alloc_chance = 0.6
+        self.write_chance = 0.7
+        self.read_chance = 0.3
+        self.return_chance = 0.05
+        self.single_return_chance = 0.01
+        self.split_chance = 0.3
+        self.garbage_tail_chance = 0.2
+        self.clear_chance = 0.002
+        self.return_at_once_chance = 0.0
+        self.longest_message = MAX_MSG_CELLS
+        self.write_gap = 4
+        self.read_gap = 2
+        self.check_latency = True
+        self.auto_messages = True
+        self.last_write = [-100] * NUM_PORTS
+        self.last_read = -100
+        self.read_request_chance = 0.8
+        self.write_wait = [0] * NUM_PORTS
+        self.max_write_wait = 0
+
+        # Drives of the current cycle
+        self.alloc_ready = [False] * NUM_PORTS
+        self.write = [None] * NUM_PORTS
+        self.message = [deque() for _ in range(NUM_PORTS)]
+        self.message_chain = [None] * NUM_PORTS
+        self.next_length = [None] * NUM_PORTS
+        self.read_request = None
+        self.read_queue = deque()
+        self.expected = deque()
+        self.returns = [None] * RETURN_PORTS
+        self.clear = False
+
+    # Reset and clock
+
+    async def start(self, reset_cycles=4):
+        self.dut._log.info("starting bench")
+        cocotb.start_soon(Clock(self.dut.clk_i, 2, unit="ns").start())
+        self.idle_inputs()
+        self.dut.rst_ni.value = 0
+        await ClockCycles(self.dut.clk_i, reset_cycles)
+        await FallingEdge(self.dut.clk_i)
+        self.dut.rst_ni.value = 1
+
+    def idle_inputs(self):
+        dut = self.dut
+        dut.alloc_ready_i.value = 0
+        dut.wr_valid_i.value = 0
+        dut.wr_i.value = 0
+        dut.rd_req_valid_i.value = 0
+        dut.rd_req_cell_i.value = 0
+        dut.ret_valid_i.value = 0
+        dut.ret_chain_i.value = 0
+        dut.high_water_clear_i.value = 0
+
+    def apply(self):
+        dut = self.dut
+        dut.alloc_ready_i.value = sum(int(r) << p for p, r in enumerate(self.alloc_ready))
+        wr_valid = 0
+        wr_word = 0
+        for port, write in enumerate(self.write):
+            if write is not None:
+                wr_valid |= 1 << port
+                wr_word |= pack_write(*write) << (port * WRITE_W)
+        dut.wr_valid_i.value = wr_valid
+        dut.wr_i.value = wr_word
+        dut.rd_req_valid_i.value = int(self.read_request is not None)
+        dut.rd_req_cell_i.value = self.read_request[0] if self.read_request is not None else 0
+        ret_valid = 0
+        ret_word = 0
+        for source, chain in enumerate(self.returns):
+            if chain is not None:
+                ret_valid |= 1 << source
+                ret_word |= pack_chain(chain.cells) << (source * CHAIN_W)
+        dut.ret_valid_i.value = ret_valid
+        dut.ret_chain_i.value = ret_word
+        dut.high_water_clear_i.value = int(self.clear)
+
+    # One cycle: drive after the rising edge, sample at the falling edge
+
+    async def step(self):
+        self.apply()
+        await FallingEdge(self.dut.clk_i)
+        self.sample()
+        self.plan()
+        await RisingEdge(self.dut.clk_i)
+        self.cycle += 1
+
+    async def run(self, cycles):
+        for _ in range(cycles):
+            await self.step()
+
+    def busy(self):
+        return (any(w is not None for w in self.write) or self.read_request is not None
+                or any(r is not None for r in self.returns) or self.expected
+                or self.read_queue or any(self.message))
+
+    def sample(self):
+        dut = self.dut
+        alloc_valid = dut.alloc_valid_o.value.to_unsigned()
+        alloc_cells = dut.alloc_cell_o.value
+        wr_ready = dut.wr_ready_o.value.to_unsigned()
+        rd_req_ready = int(dut.rd_req_ready_o.value)
+        rd_rsp_valid = int(dut.rd_rsp_valid_o.value)
+        ret_ready = dut.ret_ready_o.value.to_unsigned()
+        free_count = dut.free_count_o.value.to_unsigned()
+        high_water = dut.high_water_o.value.to_unsigned()
+
+        # Occupancy seen from outside, before this cycle's transfers
+        held = len(self.owned)
+        assert free_count + held == CELL_COUNT, (
+            f"cycle {self.cycle}: free count {free_count} with {held} cells held")
+        assert high_water == self.high_water, (
+            f"cycle {self.cycle}: high water {high_water}, model {self.high_water}")
+
+        progress = False
+
+        # Allocation
+        for port in range(NUM_PORTS):
+            if self.alloc_ready[port] and (alloc_valid >> port) & 1:
+                cell = known_field(alloc_cells, port * CELL_W, CELL_W, f"cell allocated to port {port}")
+                assert cell not in self.owned, f"cycle {self.cycle}: cell {cell} handed out twice"
+                self.owned.add(cell)
+                self.pool[port].append(cell)
+                self.allocated_cells += 1
+                progress = True
+
+        # Cell writes, each accepted within a few cycles at the specified rate
+        for port in range(NUM_PORTS):
+            write = self.write[port]
+            if write is not None:
+                self.write_wait[port] += 1
+                self.max_write_wait = max(self.max_write_wait, self.write_wait[port])
+                if self.check_latency:
+                    assert self.write_wait[port] <= MAX_WRITE_WAIT, (
+                        f"cycle {self.cycle}: port {port} write waited {self.write_wait[port]} cycles")
+            if write is not None and (wr_ready >> port) & 1:
+                self.write_wait[port] = 0
+                cell, has_next, following, data = write
+                self.memory[cell] = data
+                if has_next:
+                    self.links[cell] = following
+                else:
+                    self.links.pop(cell, None)
+                self.write[port] = None
+                self.last_write[port] = self.cycle
+                if not self.message[port]:
+                    self.finish_message(port)
+                progress = True
+
+        # Read requests and responses
+        if self.read_request is not None and rd_req_ready:
+            cell, chain = self.read_request
+            self.expected.append((cell, chain, self.memory[cell], self.links.get(cell), self.cycle))
+            self.read_request = None
+            self.last_read = self.cycle
+            progress = True
+        if rd_rsp_valid:
+            assert self.expected, f"cycle {self.cycle}: read response without a request"
+            rsp = dut.rd_rsp_o.value
+            cell, chain, data, following, issued = self.expected.popleft()
+            got = known_field(rsp, 0, CELL_DATA_W, f"data of cell {cell}")
+            assert got == data, f"cycle {self.cycle}: data of cell {cell} differs"
+            if following is not None:
+                got = known_field(rsp, CELL_DATA_W, CELL_W, f"link of cell {cell}")
+                assert got == following, (
+                    f"cycle {self.cycle}: link of cell {cell} is {got}, expected {following}")
+            latency = self.cycle - issued
+            self.max_read_latency = max(self.max_read_latency, latency)
+            if self.check_latency:
+                assert latency <= MAX_READ_LATENCY, (
+                    f"cycle {self.cycle}: read took {latency} cycles")
+            chain.reading -= 1
+            self.checked_reads += 1
+            progress = True
+
+        # Chain returns
+        for source in range(RETURN_PORTS):
+            chain = self.returns[source]
+            if chain is not None and (ret_ready >> source) & 1:
+                for cell in chain.cells:
+                    assert cell in self.owned, f"bench returned cell {cell} it does not hold"
+                    self.owned.remove(cell)
+                    self.memory.pop(cell, None)
+                    self.links.pop(cell, None)
+                self.returned_cells += len(chain.cells)
+                self.returns[source] = None
+                progress = True
+
+        # Model of the high-water mark after this cycle
+        held = len(self.owned)
+        if self.clear:
+            self.high_water = held
+        else:
+            self.high_water = max(self.high_water, held)
+
+        if progress or not self.busy():
+            self.last_progress = self.cycle
+        assert self.cycle - self.last_progress < STALL_LIMIT, (
+            f"cycle {self.cycle}: no transfer for {STALL_LIMIT} cycles")
+
+    # Choice of the next cycle's drives
+
+    def plan(self):
+        rng = self.rng
+        for port in range(NUM_PORTS):
+            self.alloc_ready[port] = (len(self.owned) < self.held_limit
+                                      and rng.random() < self.alloc_chance)
+
+        for port in range(NUM_PORTS):
+            self.plan_message(port)
+            paced = self.cycle - self.last_write[port] >= self.write_gap
+            if (self.write[port] is None and self.message[port] and paced
+                    and rng.random() < self.write_chance):
+                self.write[port] = self.message[port].popleft()
+
+        self.plan_read()
+        self.plan_returns()
+        self.clear = rng.random() < self.clear_chance
+
+    def plan_message(self, port, length=None):
+        rng = self.rng
+        if self.message[port] or self.write[port] is not None or not self.pool[port]:
+            return None
+        if not self.auto_messages and length is None:
+            return None
+        if length is None:
+            if self.next_length[port] is None:
+                self.next_length[port] = rng.randint(1, self.longest_message)
+            length = self.next_length[port]
+        if len(self.pool[port]) < length:
+            return None
+        self.next_length[port] = None
+        cells = self.pool[port][:length]
+        del self.pool[port][:length]
+        return self.start_message(port, cells)
+
+    def start_message(self, port, cells, at_once=False):
+        """Queue the writes of a chain of held cells on a port, head first."""
+        rng = self.rng
+        for index, cell in enumerate(cells):
+            data = rng.getrandbits(CELL_DATA_W)
+            if index + 1 < len(cells):
+                self.message[port].append((cell, True, cells[index + 1], data))
+            elif rng.random() < self.garbage_tail_chance:
+                self.message[port].append((cell, True, rng.randrange(CELL_COUNT), data))
+            else:
+                self.message[port].append((cell, False, 0, data))
+        self.message_chain[port] = Chain(cells)
+        self.message_chain[port].at_once = at_once
+        return self.message_chain[port]
+
+    def finish_message(self, port):
+        """File a written message, or return it at once while its links may be queued."""
+        chain = self.message_chain[port]
+        self.message_chain[port] = None
+        free_sources = [s for s in range(RETURN_PORTS) if self.returns[s] is None]
+        at_once = chain.at_once or self.rng.random() < self.return_at_once_chance
+        if free_sources and at_once:
+            self.give_back(self.rng.choice(free_sources), chain.cells)
+        else:
+            self.chains.append(chain)
+
+    def idle_chains(self):
+        return [c for c in self.chains if c.reading == 0 and not c.returning]
+
+    def plan_read(self):
+        rng = self.rng
+        if self.read_request is not None:
+            return
+        if not self.read_queue and rng.random() < self.read_chance:
+            candidates = [c for c in self.chains if not c.returning]
+            if candidates:
+                roll = rng.random()
+                newest = self.chains[-1]
+                if roll < 0.3 and newest in candidates:
+                    # Tail first, while the chain's link writes may still be queued
+                    chain = newest
+                    order = list(reversed(chain.cells))
+                elif roll < 0.8:
+                    chain = rng.choice(candidates)
+                    order = list(chain.cells)
+                else:
+                    chain = rng.choice(candidates)
+                    order = [rng.choice(chain.cells) for _ in range(rng.randint(1, 8))]
+                self.read_cells(chain, order)
+        paced = self.cycle - self.last_read >= self.read_gap
+        if self.read_queue and paced and rng.random() < self.read_request_chance:
+            self.read_request = self.read_queue.popleft()
+
+    def plan_returns(self):
+        rng = self.rng
+        free_sources = [s for s in range(RETURN_PORTS) if self.returns[s] is None]
+        if not free_sources:
+            return
+        if rng.random() < self.return_chance:
+            candidates = self.idle_chains()
+            if candidates:
+                chain = rng.choice(candidates)
+                self.chains.remove(chain)
+                parts = [chain.cells]
+                if len(chain.cells) > 1 and rng.random() < self.split_chance:
+                    cut = rng.randint(1, len(chain.cells) - 1)
+                    parts = [chain.cells[:cut], chain.cells[cut:]]
+                for cells in parts:
+                    if free_sources:
+                        source = free_sources.pop(rng.randrange(len(free_sources)))
+                        self.give_back(source, cells)
+                    else:
+                        self.chains.append(Chain(cells))
+
+        # An allocated cell that was never written goes back on its own
+        for port in range(NUM_PORTS):
+            if free_sources and self.pool[port] and rng.random() < self.single_return_chance:
+                source = free_sources.pop(rng.randrange(len(free_sources)))
+                self.give_back(source, [self.pool[port].pop()])
+
+    def read_cells(self, chain, cells):
+        """Queue reads of cells of a chain, which is kept until every response is checked."""
+        chain.reading += len(cells)
+        self.read_queue.extend((cell, chain) for cell in cells)
+
+    def give_back(self, source, cells):
+        """Return cells the bench holds, as one chain on the given source."""
+        assert self.returns[source] is None
+        part = Chain(cells)
+        part.returning = True
+        self.returns[source] = part
+
+    def take_chain(self, length, group=None):
+        """Remove and return an idle written chain of at least the given length."""
+        for chain in self.idle_chains():
+            in_group = group is None or all(cell & 1 == group for cell in chain.cells)
+            if len(chain.cells) >= length and in_group:
+                self.chains.remove(chain)
+                return chain.cells
+        return None
+
+    async def wait_for(self, condition, limit=20000):
+        for _ in range(limit):
+            if condition():
+                return
+            await self.step()
+        assert False, "condition not reached"
+
+    async def drain(self, limit=20000):
+        """Stop new work and run until nothing is outstanding."""
+        saved = (self.alloc_chance, self.read_chance)
+        self.alloc_chance = 0.0
+        self.read_chance = 0.0
+        for _ in range(limit):
+            if not self.busy():
+                break
+            await self.step()
+        assert not self.busy(), "bench did not drain"
+        self.alloc_chance, self.read_chance = saved

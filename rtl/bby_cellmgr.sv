@@ -1,0 +1,349 @@
+// Cell manager: owns the 8,192 cells of the shared buffer and their links.
+// Cells live in two bank groups (cell c is row c >> 1 of group c[0]) and links
+// in one single-port link RAM. Each cycle the link RAM serves an unpack link
+// read if one is waiting, otherwise a link write, a free-list pop or a splice
+// in round-robin order. Free cells reach each port through a prefetch queue
+// and come back as chains.
+module bby_cellmgr
+  import bby_pkg::*;
+#(
+    parameter int unsigned RETURN_PORTS = 5
+) (
+    input  logic                              clk_i,
+    input  logic                              rst_ni,
+    // Allocation
+    output logic           [   NUM_PORTS-1:0] alloc_valid_o,
+    output cell_t          [   NUM_PORTS-1:0] alloc_cell_o,
+    input  logic           [   NUM_PORTS-1:0] alloc_ready_i,
+    // Cell writes
+    input  logic           [   NUM_PORTS-1:0] wr_valid_i,
+    input  cell_write_t    [   NUM_PORTS-1:0] wr_i,
+    output logic           [   NUM_PORTS-1:0] wr_ready_o,
+    // Cell reads
+    input  logic                              rd_req_valid_i,
+    input  cell_t                             rd_req_cell_i,
+    output logic                              rd_req_ready_o,
+    output logic                              rd_rsp_valid_o,
+    output cell_read_rsp_t                    rd_rsp_o,
+    // Chain returns
+    input  logic           [RETURN_PORTS-1:0] ret_valid_i,
+    input  chain_t         [RETURN_PORTS-1:0] ret_chain_i,
+    output logic           [RETURN_PORTS-1:0] ret_ready_o,
+    // Occupancy
+    output logic           [CELL_COUNT_W-1:0] free_count_o,
+    output logic           [CELL_COUNT_W-1:0] high_water_o,
+    input  logic                              high_water_clear_i
+);
+
+  // Link RAM load at full rate, in accesses per cycle:
+  //   link writes   two ports, one cell every 8 cycles each   0.25
+  //   pops          one per allocated cell                     0.25
+  //   unpack reads  one cell every 4 cycles                    0.25
+  //   splices       one per returned chain                     under 0.02
+  // The total is about 0.77. A burst of unpack reads at one every two cycles
+  // takes the port first and the link write and prefetch queues absorb it.
+  localparam int unsigned ACCESS_LATENCY = RAM_READ_LATENCY + 1;
+  localparam int unsigned PREFETCH_DEPTH = 4;
+  localparam int unsigned LINK_QUEUE_DEPTH = 4;
+  localparam int unsigned READ_SLOTS = 4;
+  localparam int unsigned LINK_LEVEL_W = $clog2(LINK_QUEUE_DEPTH + 1);
+
+  // Link port requesters behind the unpack reads
+  localparam int unsigned LINK_WRITE0 = 0;
+  localparam int unsigned LINK_POP = NUM_PORTS;
+  localparam int unsigned LINK_SPLICE = NUM_PORTS + 1;
+  localparam int unsigned LINK_REQUESTERS = NUM_PORTS + 2;
+
+  typedef struct packed {
+    cell_t id;
+    cell_t next;
+  } link_write_t;
+
+  // Bank groups
+  logic [BANK_GROUPS-1:0][NUM_PORTS-1:0] group_write_valid;
+  logic [BANK_GROUPS-1:0][NUM_PORTS-1:0] group_write_grant;
+  logic [BANK_GROUPS-1:0] read_bank_request;
+  logic [BANK_GROUPS-1:0] read_bank_grant;
+  logic [BANK_ADDR_W-1:0] read_bank_row;
+  logic [BANK_GROUPS-1:0][CELL_DATA_W-1:0] bank_rdata;
+  logic [NUM_PORTS-1:0] link_queue_full;
+
+  always_comb begin
+    for (int unsigned group = 0; group < BANK_GROUPS; group++) begin
+      for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+        group_write_valid[group][port] = wr_valid_i[port] && !link_queue_full[port] &&
+            wr_i[port].cell_id[0] == group[0];
+      end
+    end
+    for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+      wr_ready_o[port] = group_write_grant[wr_i[port].cell_id[0]][port];
+    end
+  end
+
+  for (genvar group = 0; group < BANK_GROUPS; group++) begin : g_group
+    bby_cellmgr_group u_group (
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .write_valid_i(group_write_valid[group]),
+        .write_i      (wr_i),
+        .write_grant_o(group_write_grant[group]),
+        .read_valid_i (read_bank_request[group]),
+        .read_row_i   (read_bank_row),
+        .read_grant_o (read_bank_grant[group]),
+        .read_data_o  (bank_rdata[group])
+    );
+  end
+
+  // Link writes of cell writes
+  logic [NUM_PORTS-1:0] link_queue_push;
+  logic [NUM_PORTS-1:0] link_queue_empty;
+  logic [NUM_PORTS-1:0] link_queue_pop;
+  logic [NUM_PORTS-1:0][LINK_LEVEL_W-1:0] link_queue_level;
+  link_write_t [NUM_PORTS-1:0] link_queue_head;
+  logic [NUM_PORTS-1:0][LINK_LEVEL_W-1:0] link_owed;
+
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_link_queue
+    link_write_t link_write;
+
+    assign link_write.id = wr_i[port].cell_id;
+    assign link_write.next = wr_i[port].next;
+    assign link_queue_push[port] = wr_valid_i[port] && wr_ready_o[port] && wr_i[port].has_next;
+
+    bby_cellmgr_fifo #(
+        .WIDTH($bits(link_write_t)),
+        .DEPTH(LINK_QUEUE_DEPTH)
+    ) u_queue (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .push_i     (link_queue_push[port]),
+        .push_data_i(link_write),
+        .pop_i      (link_queue_pop[port]),
+        .head_o     (link_queue_head[port]),
+        .empty_o    (link_queue_empty[port]),
+        .full_o     (link_queue_full[port]),
+        .level_o    (link_queue_level[port])
+    );
+  end
+
+  // Splices and unpack reads wait for the link writes queued before them. They
+  // take this count, which includes the writes of the current cycle, and count
+  // it down as the queues drain.
+  always_comb begin
+    for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+      link_owed[port] = link_queue_level[port] + LINK_LEVEL_W'(link_queue_push[port]) -
+          LINK_LEVEL_W'(link_queue_pop[port]);
+    end
+  end
+
+  // Free lists and prefetch
+  logic pop_request;
+  cell_t pop_cell;
+  logic splice_request;
+  cell_t splice_tail;
+  cell_t splice_head;
+  cell_t link_rdata;
+  logic [LINK_REQUESTERS-1:0] link_request;
+  logic [LINK_REQUESTERS-1:0] link_grant;
+  logic read_link_grant;
+
+  bby_cellmgr_free #(
+      .RETURN_PORTS  (RETURN_PORTS),
+      .PREFETCH_DEPTH(PREFETCH_DEPTH),
+      .LINK_LATENCY  (ACCESS_LATENCY),
+      .LINK_LEVEL_W  (LINK_LEVEL_W)
+  ) u_free (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .alloc_valid_o     (alloc_valid_o),
+      .alloc_cell_o      (alloc_cell_o),
+      .alloc_ready_i     (alloc_ready_i),
+      .ret_valid_i       (ret_valid_i),
+      .ret_chain_i       (ret_chain_i),
+      .ret_ready_o       (ret_ready_o),
+      .link_owed_i       (link_owed),
+      .link_done_i       (link_queue_pop),
+      .pop_request_o     (pop_request),
+      .pop_cell_o        (pop_cell),
+      .pop_grant_i       (link_grant[LINK_POP]),
+      .splice_request_o  (splice_request),
+      .splice_tail_o     (splice_tail),
+      .splice_head_o     (splice_head),
+      .splice_grant_i    (link_grant[LINK_SPLICE]),
+      .link_rdata_i      (link_rdata),
+      .free_count_o      (free_count_o),
+      .high_water_o      (high_water_o),
+      .high_water_clear_i(high_water_clear_i)
+  );
+
+  // Unpack reads
+  logic  read_link_request;
+  cell_t read_link_cell;
+
+  bby_cellmgr_read #(
+      .SLOTS       (READ_SLOTS),
+      .LINK_LATENCY(ACCESS_LATENCY),
+      .BANK_LATENCY(ACCESS_LATENCY),
+      .LINK_LEVEL_W(LINK_LEVEL_W)
+  ) u_read (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .rd_req_valid_i(rd_req_valid_i),
+      .rd_req_cell_i (rd_req_cell_i),
+      .rd_req_ready_o(rd_req_ready_o),
+      .rd_rsp_valid_o(rd_rsp_valid_o),
+      .rd_rsp_o      (rd_rsp_o),
+      .link_owed_i   (link_owed),
+      .link_done_i   (link_queue_pop),
+      .link_request_o(read_link_request),
+      .link_cell_o   (read_link_cell),
+      .link_grant_i  (read_link_grant),
+      .link_rdata_i  (link_rdata),
+      .bank_request_o(read_bank_request),
+      .bank_row_o    (read_bank_row),
+      .bank_grant_i  (read_bank_grant),
+      .bank_rdata_i  (bank_rdata)
+  );
+
+  // Link port arbiter
+  // Unpack reads go first to keep their latency within 16 cycles. They take
+  // one access per cell read, at most one in four cycles at the specified rate.
+  assign read_link_grant = read_link_request;
+
+  always_comb begin
+    link_request = '0;
+    if (!read_link_request) begin
+      for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+        link_request[LINK_WRITE0+port] = !link_queue_empty[port];
+      end
+      link_request[LINK_POP] = pop_request;
+      link_request[LINK_SPLICE] = splice_request;
+    end
+  end
+
+  bby_cellmgr_rr #(
+      .REQUESTERS(LINK_REQUESTERS)
+  ) u_link_arbiter (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .request_i(link_request),
+      .grant_o  (link_grant)
+  );
+
+  assign link_queue_pop = link_grant[LINK_WRITE0+:NUM_PORTS];
+
+  // Link command register
+  logic  link_enable_q;
+  logic  link_write_q;
+  cell_t link_address_q;
+  cell_t link_wdata_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      link_enable_q <= 1'b0;
+      link_write_q  <= 1'b0;
+    end else begin
+      link_enable_q <= |{read_link_grant, link_grant};
+      link_write_q  <= |{link_grant[LINK_SPLICE], link_grant[LINK_WRITE0+:NUM_PORTS]};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+      if (link_grant[LINK_WRITE0+port]) begin
+        link_address_q <= link_queue_head[port].id;
+        link_wdata_q   <= link_queue_head[port].next;
+      end
+    end
+    if (link_grant[LINK_POP]) begin
+      link_address_q <= pop_cell;
+    end
+    if (read_link_grant) begin
+      link_address_q <= read_link_cell;
+    end
+    if (link_grant[LINK_SPLICE]) begin
+      link_address_q <= splice_tail;
+      link_wdata_q   <= splice_head;
+    end
+  end
+
+  bby_ram_sp #(
+      .DEPTH(CELL_COUNT),
+      .WIDTH(CELL_W),
+      .MACRO("fakeram7_2048x39")
+  ) u_link_ram (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .en_i   (link_enable_q),
+      .we_i   (link_write_q),
+      .addr_i (link_address_q),
+      .wdata_i(link_wdata_q),
+      .rdata_o(link_rdata)
+  );
+
+  // Assertions
+`ifndef SYNTHESIS
+  // Cells out of the free pool: in a prefetch queue or allocated
+  logic [CELL_COUNT-1:0] out_q;
+  cell_t shadow_link_q[CELL_COUNT];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_q <= '0;
+    end else begin
+      for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+        if (u_free.prefetch_push[port]) begin
+          assert (!out_q[u_free.refill_cell])
+          else $error("cell %0d handed out twice", u_free.refill_cell);
+          out_q[u_free.refill_cell] <= 1'b1;
+        end
+        if (alloc_valid_o[port] && alloc_ready_i[port]) begin
+          assert (out_q[alloc_cell_o[port]])
+          else $error("cell %0d allocated but never taken from a free list", alloc_cell_o[port]);
+        end
+        if (wr_valid_i[port] && wr_ready_o[port]) begin
+          assert (out_q[wr_i[port].cell_id])
+          else $error("port %0d wrote free cell %0d", port, wr_i[port].cell_id);
+        end
+      end
+      for (int unsigned source = 0; source < RETURN_PORTS; source++) begin
+        if (ret_valid_i[source] && ret_ready_o[source]) begin
+          automatic cell_t walk = ret_chain_i[source].head;
+          for (int unsigned step = 0; step < ret_chain_i[source].length; step++) begin
+            assert (out_q[walk])
+            else $error("source %0d returned free cell %0d", source, walk);
+            out_q[walk] <= 1'b0;
+            if (step + 1 < ret_chain_i[source].length) begin
+              walk = shadow_link_q[walk];
+            end
+          end
+          assert (walk == ret_chain_i[source].tail)
+          else $error("source %0d returned a chain whose links do not reach its tail", source);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+      if (link_queue_push[port]) begin
+        shadow_link_q[wr_i[port].cell_id] <= wr_i[port].next;
+      end
+    end
+  end
+
+  a_link_one_access :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0({read_link_grant, link_grant}));
+
+  a_read_response_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(rd_rsp_valid_o));
+
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_write_handshake
+    a_write_held :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        wr_valid_i[port] && !wr_ready_o[port] |=> wr_valid_i[port] && $stable(
+        wr_i[port]
+    ));
+  end
+`endif
+
+endmodule

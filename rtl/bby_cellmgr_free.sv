@@ -1,0 +1,384 @@
+// Free cell bookkeeping of the cell manager. Cells come first from a first-use
+// counter and after that from two free lists kept in the link RAM, so a second
+// pop can start while the first waits for its link. A returned chain is spliced
+// onto the tail of the shorter list with one link write, and every cell taken
+// goes into the prefetch queue of the port with fewer cells waiting.
+module bby_cellmgr_free
+  import bby_pkg::*;
+#(
+    parameter int unsigned RETURN_PORTS   = 5,
+    parameter int unsigned PREFETCH_DEPTH = 4,
+    parameter int unsigned LINK_LATENCY   = 3,
+    parameter int unsigned LINK_LEVEL_W   = 3
+) (
+    input  logic                                        clk_i,
+    input  logic                                        rst_ni,
+    // Allocation
+    output logic   [   NUM_PORTS-1:0]                   alloc_valid_o,
+    output cell_t  [   NUM_PORTS-1:0]                   alloc_cell_o,
+    input  logic   [   NUM_PORTS-1:0]                   alloc_ready_i,
+    // Chain returns
+    input  logic   [RETURN_PORTS-1:0]                   ret_valid_i,
+    input  chain_t [RETURN_PORTS-1:0]                   ret_chain_i,
+    output logic   [RETURN_PORTS-1:0]                   ret_ready_o,
+    // Link writes of cell writes, waiting and done
+    input  logic   [   NUM_PORTS-1:0][LINK_LEVEL_W-1:0] link_owed_i,
+    input  logic   [   NUM_PORTS-1:0]                   link_done_i,
+    // Link port
+    output logic                                        pop_request_o,
+    output cell_t                                       pop_cell_o,
+    input  logic                                        pop_grant_i,
+    output logic                                        splice_request_o,
+    output cell_t                                       splice_tail_o,
+    output cell_t                                       splice_head_o,
+    input  logic                                        splice_grant_i,
+    input  cell_t                                       link_rdata_i,
+    // Occupancy
+    output logic   [CELL_COUNT_W-1:0]                   free_count_o,
+    output logic   [CELL_COUNT_W-1:0]                   high_water_o,
+    input  logic                                        high_water_clear_i
+);
+
+  localparam int unsigned LISTS = 2;
+  localparam int unsigned LEVEL_W = $clog2(PREFETCH_DEPTH + 1);
+
+  typedef logic [CELL_COUNT_W-1:0] cell_count_t;
+
+  // Return arbiter
+  logic hold_valid_q;
+  chain_t hold_chain_q;
+  logic [NUM_PORTS-1:0][LINK_LEVEL_W-1:0] hold_owed_q;
+  logic [RETURN_PORTS-1:0] return_grant;
+  logic return_accept;
+  chain_t returned_chain;
+
+  bby_cellmgr_rr #(
+      .REQUESTERS(RETURN_PORTS)
+  ) u_return_arbiter (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .request_i(ret_valid_i & {RETURN_PORTS{!hold_valid_q}}),
+      .grant_o  (return_grant)
+  );
+
+  assign ret_ready_o   = return_grant;
+  assign return_accept = |return_grant;
+
+  always_comb begin
+    returned_chain = '0;
+    for (int unsigned source = 0; source < RETURN_PORTS; source++) begin
+      if (return_grant[source]) begin
+        returned_chain = ret_chain_i[source];
+      end
+    end
+  end
+
+  // Prefetch queues
+  logic [NUM_PORTS-1:0] prefetch_push;
+  logic [NUM_PORTS-1:0] prefetch_empty;
+  logic [NUM_PORTS-1:0] prefetch_full;
+  logic [NUM_PORTS-1:0][LEVEL_W-1:0] prefetch_level;
+  logic [NUM_PORTS-1:0] alloc_take;
+  cell_t refill_cell;
+
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_prefetch
+    bby_cellmgr_fifo #(
+        .WIDTH(CELL_W),
+        .DEPTH(PREFETCH_DEPTH)
+    ) u_queue (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .push_i     (prefetch_push[port]),
+        .push_data_i(refill_cell),
+        .pop_i      (alloc_take[port]),
+        .head_o     (alloc_cell_o[port]),
+        .empty_o    (prefetch_empty[port]),
+        .full_o     (prefetch_full[port]),
+        .level_o    (prefetch_level[port])
+    );
+  end
+
+  assign alloc_valid_o = ~prefetch_empty;
+  assign alloc_take = alloc_valid_o & alloc_ready_i;
+
+  // Refill target
+  logic refill_wanted;
+  logic refill_port;
+  logic refill_fire;
+
+  assign refill_wanted = |(~prefetch_full);
+  assign refill_port = !prefetch_full[1] &&
+      (prefetch_full[0] || prefetch_level[1] < prefetch_level[0]);
+
+  // Free lists
+  cell_count_t fresh_q, fresh_d;
+  cell_t [LISTS-1:0] head_q, head_d;
+  cell_t [LISTS-1:0] tail_q, tail_d;
+  cell_count_t [LISTS-1:0] count_q, count_d;
+  logic [LISTS-1:0] pending_q, pending_d;
+  logic fresh_left;
+
+  assign fresh_left = fresh_q != cell_count_t'(CELL_COUNT);
+
+  // Pop from the longer list that has no pop in flight
+  logic [LISTS-1:0] poppable;
+  logic pop_list;
+  logic pop_single;
+  logic pop_wanted;
+  logic pop_fire;
+
+  always_comb begin
+    for (int unsigned list = 0; list < LISTS; list++) begin
+      poppable[list] = count_q[list] != '0 && !pending_q[list];
+    end
+  end
+
+  assign pop_list = poppable[1] && (!poppable[0] || count_q[1] > count_q[0]);
+  assign pop_single = count_q[pop_list] == cell_count_t'(1);
+  assign pop_wanted = refill_wanted && !fresh_left && poppable[pop_list];
+  assign pop_request_o = pop_wanted && !pop_single;
+  assign pop_cell_o = head_q[pop_list];
+  assign pop_fire = pop_wanted && (pop_single || pop_grant_i);
+
+  // A list down to one cell is popped without reading its link. If a splice
+  // lands on that list in the same cycle, it is treated as a splice onto an
+  // empty list, so the pop and the splice never touch the same link entry.
+  logic hold_ready;
+  logic splice_list;
+  logic splice_into_empty;
+  logic splice_fire;
+
+  assign hold_ready = hold_valid_q && hold_owed_q == '0;
+  assign splice_list = count_q[1] < count_q[0];
+  assign splice_into_empty = count_q[splice_list] == '0 ||
+      (pop_wanted && pop_single && pop_list == splice_list);
+  assign splice_request_o = hold_ready && !splice_into_empty;
+  assign splice_tail_o = tail_q[splice_list];
+  assign splice_head_o = hold_chain_q.head;
+  assign splice_fire = hold_ready && (splice_into_empty || splice_grant_i);
+
+  // Pops waiting for their link
+  logic [LINK_LATENCY-1:0] flight_valid_q;
+  logic [LINK_LATENCY-1:0] flight_list_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flight_valid_q <= '0;
+      flight_list_q  <= '0;
+    end else begin
+      flight_valid_q <= {flight_valid_q[LINK_LATENCY-2:0], pop_fire && !pop_single};
+      flight_list_q  <= {flight_list_q[LINK_LATENCY-2:0], pop_list};
+    end
+  end
+
+  // Refill source
+  assign refill_fire = refill_wanted && (fresh_left || pop_fire);
+  assign refill_cell = fresh_left ? cell_t'(fresh_q) : head_q[pop_list];
+
+  always_comb begin
+    prefetch_push = '0;
+    prefetch_push[refill_port] = refill_fire;
+  end
+
+  // List update
+  always_comb begin
+    fresh_d = fresh_q;
+    head_d = head_q;
+    tail_d = tail_q;
+    count_d = count_q;
+    pending_d = pending_q;
+
+    if (refill_fire && fresh_left) begin
+      fresh_d = fresh_q + 1'b1;
+    end
+
+    for (int unsigned list = 0; list < LISTS; list++) begin
+      if (flight_valid_q[LINK_LATENCY-1] && flight_list_q[LINK_LATENCY-1] == list[0]) begin
+        head_d[list] = link_rdata_i;
+        pending_d[list] = 1'b0;
+      end
+      if (pop_fire && pop_list == list[0]) begin
+        count_d[list]   = count_d[list] - 1'b1;
+        pending_d[list] = !pop_single;
+      end
+      if (splice_fire && splice_list == list[0]) begin
+        count_d[list] = count_d[list] + cell_count_t'(hold_chain_q.length);
+        tail_d[list]  = hold_chain_q.tail;
+        if (splice_into_empty) begin
+          head_d[list] = hold_chain_q.head;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fresh_q   <= '0;
+      head_q    <= '0;
+      tail_q    <= '0;
+      count_q   <= '0;
+      pending_q <= '0;
+    end else begin
+      fresh_q   <= fresh_d;
+      head_q    <= head_d;
+      tail_q    <= tail_d;
+      count_q   <= count_d;
+      pending_q <= pending_d;
+    end
+  end
+
+  // Returned chain waiting for its splice
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_valid_q <= 1'b0;
+      hold_chain_q <= '0;
+      hold_owed_q  <= '0;
+    end else if (return_accept) begin
+      hold_valid_q <= 1'b1;
+      hold_chain_q <= returned_chain;
+      hold_owed_q  <= link_owed_i;
+    end else begin
+      if (splice_fire) begin
+        hold_valid_q <= 1'b0;
+      end
+      for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+        if (link_done_i[port] && hold_owed_q[port] != '0) begin
+          hold_owed_q[port] <= hold_owed_q[port] - 1'b1;
+        end
+      end
+    end
+  end
+
+  // Cells in use and high-water mark
+  cell_count_t held_q, held_d;
+  cell_count_t high_water_q, high_water_d;
+  cell_count_t alloc_count;
+
+  always_comb begin
+    alloc_count = '0;
+    for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+      alloc_count = alloc_count + cell_count_t'(alloc_take[port]);
+    end
+    held_d = held_q + alloc_count;
+    if (return_accept) begin
+      held_d = held_d - cell_count_t'(returned_chain.length);
+    end
+    high_water_d = (held_d > high_water_q) ? held_d : high_water_q;
+    if (high_water_clear_i) begin
+      high_water_d = held_d;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_q <= '0;
+      high_water_q <= '0;
+    end else begin
+      held_q <= held_d;
+      high_water_q <= high_water_d;
+    end
+  end
+
+  assign free_count_o = cell_count_t'(CELL_COUNT) - held_q;
+  assign high_water_o = high_water_q;
+
+  // Assertions
+`ifndef SYNTHESIS
+  cell_count_t free_inside;
+  logic [LINK_LATENCY-1:0][CELL_W-1:0] flight_cell_q;
+
+  always_comb begin
+    free_inside = count_q[0] + count_q[1] + (cell_count_t'(CELL_COUNT) - fresh_q);
+    for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+      free_inside = free_inside + cell_count_t'(prefetch_level[port]);
+    end
+    if (hold_valid_q) begin
+      free_inside = free_inside + cell_count_t'(hold_chain_q.length);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    flight_cell_q <= {flight_cell_q[LINK_LATENCY-2:0], pop_cell_o};
+  end
+
+  // Testbenches read this to see that the case was reached
+  int unsigned pop_meets_splice;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pop_meets_splice <= 0;
+    end else if (pop_fire && pop_single && splice_fire && splice_list == pop_list) begin
+      pop_meets_splice <= pop_meets_splice + 1;
+    end
+  end
+
+  initial begin
+    assert (LINK_LATENCY >= 2)
+    else $fatal(1, "bby_cellmgr_free: the link pipeline has at least two stages");
+    assert (NUM_PORTS == 2)
+    else $fatal(1, "bby_cellmgr_free: the refill choice is written for two ports");
+  end
+
+  a_free_plus_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      free_inside == cell_count_t'(CELL_COUNT) - held_q);
+
+  a_held_in_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      held_q <= cell_count_t'(CELL_COUNT) && fresh_q <= cell_count_t'(CELL_COUNT));
+
+  a_high_water_covers_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) high_water_q >= held_q);
+
+  a_pending_has_cells :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (!pending_q[0] || count_q[0] != '0) && (!pending_q[1] || count_q[1] != '0));
+
+  a_pop_reads_no_tail :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pop_request_o |-> pop_cell_o != tail_q[pop_list]);
+
+  for (genvar stage = 0; stage < LINK_LATENCY; stage++) begin : g_no_overlap
+    a_splice_misses_pop :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        splice_request_o && splice_grant_i && flight_valid_q[stage] &&
+        flight_list_q[stage] == splice_list |-> flight_cell_q[stage] != splice_tail_o);
+  end
+
+  a_one_link_access :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(pop_grant_i && splice_grant_i));
+
+  a_grant_requested :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (!pop_grant_i || pop_request_o) && (!splice_grant_i || splice_request_o));
+
+  a_return_length :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      return_accept |-> returned_chain.length != '0 &&
+      cell_count_t'(returned_chain.length) <= held_q + alloc_count);
+
+  a_return_single_cell :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      return_accept && returned_chain.length == CHAIN_LEN_W'(1) |->
+      returned_chain.head == returned_chain.tail);
+
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_alloc_handshake
+    a_alloc_held :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        alloc_valid_o[port] && !alloc_ready_i[port] |=>
+        alloc_valid_o[port] && $stable(
+        alloc_cell_o[port]
+    ));
+  end
+
+  for (genvar source = 0; source < RETURN_PORTS; source++) begin : g_return_handshake
+    a_return_held :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        ret_valid_i[source] && !ret_ready_o[source] |=>
+        ret_valid_i[source] && $stable(
+        ret_chain_i[source]
+    ));
+  end
+`endif
+
+endmodule

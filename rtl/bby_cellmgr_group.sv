@@ -1,0 +1,99 @@
+// One bank group of the cell buffer: four banks side by side hold the even or
+// the odd cells, so a whole cell is written or read in one cycle. A round-robin
+// arbiter picks one of the two port writers or the unpack reader each cycle,
+// and the winner is registered before it reaches the banks.
+module bby_cellmgr_group
+  import bby_pkg::*;
+(
+    input  logic                          clk_i,
+    input  logic                          rst_ni,
+    input  logic        [  NUM_PORTS-1:0] write_valid_i,
+    input  cell_write_t [  NUM_PORTS-1:0] write_i,
+    output logic        [  NUM_PORTS-1:0] write_grant_o,
+    input  logic                          read_valid_i,
+    input  logic        [BANK_ADDR_W-1:0] read_row_i,
+    output logic                          read_grant_o,
+    output logic        [CELL_DATA_W-1:0] read_data_o
+);
+
+  localparam int unsigned BANKS_PER_GROUP = BANK_COUNT / BANK_GROUPS;
+  localparam int unsigned REQUESTERS = NUM_PORTS + 1;
+  localparam int unsigned READER = NUM_PORTS;
+
+  logic [REQUESTERS-1:0] request;
+  logic [REQUESTERS-1:0] grant;
+
+  assign request = {read_valid_i, write_valid_i};
+
+  bby_cellmgr_rr #(
+      .REQUESTERS(REQUESTERS)
+  ) u_arbiter (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .request_i(request),
+      .grant_o  (grant)
+  );
+
+  assign write_grant_o = grant[NUM_PORTS-1:0];
+  assign read_grant_o  = grant[READER];
+
+  // Bank command register
+  logic enable_q;
+  logic write_q;
+  logic [BANK_ADDR_W-1:0] row_q;
+  logic [CELL_DATA_W-1:0] data_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      enable_q <= 1'b0;
+      write_q  <= 1'b0;
+    end else begin
+      enable_q <= |grant;
+      write_q  <= |grant[NUM_PORTS-1:0];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (grant[READER]) begin
+      row_q <= read_row_i;
+    end else begin
+      for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+        if (grant[port]) begin
+          row_q  <= write_i[port].cell_id[CELL_W-1:1];
+          data_q <= write_i[port].data;
+        end
+      end
+    end
+  end
+
+  // Banks
+  for (genvar bank = 0; bank < BANKS_PER_GROUP; bank++) begin : g_bank
+    bby_ram_sp #(
+        .DEPTH(BANK_DEPTH),
+        .WIDTH(BANK_DATA_W),
+        .MACRO("fakeram7_2048x39")
+    ) u_bank (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .en_i   (enable_q),
+        .we_i   (write_q),
+        .addr_i (row_q),
+        .wdata_i(data_q[bank*BANK_DATA_W+:BANK_DATA_W]),
+        .rdata_o(read_data_o[bank*BANK_DATA_W+:BANK_DATA_W])
+    );
+  end
+
+  // Assertions
+`ifndef SYNTHESIS
+  initial begin
+    assert (BANKS_PER_GROUP * BANK_DATA_W == CELL_DATA_W)
+    else $fatal(1, "bby_cellmgr_group: the banks of a group must hold one cell");
+    assert (BANK_DEPTH * BANK_GROUPS == CELL_COUNT)
+    else $fatal(1, "bby_cellmgr_group: bank depth does not match the cell count");
+  end
+
+  a_one_access :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(grant));
+`endif
+
+endmodule

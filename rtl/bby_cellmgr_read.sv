@@ -1,0 +1,206 @@
+// Cell reads for unpack. A request waits in one of a few slots until the link
+// writes queued before it are done, then reads its link and after that its
+// cell, so the link is always back when the cell data leaves the banks and the
+// response needs no data buffer. Requests complete in order.
+module bby_cellmgr_read
+  import bby_pkg::*;
+#(
+    parameter int unsigned SLOTS = 4,
+    parameter int unsigned LINK_LATENCY = 3,
+    parameter int unsigned BANK_LATENCY = 3,
+    parameter int unsigned LINK_LEVEL_W = 3
+) (
+    input  logic                                               clk_i,
+    input  logic                                               rst_ni,
+    // Unpack side
+    input  logic                                               rd_req_valid_i,
+    input  cell_t                                              rd_req_cell_i,
+    output logic                                               rd_req_ready_o,
+    output logic                                               rd_rsp_valid_o,
+    output cell_read_rsp_t                                     rd_rsp_o,
+    // Link writes of cell writes, waiting and done
+    input  logic           [  NUM_PORTS-1:0][LINK_LEVEL_W-1:0] link_owed_i,
+    input  logic           [  NUM_PORTS-1:0]                   link_done_i,
+    // Link port
+    output logic                                               link_request_o,
+    output cell_t                                              link_cell_o,
+    input  logic                                               link_grant_i,
+    input  cell_t                                              link_rdata_i,
+    // Bank groups
+    output logic           [BANK_GROUPS-1:0]                   bank_request_o,
+    output logic           [BANK_ADDR_W-1:0]                   bank_row_o,
+    input  logic           [BANK_GROUPS-1:0]                   bank_grant_i,
+    input  logic           [BANK_GROUPS-1:0][ CELL_DATA_W-1:0] bank_rdata_i
+);
+
+  localparam int unsigned SLOT_INDEX_W = $clog2(SLOTS);
+
+  typedef logic [SLOT_INDEX_W:0] pointer_t;
+
+  // Slots, filled and emptied in request order
+  cell_t [SLOTS-1:0] slot_cell_q;
+  cell_t [SLOTS-1:0] slot_next_q;
+  logic [SLOTS-1:0][NUM_PORTS-1:0][LINK_LEVEL_W-1:0] slot_owed_q;
+  pointer_t accept_q;
+  pointer_t link_issue_q;
+  pointer_t bank_issue_q;
+  pointer_t done_q;
+  logic [SLOT_INDEX_W-1:0] accept_slot;
+  logic [SLOT_INDEX_W-1:0] link_slot;
+  logic [SLOT_INDEX_W-1:0] bank_slot;
+  logic [SLOT_INDEX_W-1:0] done_slot;
+  logic accept;
+  logic bank_fire;
+  logic link_waiting;
+  logic bank_waiting;
+
+  assign accept_slot = accept_q[SLOT_INDEX_W-1:0];
+  assign link_slot = link_issue_q[SLOT_INDEX_W-1:0];
+  assign bank_slot = bank_issue_q[SLOT_INDEX_W-1:0];
+  assign done_slot = done_q[SLOT_INDEX_W-1:0];
+
+  assign rd_req_ready_o = (accept_q - done_q) != pointer_t'(SLOTS);
+  assign accept = rd_req_valid_i && rd_req_ready_o;
+
+  // Link read of the oldest slot without one
+  assign link_waiting = link_issue_q != accept_q;
+  assign link_request_o = link_waiting && slot_owed_q[link_slot] == '0;
+  assign link_cell_o = slot_cell_q[link_slot];
+
+  // Cell read once the link read has been issued
+  cell_t bank_cell;
+
+  assign bank_waiting = bank_issue_q != link_issue_q;
+  assign bank_cell = slot_cell_q[bank_slot];
+  assign bank_row_o = bank_cell[CELL_W-1:1];
+
+  always_comb begin
+    bank_request_o = '0;
+    bank_request_o[bank_cell[0]] = bank_waiting;
+  end
+
+  assign bank_fire = |(bank_request_o & bank_grant_i);
+
+  // Reads in flight
+  logic [LINK_LATENCY-1:0] link_flight_valid_q;
+  logic [LINK_LATENCY-1:0][SLOT_INDEX_W-1:0] link_flight_slot_q;
+  logic [BANK_LATENCY-1:0] bank_flight_valid_q;
+  logic [BANK_LATENCY-1:0] bank_flight_group_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      link_flight_valid_q <= '0;
+      link_flight_slot_q  <= '0;
+      bank_flight_valid_q <= '0;
+      bank_flight_group_q <= '0;
+    end else begin
+      link_flight_valid_q <= {link_flight_valid_q[LINK_LATENCY-2:0], link_grant_i};
+      link_flight_slot_q  <= {link_flight_slot_q[LINK_LATENCY-2:0], link_slot};
+      bank_flight_valid_q <= {bank_flight_valid_q[BANK_LATENCY-2:0], bank_fire};
+      bank_flight_group_q <= {bank_flight_group_q[BANK_LATENCY-2:0], bank_cell[0]};
+    end
+  end
+
+  // Link writes each slot still waits for
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_owed_q <= '0;
+    end else begin
+      for (int unsigned slot = 0; slot < SLOTS; slot++) begin
+        for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+          if (accept && 32'(accept_slot) == slot) begin
+            slot_owed_q[slot][port] <= link_owed_i[port];
+          end else if (link_done_i[port] && slot_owed_q[slot][port] != '0) begin
+            slot_owed_q[slot][port] <= slot_owed_q[slot][port] - 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // Pointers
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      accept_q <= '0;
+      link_issue_q <= '0;
+      bank_issue_q <= '0;
+      done_q <= '0;
+    end else begin
+      if (accept) begin
+        accept_q <= accept_q + 1'b1;
+      end
+      if (link_grant_i) begin
+        link_issue_q <= link_issue_q + 1'b1;
+      end
+      if (bank_fire) begin
+        bank_issue_q <= bank_issue_q + 1'b1;
+      end
+      if (rd_rsp_valid_o) begin
+        done_q <= done_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (accept) begin
+      slot_cell_q[accept_slot] <= rd_req_cell_i;
+    end
+    if (link_flight_valid_q[LINK_LATENCY-1]) begin
+      slot_next_q[link_flight_slot_q[LINK_LATENCY-1]] <= link_rdata_i;
+    end
+  end
+
+  // Response
+  assign rd_rsp_valid_o = bank_flight_valid_q[BANK_LATENCY-1];
+  assign rd_rsp_o.data  = bank_rdata_i[bank_flight_group_q[BANK_LATENCY-1]];
+  assign rd_rsp_o.next  = slot_next_q[done_slot];
+
+  // Assertions
+`ifndef SYNTHESIS
+  localparam int unsigned MAX_LATENCY = 16;
+
+  int unsigned cycle_q;
+  int unsigned slot_stamp_q[SLOTS];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cycle_q <= 0;
+    end else begin
+      cycle_q <= cycle_q + 1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (accept) begin
+      slot_stamp_q[accept_slot] <= cycle_q;
+    end
+  end
+
+  initial begin
+    assert (SLOTS == 2 ** SLOT_INDEX_W)
+    else $fatal(1, "bby_cellmgr_read: the slot count must be a power of two");
+    assert (LINK_LATENCY <= BANK_LATENCY)
+    else $fatal(1, "bby_cellmgr_read: the link must not arrive after the cell data");
+  end
+
+  a_link_before_bank :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) bank_fire |-> bank_waiting);
+
+  a_grant_requested :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) link_grant_i |-> link_request_o);
+
+  a_response_in_time :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rd_rsp_valid_o |-> cycle_q - slot_stamp_q[done_slot] <= MAX_LATENCY);
+
+  a_response_expected :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_rsp_valid_o |-> done_q != bank_issue_q);
+
+  a_request_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rd_req_valid_i && !rd_req_ready_o |=> rd_req_valid_i && $stable(
+      rd_req_cell_i
+  ));
+`endif
+
+endmodule
