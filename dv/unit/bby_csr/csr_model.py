@@ -1,0 +1,432 @@
+"""Register model of the control block, from the interface specification."""
+
+from dataclasses import dataclass, field
+from fractions import Fraction
+from math import gcd
+
+NUM_STREAMS = 8
+NUM_PORTS = 2
+EAXC_ENTRIES = 16
+COEF_SETS = 8
+TAPS_MAX = 48
+STREAM_COUNTERS = 12
+PORT_COUNTERS = 7
+COUNTER_MASK = (1 << 48) - 1
+
+BLOCK_ID = 0x42424A01
+PERIOD_RESET = 4_915_200
+PERIOD_MIN = 1024
+LATE_MIN = 2048
+D_ALIGN = 64
+RATE_BUDGET = 1
+
+# Global registers
+ID = 0x0000
+FRAME_PERIOD = 0x0004
+FRAME_LOAD = 0x0008
+FRAME_NOW = 0x000C
+TOD_SEC_LO = 0x0010
+TOD_SEC_HI = 0x0014
+TOD_NSEC = 0x0018
+STATUS = 0x001C
+FREE_CELLS = 0x0020
+HIGH_WATER = 0x0024
+IRQ_STATUS = 0x0028
+IRQ_ENABLE = 0x002C
+STREAM_STOPPED = 0x0030
+GLOBAL_RO = (ID, FRAME_NOW, TOD_SEC_LO, TOD_SEC_HI, TOD_NSEC, STATUS, FREE_CELLS, STREAM_STOPPED)
+
+# Stream registers
+CFG = 0x00
+EARLY_LIMIT = 0x04
+LATE_LIMIT = 0x08
+TIMING_ADVANCE = 0x0C
+ARM_FRAME = 0x10
+GAIN = 0x14
+ENABLE = 0x18
+SSTATUS = 0x1C
+
+# Interrupt bits
+IRQ_RADIO_RESET = 0
+IRQ_ALIGN_ERROR = 1
+IRQ_ARM_MISSED = 2
+IRQ_NO_CELL = 3
+IRQ_SATURATION = 4
+IRQ_LAST_GUARD = 5
+
+# Counters
+COUNT_ZERO = 7
+COUNT_DISCARD = 8
+COUNT_LAST_GUARD = 9
+COUNT_SATURATED = 10
+COUNT_ALIGN_ERROR = 11
+OUTCOME_NO_CELL = 5
+
+CYCLES_PER_SAMPLE = {0: 4, 1: 8, 2: 16}
+
+
+def eaxc_addr(port, entry):
+    return 0x0100 + 0x40 * port + 4 * entry
+
+
+def taps_addr(coef_set):
+    return 0x0200 + 4 * coef_set
+
+
+def coef_addr(coef_set, tap):
+    return 0x1000 + 0x100 * coef_set + 4 * tap
+
+
+def stream_addr(stream, offset):
+    return 0x0400 + 0x40 * stream + offset
+
+
+def stream_counter_addr(stream, counter):
+    return 0x2000 + 0x100 * stream + 8 * counter
+
+
+def port_counter_addr(port, counter):
+    return 0x2800 + 0x40 * port + 8 * counter
+
+
+@dataclass
+class StreamConfig:
+    rate: int = 0
+    packing: int = 0
+    interp: int = 1
+    decim: int = 1
+    coef_set: int = 0
+    delay_drop: int = 0
+    early_limit: int = 0
+    late_limit: int = 0
+    timing_advance: int = 0
+    arm_frame: int = 0
+    gain: int = 0x20000
+
+    def cfg_word(self):
+        return (self.rate | self.packing << 2 | self.interp << 4 | self.decim << 8
+                | self.coef_set << 12 | self.delay_drop << 16)
+
+    def set_cfg_word(self, word):
+        self.rate = word & 3
+        self.packing = (word >> 2) & 3
+        self.interp = (word >> 4) & 15
+        self.decim = (word >> 8) & 15
+        self.coef_set = (word >> 12) & 7
+        self.delay_drop = (word >> 16) & 63
+
+    def packed(self):
+        """The stream_cfg_t bit pattern, first field highest."""
+        fields = [(self.rate, 2), (self.packing, 2), (self.interp, 4), (self.decim, 4),
+                  (self.coef_set, 3), (self.delay_drop, 6), (self.early_limit, 24),
+                  (self.late_limit, 24), (self.timing_advance, 24), (self.arm_frame, 16),
+                  (self.gain, 18)]
+        value = 0
+        for item, width in fields:
+            value = (value << width) | (item & ((1 << width) - 1))
+        return value
+
+
+STREAM_CFG_W = 127
+
+
+@dataclass
+class Environment:
+    """What the rest of the chip shows the register block."""
+    stopped: list = field(default_factory=lambda: [True] * NUM_STREAMS)
+    starting: list = field(default_factory=lambda: [False] * NUM_STREAMS)
+    frame_now: int = 0xFFFF
+    tod_sec: int = 0
+    tod_nsec: int = 0
+    free_cells: int = 8192
+    high_water: int = 0
+    update_busy: bool = False
+    radio_in_reset: bool = False
+
+
+class CsrModel:
+    def __init__(self, env):
+        self.env = env
+        self.reset()
+
+    def reset(self):
+        self.period = PERIOD_RESET
+        self.frame_load = 0
+        self.irq_status = 0
+        self.irq_enable = 0
+        self.busy = False
+        self.update_pending = False
+        self.eaxc = [[0] * EAXC_ENTRIES for _ in range(NUM_PORTS)]
+        self.taps = [0] * COEF_SETS
+        self.coef = [[0] * TAPS_MAX for _ in range(COEF_SETS)]
+        self.cfg = [StreamConfig() for _ in range(NUM_STREAMS)]
+        self.enable = [False] * NUM_STREAMS
+        self.align_error = [False] * NUM_STREAMS
+        self.arm_missed = [False] * NUM_STREAMS
+        self.stream_count = [[0] * STREAM_COUNTERS for _ in range(NUM_STREAMS)]
+        self.port_count = [[0] * PORT_COUNTERS for _ in range(NUM_PORTS)]
+        self.latch = None
+
+    # Stream state
+
+    def not_stopped(self, stream):
+        return self.enable[stream] or self.env.starting[stream] or not self.env.stopped[stream]
+
+    def stopped(self, stream):
+        return not self.not_stopped(stream)
+
+    def any_not_stopped(self):
+        return any(self.not_stopped(s) for s in range(NUM_STREAMS))
+
+    def update_active(self):
+        return self.update_pending or self.env.update_busy
+
+    def set_in_use(self, coef_set):
+        return any(self.not_stopped(s) and self.cfg[s].coef_set == coef_set
+                   for s in range(NUM_STREAMS))
+
+    def enable_refusals(self, stream):
+        """Names of every enable rule that the stream breaks now."""
+        cfg = self.cfg[stream]
+        broken = []
+        ratio_ok = 1 <= cfg.interp <= 8 and 1 <= cfg.decim <= 8
+        if not ratio_ok or gcd(cfg.interp, cfg.decim) != 1:
+            broken.append("ratio")
+        if cfg.rate not in CYCLES_PER_SAMPLE or cfg.packing not in (0, 1, 2):
+            broken.append("codes")
+        if cfg.delay_drop > 63:
+            broken.append("delay_drop")
+        if not 1 <= self.taps[cfg.coef_set] <= TAPS_MAX:
+            broken.append("taps")
+        if ratio_ok and cfg.rate in CYCLES_PER_SAMPLE:
+            cps = CYCLES_PER_SAMPLE[cfg.rate]
+            if cfg.interp > cfg.decim * cps:
+                broken.append("output_rate")
+            load = Fraction(1, cps * cfg.decim)
+            for other in range(NUM_STREAMS):
+                if other != stream and self.not_stopped(other):
+                    ocfg = self.cfg[other]
+                    load += Fraction(1, CYCLES_PER_SAMPLE[ocfg.rate] * ocfg.decim)
+            if load > RATE_BUDGET:
+                broken.append("block_rate")
+            if self.period % (cps * cfg.decim) != 0:
+                broken.append("period")
+        if cfg.late_limit < LATE_MIN or cfg.early_limit <= cfg.late_limit:
+            broken.append("limits")
+        if cfg.timing_advance + D_ALIGN >= self.period:
+            broken.append("advance")
+        ahead = (cfg.arm_frame - self.env.frame_now) % 65536
+        if not 2 <= ahead <= 32767:
+            broken.append("arm_frame")
+        if not self.stopped(stream):
+            broken.append("not_stopped")
+        if self.busy:
+            broken.append("busy")
+        return broken
+
+    # Address map
+
+    @staticmethod
+    def decode(addr):
+        if addr & 3:
+            return None
+        if addr <= STREAM_STOPPED:
+            return ("global", addr)
+        if 0x0100 <= addr < 0x0180:
+            return ("eaxc", (addr - 0x0100) // 0x40, (addr & 0x3F) // 4)
+        if 0x0200 <= addr < 0x0220:
+            return ("taps", (addr - 0x0200) // 4)
+        if 0x0400 <= addr < 0x0600 and (addr & 0x3F) < 0x20:
+            return ("stream", (addr - 0x0400) // 0x40, addr & 0x3F)
+        if 0x1000 <= addr < 0x1800 and (addr & 0xFF) // 4 < TAPS_MAX:
+            return ("coef", (addr - 0x1000) // 0x100, (addr & 0xFF) // 4)
+        if 0x2000 <= addr < 0x2800 and (addr & 0xFF) < 8 * STREAM_COUNTERS:
+            return ("scount", (addr - 0x2000) // 0x100, (addr & 0xFF) // 8, (addr >> 2) & 1)
+        if 0x2800 <= addr < 0x2880 and (addr & 0x3F) < 8 * PORT_COUNTERS:
+            return ("pcount", (addr - 0x2800) // 0x40, (addr & 0x3F) // 8, (addr >> 2) & 1)
+        return None
+
+    # Accesses
+
+    def write(self, addr, data, strb=0xF):
+        """Apply a write. Returns (error, effects) with effects a set of pulses."""
+        where = self.decode(addr)
+        if where is None or strb != 0xF:
+            return True, set()
+        kind = where[0]
+        effects = set()
+        if kind == "global":
+            reg = where[1]
+            if reg == FRAME_PERIOD:
+                value = data & 0xFFFFFF
+                if self.any_not_stopped() or self.update_active() or value < PERIOD_MIN:
+                    return True, effects
+                self.period = value
+                self.update_pending = True
+                effects.add("period")
+            elif reg == FRAME_LOAD:
+                if self.any_not_stopped() or self.update_active():
+                    return True, effects
+                self.frame_load = data & 0xFFFF
+                self.update_pending = True
+                effects.add("load")
+            elif reg == HIGH_WATER:
+                effects.add("high_water")
+            elif reg == IRQ_STATUS:
+                self.irq_status &= ~data & 0x3F
+            elif reg == IRQ_ENABLE:
+                self.irq_enable = data & 0x3F
+            else:
+                return True, effects
+        elif kind == "eaxc":
+            _, port, entry = where
+            self.eaxc[port][entry] = data & 0x8007FFFF
+        elif kind == "taps":
+            if self.set_in_use(where[1]):
+                return True, effects
+            self.taps[where[1]] = data & 0x3F
+        elif kind == "coef":
+            _, coef_set, tap = where
+            if self.set_in_use(coef_set):
+                return True, effects
+            self.coef[coef_set][tap] = data & 0x3FFFF
+        elif kind == "stream":
+            _, stream, offset = where
+            cfg = self.cfg[stream]
+            if offset == ENABLE:
+                if data & 1:
+                    if self.enable_refusals(stream):
+                        return True, effects
+                    self.enable[stream] = True
+                else:
+                    self.enable[stream] = False
+            elif offset == SSTATUS:
+                if data & 2:
+                    self.align_error[stream] = False
+                if data & 4:
+                    self.arm_missed[stream] = False
+            else:
+                if not self.stopped(stream):
+                    return True, effects
+                if offset == CFG:
+                    cfg.set_cfg_word(data)
+                elif offset == EARLY_LIMIT:
+                    cfg.early_limit = data & 0xFFFFFF
+                elif offset == LATE_LIMIT:
+                    cfg.late_limit = data & 0xFFFFFF
+                elif offset == TIMING_ADVANCE:
+                    cfg.timing_advance = data & 0xFFFFFF
+                elif offset == ARM_FRAME:
+                    cfg.arm_frame = data & 0xFFFF
+                elif offset == GAIN:
+                    cfg.gain = data & 0x3FFFF
+        else:
+            return True, effects
+        return False, effects
+
+    def counter_value(self, where):
+        kind, group, index, _ = where
+        if kind == "scount":
+            return self.stream_count[group][index]
+        return self.port_count[group][index]
+
+    def read(self, addr):
+        """Returns (error, value). Counter words follow the latch rule."""
+        where = self.decode(addr)
+        if where is None:
+            return True, 0
+        kind = where[0]
+        if kind == "global":
+            return False, self.global_word(where[1])
+        if kind == "eaxc":
+            return False, self.eaxc[where[1]][where[2]]
+        if kind == "taps":
+            return False, self.taps[where[1]]
+        if kind == "coef":
+            return False, self.coef[where[1]][where[2]]
+        if kind == "stream":
+            return False, self.stream_word(where[1], where[2])
+        value = self.counter_value(where)
+        tag = addr & ~7
+        if where[3] == 0:
+            self.latch = (tag, value >> 32)
+            return False, value & 0xFFFFFFFF
+        if self.latch is not None and self.latch[0] == tag:
+            return False, self.latch[1]
+        return False, value >> 32
+
+    def global_word(self, reg):
+        env = self.env
+        words = {
+            ID: BLOCK_ID,
+            FRAME_PERIOD: self.period,
+            FRAME_LOAD: self.frame_load,
+            FRAME_NOW: env.frame_now,
+            TOD_SEC_LO: env.tod_sec & 0xFFFFFFFF,
+            TOD_SEC_HI: env.tod_sec >> 32,
+            TOD_NSEC: env.tod_nsec,
+            STATUS: int(self.busy) | int(self.update_active()) << 1,
+            FREE_CELLS: env.free_cells,
+            HIGH_WATER: env.high_water,
+            IRQ_STATUS: self.irq_status,
+            IRQ_ENABLE: self.irq_enable,
+            STREAM_STOPPED: sum(int(self.stopped(s)) << s for s in range(NUM_STREAMS)),
+        }
+        return words[reg]
+
+    def stream_word(self, stream, offset):
+        cfg = self.cfg[stream]
+        words = {
+            CFG: cfg.cfg_word(),
+            EARLY_LIMIT: cfg.early_limit,
+            LATE_LIMIT: cfg.late_limit,
+            TIMING_ADVANCE: cfg.timing_advance,
+            ARM_FRAME: cfg.arm_frame,
+            GAIN: cfg.gain,
+            ENABLE: int(self.enable[stream]),
+            SSTATUS: (int(self.stopped(stream)) | int(self.align_error[stream]) << 1
+                      | int(self.arm_missed[stream]) << 2),
+        }
+        return words[offset]
+
+    # Events
+
+    def irq_line(self):
+        return bool(self.irq_status & self.irq_enable)
+
+    def radio_reset(self):
+        self.irq_status |= 1 << IRQ_RADIO_RESET
+        self.enable = [False] * NUM_STREAMS
+        self.busy = True
+
+    def settle(self):
+        """Conditions that end by themselves once the datapath is quiet."""
+        if self.busy and not self.any_not_stopped() and not self.env.radio_in_reset:
+            self.busy = False
+        if not self.env.update_busy:
+            self.update_pending = False
+
+    def radio_event(self, stream, arm_missed=False, align_error=False, saturated=False,
+                    last_guard=False):
+        if arm_missed:
+            self.arm_missed[stream] = True
+            self.enable[stream] = False
+            self.irq_status |= 1 << IRQ_ARM_MISSED
+        if align_error:
+            self.align_error[stream] = True
+            self.irq_status |= 1 << IRQ_ALIGN_ERROR
+            self.count(stream, COUNT_ALIGN_ERROR)
+        if saturated:
+            self.irq_status |= 1 << IRQ_SATURATION
+            self.count(stream, COUNT_SATURATED)
+        if last_guard:
+            self.irq_status |= 1 << IRQ_LAST_GUARD
+            self.count(stream, COUNT_LAST_GUARD)
+
+    def count(self, stream, counter, amount=1):
+        self.stream_count[stream][counter] = (self.stream_count[stream][counter] + amount) & COUNTER_MASK
+
+    def outcome(self, port, code):
+        self.port_count[port][code] = (self.port_count[port][code] + 1) & COUNTER_MASK
+        if code == OUTCOME_NO_CELL:
+            self.irq_status |= 1 << IRQ_NO_CELL

@@ -1,0 +1,652 @@
+// APB4 register block: configuration, stream control, status, interrupts and counters
+//
+// Every access takes the setup cycle plus four access cycles: the address is
+// captured, decoded with a first read selection, checked with a second read
+// selection, and then answered while a write commits. Enable checks are
+// evaluated all the time by bby_csr_enable_check, and the fixed access length
+// keeps a commit at least three cycles ahead of the next check.
+// Events from the datapath set status and interrupt bits and feed the counters.
+
+// The reset also disables the assertions, which lint takes for a synchronous use.
+// verilator lint_off SYNCASYNCNET
+module bby_csr
+  import bby_pkg::*;
+(
+    input  logic                                                      clk_i,
+    input  logic                                                      rst_ni,
+    // APB4
+    input  logic                                                      psel_i,
+    input  logic                                                      penable_i,
+    input  logic                                                      pwrite_i,
+    input  logic           [            15:0]                         paddr_i,
+    input  logic           [            31:0]                         pwdata_i,
+    input  logic           [             3:0]                         pstrb_i,
+    // verilator lint_off UNUSEDSIGNAL
+    input  logic           [             2:0]                         pprot_i,
+    // verilator lint_on UNUSEDSIGNAL
+    output logic           [            31:0]                         prdata_o,
+    output logic                                                      pready_o,
+    output logic                                                      pslverr_o,
+    // Configuration
+    output stream_cfg_t    [ NUM_STREAMS-1:0]                         stream_cfg_o,
+    output logic           [ NUM_STREAMS-1:0]                         stream_enable_o,
+    output eaxc_entry_t    [   NUM_PORTS-1:0][EAXC_TABLE_ENTRIES-1:0] eaxc_table_o,
+    output coef_t          [   COEF_SETS-1:0][          TAPS_MAX-1:0] coef_o,
+    output logic           [   COEF_SETS-1:0][               TAP_W:0] tap_count_o,
+    // Time base updates
+    output period_t                                                   period_value_o,
+    output logic                                                      period_update_o,
+    output frame_t                                                    frame_load_value_o,
+    output logic                                                      frame_load_update_o,
+    input  logic                                                      timebase_update_busy_i,
+    // verilator lint_off UNUSEDSIGNAL
+    input  epoch_t                                                    epoch_i,
+    // verilator lint_on UNUSEDSIGNAL
+    input  logic           [   TOD_SEC_W-1:0]                         tod_sec_i,
+    input  logic           [  TOD_NSEC_W-1:0]                         tod_nsec_i,
+    // Stream state and events
+    input  logic           [ NUM_STREAMS-1:0]                         stream_stopped_i,
+    input  logic           [   NUM_PORTS-1:0]                         rx_outcome_valid_i,
+    input  rx_outcome_e    [   NUM_PORTS-1:0]                         rx_outcome_i,
+    input  logic                                                      class_valid_i,
+    input  stream_t                                                   class_stream_i,
+    input  arrival_class_e                                            class_i,
+    input  logic                                                      zero_valid_i,
+    input  stream_t                                                   zero_stream_i,
+    input  logic           [     INDEX_W-1:0]                         zero_count_i,
+    input  logic                                                      discard_valid_i,
+    input  stream_t                                                   discard_stream_i,
+    input  radio_event_t   [ NUM_STREAMS-1:0]                         radio_event_i,
+    // Cell buffer
+    input  logic           [CELL_COUNT_W-1:0]                         free_count_i,
+    input  logic           [CELL_COUNT_W-1:0]                         high_water_i,
+    output logic                                                      high_water_clear_o,
+    // Radio reset and interrupt
+    input  logic                                                      radio_in_reset_i,
+    output logic                                                      irq_o
+);
+  // verilator lint_on SYNCASYNCNET
+
+  localparam logic [31:0] BLOCK_ID = 32'h4242_4A01;
+  localparam period_t PERIOD_RESET = period_t'(4_915_200);
+  localparam int unsigned PERIOD_MIN = 1024;
+  localparam int unsigned STREAM_COUNTERS = 12;
+  localparam int unsigned IRQ_W = 6;
+  localparam int unsigned HIGH_WORD_W = COUNTER_W - 32;
+
+  // Global register word index
+  localparam int unsigned REG_ID = 0;
+  localparam int unsigned REG_FRAME_PERIOD = 1;
+  localparam int unsigned REG_FRAME_LOAD = 2;
+  localparam int unsigned REG_FRAME_NOW = 3;
+  localparam int unsigned REG_TOD_SEC_LO = 4;
+  localparam int unsigned REG_TOD_SEC_HI = 5;
+  localparam int unsigned REG_TOD_NSEC = 6;
+  localparam int unsigned REG_STATUS = 7;
+  localparam int unsigned REG_FREE_CELLS = 8;
+  localparam int unsigned REG_HIGH_WATER = 9;
+  localparam int unsigned REG_IRQ_STATUS = 10;
+  localparam int unsigned REG_IRQ_ENABLE = 11;
+  localparam int unsigned REG_STREAM_STOPPED = 12;
+
+  // Interrupt bits
+  localparam int unsigned IRQ_RADIO_RESET = 0;
+  localparam int unsigned IRQ_ALIGN_ERROR = 1;
+  localparam int unsigned IRQ_ARM_MISSED = 2;
+  localparam int unsigned IRQ_NO_CELL = 3;
+  localparam int unsigned IRQ_SATURATION = 4;
+  localparam int unsigned IRQ_LAST_GUARD = 5;
+
+  typedef enum logic [2:0] {
+    REGION_NONE,
+    REGION_GLOBAL,
+    REGION_EAXC,
+    REGION_TAPS,
+    REGION_STREAM,
+    REGION_COEF,
+    REGION_STREAM_COUNT,
+    REGION_PORT_COUNT
+  } region_e;
+
+  typedef enum logic [2:0] {
+    APB_IDLE,
+    APB_DECODE,
+    APB_CHECK,
+    APB_RESPOND,
+    APB_DONE
+  } apb_state_e;
+
+  function automatic region_e decode_region(logic [15:0] addr);
+    if (addr[1:0] != 2'b00) begin
+      return REGION_NONE;
+    end else if (addr[15:8] == 8'h00) begin
+      return (addr[7:2] <= 6'(REG_STREAM_STOPPED)) ? REGION_GLOBAL : REGION_NONE;
+    end else if (addr[15:7] == 9'h002) begin
+      return REGION_EAXC;
+    end else if (addr[15:5] == 11'h010) begin
+      return REGION_TAPS;
+    end else if (addr[15:9] == 7'h02) begin
+      return !addr[5] ? REGION_STREAM : REGION_NONE;
+    end else if (addr[15:11] == 5'h02) begin
+      return (addr[7:2] < 6'(TAPS_MAX)) ? REGION_COEF : REGION_NONE;
+    end else if (addr[15:11] == 5'h04) begin
+      return (!addr[7] && (addr[6:3] < 4'(STREAM_COUNTERS))) ? REGION_STREAM_COUNT : REGION_NONE;
+    end else if (addr[15:7] == 9'h050) begin
+      return (addr[5:3] < 3'(RX_OUTCOMES)) ? REGION_PORT_COUNT : REGION_NONE;
+    end
+    return REGION_NONE;
+  endfunction
+
+  // Access registers
+  apb_state_e state_q;
+  logic [15:0] addr_q;
+  // verilator lint_off UNUSEDSIGNAL
+  logic [31:0] wdata_q;
+  // verilator lint_on UNUSEDSIGNAL
+  logic write_q;
+  logic full_strobe_q;
+  region_e region_q;
+  logic error_q;
+  logic [31:0] prdata_q;
+  logic pready_q;
+  logic pslverr_q;
+
+  // Address fields
+  logic [3:0] global_index;
+  logic [PORT_W-1:0] eaxc_port;
+  logic [EAXC_INDEX_W-1:0] eaxc_index;
+  logic [COEF_SET_W-1:0] coef_set;
+  logic [TAP_W-1:0] coef_tap;
+  stream_t stream_index;
+  logic [2:0] stream_offset;
+  logic counter_high;
+
+  assign global_index  = addr_q[5:2];
+  assign eaxc_port     = addr_q[6];
+  assign eaxc_index    = addr_q[5:2];
+  assign coef_set      = addr_q[12] ? addr_q[10:8] : addr_q[4:2];
+  assign coef_tap      = addr_q[7:2];
+  assign stream_index  = addr_q[8:6];
+  assign stream_offset = addr_q[4:2];
+  assign counter_high  = addr_q[2];
+
+  // Register state
+  period_t period_q;
+  frame_t frame_load_q;
+  eaxc_entry_t [NUM_PORTS-1:0][EAXC_TABLE_ENTRIES-1:0] eaxc_q;
+  logic [IRQ_W-1:0] irq_status_q;
+  logic [IRQ_W-1:0] irq_enable_q;
+  logic period_request_q;
+  logic load_request_q;
+  logic update_sent_q;
+  logic high_water_clear_q;
+  logic irq_q;
+  logic [HIGH_WORD_W-1:0] latch_q;
+  logic [12:0] latch_tag_q;
+  logic latch_valid_q;
+  logic update_active;
+
+  // Stream control
+  stream_cfg_t [NUM_STREAMS-1:0] stream_cfg;
+  logic [NUM_STREAMS-1:0] not_stopped;
+  logic [NUM_STREAMS-1:0] stopped;
+  logic [COEF_SETS-1:0] set_in_use;
+  logic [NUM_STREAMS-1:0] enable_ok;
+  logic [COEF_SETS-1:0][TAP_W-1:0] coef_taps;
+  logic busy;
+  logic stream_refuse;
+  logic stream_late_refuse;
+  logic [31:0] stream_word;
+  logic commit;
+  logic radio_reset_event;
+  logic align_error_event;
+  logic arm_missed_event;
+
+  assign stopped = ~not_stopped;
+  assign update_active = period_request_q || load_request_q || update_sent_q
+      || timebase_update_busy_i;
+
+  bby_csr_streams u_streams (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .stream_i        (stream_index),
+      .offset_i        (stream_offset),
+      .data_i          (wdata_q[LIMIT_W-1:0]),
+      .write_i         (commit && (region_q == REGION_STREAM)),
+      .enable_ok_i     (enable_ok),
+      .refuse_o        (stream_refuse),
+      .late_refuse_o   (stream_late_refuse),
+      .read_word_o     (stream_word),
+      .stream_stopped_i(stream_stopped_i),
+      .radio_event_i   (radio_event_i),
+      .radio_in_reset_i(radio_in_reset_i),
+      .stream_cfg_o    (stream_cfg),
+      .stream_enable_o (stream_enable_o),
+      .not_stopped_o   (not_stopped),
+      .set_in_use_o    (set_in_use),
+      .busy_o          (busy),
+      .radio_reset_o   (radio_reset_event),
+      .align_error_o   (align_error_event),
+      .arm_missed_o    (arm_missed_event)
+  );
+
+  bby_csr_enable_check u_enable_check (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .stream_cfg_i(stream_cfg),
+      .tap_count_i (coef_taps),
+      .period_i    (period_q),
+      .frame_now_i (epoch_i.frame),
+      .running_i   (not_stopped),
+      .enable_ok_o (enable_ok)
+  );
+
+  // Access sequence
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q       <= APB_IDLE;
+      addr_q        <= '0;
+      wdata_q       <= '0;
+      write_q       <= 1'b0;
+      full_strobe_q <= 1'b0;
+    end else begin
+      case (state_q)
+        APB_IDLE: begin
+          if (psel_i && !penable_i) begin
+            state_q       <= APB_DECODE;
+            addr_q        <= paddr_i;
+            wdata_q       <= pwdata_i;
+            write_q       <= pwrite_i;
+            full_strobe_q <= (pstrb_i == 4'hF);
+          end
+        end
+        APB_DECODE:  state_q <= APB_CHECK;
+        APB_CHECK:   state_q <= APB_RESPOND;
+        APB_RESPOND: state_q <= APB_DONE;
+        default:     state_q <= APB_IDLE;
+      endcase
+    end
+  end
+
+  // Decode and first read selection
+  logic [31:0] global_word;
+  logic [31:0] global_word_q;
+  eaxc_entry_t eaxc_pick_q;
+
+  always_comb begin
+    case (global_index)
+      4'(REG_ID):             global_word = BLOCK_ID;
+      4'(REG_FRAME_PERIOD):   global_word = 32'(period_q);
+      4'(REG_FRAME_LOAD):     global_word = 32'(frame_load_q);
+      4'(REG_FRAME_NOW):      global_word = 32'(epoch_i.frame);
+      4'(REG_TOD_SEC_LO):     global_word = tod_sec_i[31:0];
+      4'(REG_TOD_SEC_HI):     global_word = 32'(tod_sec_i[TOD_SEC_W-1:32]);
+      4'(REG_TOD_NSEC):       global_word = tod_nsec_i;
+      4'(REG_STATUS):         global_word = {30'b0, update_active, busy};
+      4'(REG_FREE_CELLS):     global_word = 32'(free_count_i);
+      4'(REG_HIGH_WATER):     global_word = 32'(high_water_i);
+      4'(REG_IRQ_STATUS):     global_word = 32'(irq_status_q);
+      4'(REG_IRQ_ENABLE):     global_word = 32'(irq_enable_q);
+      4'(REG_STREAM_STOPPED): global_word = 32'(stopped);
+      default:                global_word = '0;
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      region_q      <= REGION_NONE;
+      global_word_q <= '0;
+      eaxc_pick_q   <= '0;
+    end else if (state_q == APB_DECODE) begin
+      region_q      <= decode_region(addr_q);
+      global_word_q <= global_word;
+      eaxc_pick_q   <= eaxc_q[eaxc_port][eaxc_index];
+    end
+  end
+
+  // Check and second read selection
+  logic refuse;
+  logic [31:0] region_word_q;
+
+  always_comb begin
+    case (region_q)
+      REGION_GLOBAL: begin
+        case (global_index)
+          4'(REG_FRAME_PERIOD): begin
+            refuse = (|not_stopped) || update_active
+                || (wdata_q[PERIOD_W-1:0] < PERIOD_W'(PERIOD_MIN));
+          end
+          4'(REG_FRAME_LOAD): refuse = (|not_stopped) || update_active;
+          4'(REG_HIGH_WATER), 4'(REG_IRQ_STATUS), 4'(REG_IRQ_ENABLE): refuse = 1'b0;
+          default: refuse = 1'b1;
+        endcase
+      end
+      REGION_EAXC:              refuse = 1'b0;
+      REGION_TAPS, REGION_COEF: refuse = set_in_use[coef_set];
+      REGION_STREAM:            refuse = stream_refuse;
+      default:                  refuse = 1'b1;
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      error_q       <= 1'b0;
+      region_word_q <= '0;
+    end else if (state_q == APB_CHECK) begin
+      error_q <= (region_q == REGION_NONE) || (write_q && (!full_strobe_q || refuse));
+      if (region_q == REGION_EAXC) begin
+        region_word_q <= {eaxc_pick_q.valid, 12'b0, eaxc_pick_q.stream, eaxc_pick_q.eaxc};
+      end else begin
+        region_word_q <= global_word_q;
+      end
+    end
+  end
+
+  // Answer and commit. A radio reset can start between the check and the
+  // commit, so an enable is checked against BUSY once more here.
+  logic late_error;
+  logic write_global;
+  logic read_counter_low;
+  logic counter_region;
+  logic [COUNTER_W-1:0] counter_value;
+  logic [COEF_W-1:0] coef_word;
+  logic [TAP_W-1:0] taps_word;
+  logic [31:0] read_word;
+
+  assign late_error = write_q && (region_q == REGION_STREAM) && stream_late_refuse;
+  assign commit = (state_q == APB_RESPOND) && write_q && !error_q && !late_error;
+  assign write_global = commit && (region_q == REGION_GLOBAL);
+  assign counter_region = (region_q == REGION_STREAM_COUNT) || (region_q == REGION_PORT_COUNT);
+  assign read_counter_low = (state_q == APB_RESPOND) && !write_q && !error_q && counter_region
+      && !counter_high;
+
+  always_comb begin
+    case (region_q)
+      REGION_COEF:   read_word = 32'(coef_word);
+      REGION_TAPS:   read_word = 32'(taps_word);
+      REGION_STREAM: read_word = stream_word;
+      REGION_STREAM_COUNT, REGION_PORT_COUNT: begin
+        if (!counter_high) begin
+          read_word = counter_value[31:0];
+        end else if (latch_valid_q && (latch_tag_q == addr_q[15:3])) begin
+          read_word = 32'(latch_q);
+        end else begin
+          read_word = 32'(counter_value[COUNTER_W-1:32]);
+        end
+      end
+      default:       read_word = region_word_q;
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prdata_q  <= '0;
+      pready_q  <= 1'b0;
+      pslverr_q <= 1'b0;
+    end else if (state_q == APB_RESPOND) begin
+      prdata_q  <= (write_q || error_q) ? '0 : read_word;
+      pready_q  <= 1'b1;
+      pslverr_q <= error_q || late_error;
+    end else begin
+      prdata_q  <= '0;
+      pready_q  <= 1'b0;
+      pslverr_q <= 1'b0;
+    end
+  end
+
+  // Counter latch
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      latch_q       <= '0;
+      latch_tag_q   <= '0;
+      latch_valid_q <= 1'b0;
+    end else if (read_counter_low) begin
+      latch_q       <= counter_value[COUNTER_W-1:32];
+      latch_tag_q   <= addr_q[15:3];
+      latch_valid_q <= 1'b1;
+    end
+  end
+
+  // Global registers
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      period_q     <= PERIOD_RESET;
+      frame_load_q <= '0;
+      irq_enable_q <= '0;
+    end else if (write_global) begin
+      if (global_index == 4'(REG_FRAME_PERIOD)) begin
+        period_q <= wdata_q[PERIOD_W-1:0];
+      end
+      if (global_index == 4'(REG_FRAME_LOAD)) begin
+        frame_load_q <= wdata_q[FRAME_W-1:0];
+      end
+      if (global_index == 4'(REG_IRQ_ENABLE)) begin
+        irq_enable_q <= wdata_q[IRQ_W-1:0];
+      end
+    end
+  end
+
+  // Time base updates, each held until the crossing has taken it
+  logic period_write;
+  logic load_write;
+
+  assign period_write = write_global && (global_index == 4'(REG_FRAME_PERIOD));
+  assign load_write = write_global && (global_index == 4'(REG_FRAME_LOAD));
+  assign period_update_o = period_request_q && !timebase_update_busy_i;
+  assign frame_load_update_o = load_request_q && !period_request_q && !timebase_update_busy_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      period_request_q <= 1'b0;
+      load_request_q   <= 1'b0;
+      update_sent_q    <= 1'b0;
+    end else begin
+      period_request_q <= period_write || (period_request_q && !period_update_o);
+      load_request_q   <= load_write || (load_request_q && !frame_load_update_o);
+      update_sent_q    <= period_update_o || frame_load_update_o;
+    end
+  end
+
+  // eAxC tables
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      eaxc_q <= '0;
+    end else if (commit && (region_q == REGION_EAXC)) begin
+      eaxc_q[eaxc_port][eaxc_index] <= '{
+          valid: wdata_q[31],
+          eaxc: wdata_q[EAXC_W-1:0],
+          stream: wdata_q[16+:STREAM_W]
+      };
+    end
+  end
+
+  // Interrupt events from the cell buffer and the radio side
+  logic saturation_event_q;
+  logic last_guard_event_q;
+  logic no_cell_event_q;
+  logic saturation_any;
+  logic last_guard_any;
+  logic no_cell_any;
+
+  always_comb begin
+    saturation_any = 1'b0;
+    last_guard_any = 1'b0;
+    no_cell_any = 1'b0;
+    for (int s = 0; s < NUM_STREAMS; s++) begin
+      saturation_any |= radio_event_i[s].saturated;
+      last_guard_any |= radio_event_i[s].last_guard;
+    end
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      no_cell_any |= rx_outcome_valid_i[p] && (rx_outcome_i[p] == RX_NO_CELL);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      saturation_event_q <= 1'b0;
+      last_guard_event_q <= 1'b0;
+      no_cell_event_q    <= 1'b0;
+    end else begin
+      saturation_event_q <= saturation_any;
+      last_guard_event_q <= last_guard_any;
+      no_cell_event_q    <= no_cell_any;
+    end
+  end
+
+  // Interrupt status, an event wins over a clear in the same cycle
+  logic [IRQ_W-1:0] irq_set;
+  logic [IRQ_W-1:0] irq_clear;
+
+  always_comb begin
+    irq_set = '0;
+    irq_set[IRQ_RADIO_RESET] = radio_reset_event;
+    irq_set[IRQ_ALIGN_ERROR] = align_error_event;
+    irq_set[IRQ_ARM_MISSED] = arm_missed_event;
+    irq_set[IRQ_NO_CELL] = no_cell_event_q;
+    irq_set[IRQ_SATURATION] = saturation_event_q;
+    irq_set[IRQ_LAST_GUARD] = last_guard_event_q;
+    irq_clear = (write_global && (global_index == 4'(REG_IRQ_STATUS))) ? wdata_q[IRQ_W-1:0] : '0;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      irq_status_q <= '0;
+      irq_q        <= 1'b0;
+    end else begin
+      irq_status_q <= (irq_status_q & ~irq_clear) | irq_set;
+      irq_q        <= |(irq_status_q & irq_enable_q);
+    end
+  end
+
+  // High-water restart
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      high_water_clear_q <= 1'b0;
+    end else begin
+      high_water_clear_q <= write_global && (global_index == 4'(REG_HIGH_WATER));
+    end
+  end
+
+  // Coefficient sets
+  bby_csr_coef u_coef (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .coef_write_i(commit && (region_q == REGION_COEF)),
+      .taps_write_i(commit && (region_q == REGION_TAPS)),
+      .write_set_i (coef_set),
+      .write_tap_i (coef_tap),
+      .write_data_i(wdata_q[COEF_W-1:0]),
+      .read_set_i  (coef_set),
+      .read_tap_i  (coef_tap),
+      .read_coef_o (coef_word),
+      .read_taps_o (taps_word),
+      .coef_o      (coef_o),
+      .tap_count_o (coef_taps)
+  );
+
+  // Counters
+  bby_csr_counters #(
+      .STREAM_COUNTERS(STREAM_COUNTERS)
+  ) u_counters (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .class_valid_i     (class_valid_i),
+      .class_stream_i    (class_stream_i),
+      .class_i           (class_i),
+      .zero_valid_i      (zero_valid_i),
+      .zero_stream_i     (zero_stream_i),
+      .zero_count_i      (zero_count_i),
+      .discard_valid_i   (discard_valid_i),
+      .discard_stream_i  (discard_stream_i),
+      .radio_event_i     (radio_event_i),
+      .rx_outcome_valid_i(rx_outcome_valid_i),
+      .rx_outcome_i      (rx_outcome_i),
+      .read_port_i       (addr_q[11]),
+      .read_group_i      (addr_q[11] ? stream_t'(addr_q[6]) : addr_q[10:8]),
+      .read_index_i      (addr_q[11] ? {1'b0, addr_q[5:3]} : addr_q[6:3]),
+      .read_value_o      (counter_value)
+  );
+
+  // Outputs
+  always_comb begin
+    for (int c = 0; c < COEF_SETS; c++) begin
+      tap_count_o[c] = (TAP_W + 1)'(coef_taps[c]);
+    end
+  end
+
+  assign prdata_o           = prdata_q;
+  assign pready_o           = pready_q;
+  assign pslverr_o          = pslverr_q;
+  assign stream_cfg_o       = stream_cfg;
+  assign eaxc_table_o       = eaxc_q;
+  assign period_value_o     = period_q;
+  assign frame_load_value_o = frame_load_q;
+  assign high_water_clear_o = high_water_clear_q;
+  assign irq_o              = irq_q;
+
+  // verilog_format: off
+`ifndef SYNTHESIS
+  // APB protocol
+  a_setup_then_access : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      psel_i && !penable_i |=> psel_i && penable_i);
+  a_access_stable : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      psel_i && penable_i && !pready_o |=> psel_i && penable_i && $stable(paddr_i)
+      && $stable(pwrite_i) && $stable(pwdata_i) && $stable(pstrb_i));
+  a_ready_in_access : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pready_o |-> psel_i && penable_i);
+  a_ready_bounded : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      psel_i && !penable_i |-> ##[1:9] pready_o);
+  a_error_with_ready : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pslverr_o |-> pready_o);
+  a_outputs_known : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !$isunknown({pready_o, pslverr_o, irq_o, stream_enable_o, period_update_o,
+                   frame_load_update_o, high_water_clear_o}));
+  a_read_data_known : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pready_o && !pwrite_i |-> !$isunknown(prdata_o));
+  a_request_known : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !$isunknown(psel_i) && (psel_i -> !$isunknown({penable_i, pwrite_i, paddr_i})));
+
+  // Counter latch
+  logic read_counter_high;
+
+  assign read_counter_high = !write_q && counter_region && counter_high;
+
+  a_latch_taken : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      read_counter_low |=> latch_valid_q && (latch_q == $past(counter_value[COUNTER_W-1:32]))
+      && (latch_tag_q == $past(addr_q[15:3])));
+  a_latch_returned : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (state_q == APB_RESPOND) && read_counter_high && !error_q && latch_valid_q
+      && (latch_tag_q == addr_q[15:3]) |=> prdata_o == 32'($past(latch_q)));
+  a_latch_held : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !read_counter_low |=> $stable(latch_q) && $stable(latch_tag_q));
+
+  // Enable checks settle between a commit and the next check
+  localparam int unsigned ENABLE_CHECK_LATENCY = 3;
+  int unsigned since_commit;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      since_commit <= ENABLE_CHECK_LATENCY;
+    end else if (commit) begin
+      since_commit <= 0;
+    end else if (since_commit < ENABLE_CHECK_LATENCY) begin
+      since_commit <= since_commit + 1;
+    end
+  end
+
+  a_check_settled : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      state_q == APB_CHECK |-> since_commit >= ENABLE_CHECK_LATENCY);
+
+  // Events are never lost to a clearing write
+  a_irq_event_kept : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      irq_set != '0 |=> (irq_status_q & $past(irq_set)) == $past(irq_set));
+
+  // Time base handover, dropped by the crossing while the radio side is in reset
+  a_update_taken : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (period_update_o || frame_load_update_o) && !radio_in_reset_i |=> timebase_update_busy_i);
+  a_update_value_held : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      update_active |=> $stable(period_q) && $stable(frame_load_q));
+`endif
+  // verilog_format: on
+
+endmodule

@@ -1,0 +1,60 @@
+// Wrapping 48-bit event counter with the carry between its halves registered
+//
+// The upper half takes the carry of the lower half one cycle late, so the
+// value at any cycle is {high + carry, low}. Readers apply the carry.
+module bby_csr_counter
+  import bby_pkg::*;
+#(
+    parameter int unsigned AMOUNT_W = 1
+) (
+    input  logic                   clk_i,
+    input  logic                   rst_ni,
+    input  logic                   add_i,
+    input  logic [   AMOUNT_W-1:0] amount_i,
+    output logic [COUNTER_W/2-1:0] low_o,
+    output logic [COUNTER_W/2-1:0] high_o,
+    output logic                   carry_o
+);
+
+  localparam int unsigned HALF_W = COUNTER_W / 2;
+
+  logic [HALF_W-1:0] low_q;
+  logic [HALF_W-1:0] high_q;
+  logic carry_q;
+  logic [HALF_W:0] low_sum;
+
+  assign low_sum = {1'b0, low_q} + (HALF_W + 1)'(amount_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      low_q   <= '0;
+      high_q  <= '0;
+      carry_q <= 1'b0;
+    end else begin
+      if (add_i) begin
+        low_q <= low_sum[HALF_W-1:0];
+      end
+      carry_q <= add_i & low_sum[HALF_W];
+      high_q  <= high_q + HALF_W'(carry_q);
+    end
+  end
+
+  assign low_o   = low_q;
+  assign high_o  = high_q;
+  assign carry_o = carry_q;
+
+  // verilog_format: off
+`ifndef SYNTHESIS
+  initial begin
+    assert (AMOUNT_W <= HALF_W)
+    else $fatal(1, "bby_csr_counter amount wider than a half");
+  end
+
+  a_add_known : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !$isunknown(add_i));
+  a_carry_spent : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      carry_q |=> high_q == $past(high_q) + HALF_W'(1));
+`endif
+  // verilog_format: on
+
+endmodule

@@ -1,0 +1,234 @@
+// Stream and port event counters with a two-stage read port
+//
+// Events are registered once and then added to their counters, so a count
+// shows up two cycles after its event. A read selects within each group in
+// the first stage and across groups in the second, where the pending carry of
+// the chosen counter is applied. Nothing here can be written.
+module bby_csr_counters
+  import bby_pkg::*;
+#(
+    parameter int unsigned STREAM_COUNTERS = 12,
+    parameter int unsigned INDEX_SEL_W = 4
+) (
+    input  logic                             clk_i,
+    input  logic                             rst_ni,
+    // Events
+    input  logic                             class_valid_i,
+    input  stream_t                          class_stream_i,
+    input  arrival_class_e                   class_i,
+    input  logic                             zero_valid_i,
+    input  stream_t                          zero_stream_i,
+    input  logic           [    INDEX_W-1:0] zero_count_i,
+    input  logic                             discard_valid_i,
+    input  stream_t                          discard_stream_i,
+    input  radio_event_t   [NUM_STREAMS-1:0] radio_event_i,
+    input  logic           [  NUM_PORTS-1:0] rx_outcome_valid_i,
+    input  rx_outcome_e    [  NUM_PORTS-1:0] rx_outcome_i,
+    // Read port, value two cycles after the select
+    input  logic                             read_port_i,
+    input  logic           [   STREAM_W-1:0] read_group_i,
+    input  logic           [INDEX_SEL_W-1:0] read_index_i,
+    output logic           [  COUNTER_W-1:0] read_value_o
+);
+
+  localparam int unsigned HALF_W = COUNTER_W / 2;
+  localparam int unsigned COUNT_ZERO = ARRIVAL_CLASSES;
+  localparam int unsigned COUNT_DISCARD = ARRIVAL_CLASSES + 1;
+  localparam int unsigned COUNT_LAST_GUARD = ARRIVAL_CLASSES + 2;
+  localparam int unsigned COUNT_SATURATED = ARRIVAL_CLASSES + 3;
+  localparam int unsigned COUNT_ALIGN_ERROR = ARRIVAL_CLASSES + 4;
+
+  typedef struct packed {
+    logic              carry;
+    logic [HALF_W-1:0] high;
+    logic [HALF_W-1:0] low;
+  } split_count_t;
+
+  // Event register
+  logic class_valid_q;
+  stream_t class_stream_q;
+  arrival_class_e class_q;
+  logic zero_valid_q;
+  stream_t zero_stream_q;
+  logic [INDEX_W-1:0] zero_count_q;
+  logic discard_valid_q;
+  stream_t discard_stream_q;
+  radio_event_t [NUM_STREAMS-1:0] radio_event_q;
+  logic [NUM_PORTS-1:0] rx_valid_q;
+  rx_outcome_e [NUM_PORTS-1:0] rx_outcome_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      class_valid_q    <= 1'b0;
+      class_stream_q   <= '0;
+      class_q          <= CLASS_ON_TIME;
+      zero_valid_q     <= 1'b0;
+      zero_stream_q    <= '0;
+      zero_count_q     <= '0;
+      discard_valid_q  <= 1'b0;
+      discard_stream_q <= '0;
+      radio_event_q    <= '0;
+      rx_valid_q       <= '0;
+      rx_outcome_q     <= {NUM_PORTS{RX_ACCEPTED}};
+    end else begin
+      class_valid_q    <= class_valid_i;
+      class_stream_q   <= class_stream_i;
+      class_q          <= class_i;
+      zero_valid_q     <= zero_valid_i;
+      zero_stream_q    <= zero_stream_i;
+      zero_count_q     <= zero_count_i;
+      discard_valid_q  <= discard_valid_i;
+      discard_stream_q <= discard_stream_i;
+      radio_event_q    <= radio_event_i;
+      rx_valid_q       <= rx_outcome_valid_i;
+      rx_outcome_q     <= rx_outcome_i;
+    end
+  end
+
+  // Stream counters
+  split_count_t [NUM_STREAMS-1:0][STREAM_COUNTERS-1:0] stream_count;
+  logic [NUM_STREAMS-1:0][STREAM_COUNTERS-1:0] stream_add;
+
+  always_comb begin
+    for (int s = 0; s < NUM_STREAMS; s++) begin
+      for (int c = 0; c < ARRIVAL_CLASSES; c++) begin
+        stream_add[s][c] = class_valid_q && (class_stream_q == stream_t'(s))
+            && (class_q == arrival_class_e'(c));
+      end
+      stream_add[s][COUNT_ZERO]        = zero_valid_q && (zero_stream_q == stream_t'(s));
+      stream_add[s][COUNT_DISCARD]     = discard_valid_q && (discard_stream_q == stream_t'(s));
+      stream_add[s][COUNT_LAST_GUARD]  = radio_event_q[s].last_guard;
+      stream_add[s][COUNT_SATURATED]   = radio_event_q[s].saturated;
+      stream_add[s][COUNT_ALIGN_ERROR] = radio_event_q[s].align_error;
+    end
+  end
+
+  for (genvar s = 0; s < NUM_STREAMS; s++) begin : g_stream
+    for (genvar c = 0; c < STREAM_COUNTERS; c++) begin : g_counter
+      if (c == COUNT_ZERO) begin : g_samples
+        bby_csr_counter #(
+            .AMOUNT_W(INDEX_W)
+        ) u_counter (
+            .clk_i   (clk_i),
+            .rst_ni  (rst_ni),
+            .add_i   (stream_add[s][c]),
+            .amount_i(zero_count_q),
+            .low_o   (stream_count[s][c].low),
+            .high_o  (stream_count[s][c].high),
+            .carry_o (stream_count[s][c].carry)
+        );
+      end else begin : g_events
+        bby_csr_counter #(
+            .AMOUNT_W(1)
+        ) u_counter (
+            .clk_i   (clk_i),
+            .rst_ni  (rst_ni),
+            .add_i   (stream_add[s][c]),
+            .amount_i(1'b1),
+            .low_o   (stream_count[s][c].low),
+            .high_o  (stream_count[s][c].high),
+            .carry_o (stream_count[s][c].carry)
+        );
+      end
+    end
+  end
+
+  // Port counters
+  split_count_t [NUM_PORTS-1:0][RX_OUTCOMES-1:0] port_count;
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
+    for (genvar c = 0; c < RX_OUTCOMES; c++) begin : g_counter
+      bby_csr_counter #(
+          .AMOUNT_W(1)
+      ) u_counter (
+          .clk_i   (clk_i),
+          .rst_ni  (rst_ni),
+          .add_i   (rx_valid_q[p] && (rx_outcome_q[p] == rx_outcome_e'(c))),
+          .amount_i(1'b1),
+          .low_o   (port_count[p][c].low),
+          .high_o  (port_count[p][c].high),
+          .carry_o (port_count[p][c].carry)
+      );
+    end
+  end
+
+  // Read stage 1, within each group
+  split_count_t [NUM_STREAMS-1:0] stream_pick_d, stream_pick_q;
+  split_count_t [NUM_PORTS-1:0] port_pick_d, port_pick_q;
+  logic read_port_q;
+  logic [STREAM_W-1:0] read_group_q;
+
+  always_comb begin
+    for (int s = 0; s < NUM_STREAMS; s++) begin
+      stream_pick_d[s] = '0;
+      for (int c = 0; c < STREAM_COUNTERS; c++) begin
+        if (read_index_i == INDEX_SEL_W'(c)) begin
+          stream_pick_d[s] = stream_count[s][c];
+        end
+      end
+    end
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      port_pick_d[p] = '0;
+      for (int c = 0; c < RX_OUTCOMES; c++) begin
+        if (read_index_i == INDEX_SEL_W'(c)) begin
+          port_pick_d[p] = port_count[p][c];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stream_pick_q <= '0;
+      port_pick_q   <= '0;
+      read_port_q   <= 1'b0;
+      read_group_q  <= '0;
+    end else begin
+      stream_pick_q <= stream_pick_d;
+      port_pick_q   <= port_pick_d;
+      read_port_q   <= read_port_i;
+      read_group_q  <= read_group_i;
+    end
+  end
+
+  // Read stage 2, across groups, carry applied
+  split_count_t group_pick;
+  logic [COUNTER_W-1:0] read_value_q;
+
+  always_comb begin
+    if (read_port_q) begin
+      group_pick = port_pick_q[read_group_q[PORT_W-1:0]];
+    end else begin
+      group_pick = stream_pick_q[read_group_q];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_value_q <= '0;
+    end else begin
+      read_value_q <= {group_pick.high + HALF_W'(group_pick.carry), group_pick.low};
+    end
+  end
+
+  assign read_value_o = read_value_q;
+
+  // verilog_format: off
+`ifndef SYNTHESIS
+  a_class_known : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !$isunknown(class_valid_i) && (class_valid_i -> !$isunknown({class_stream_i, class_i})));
+  a_class_code : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      class_valid_i |-> (int'(class_i) < ARRIVAL_CLASSES));
+  a_outcome_code : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (rx_outcome_valid_i[0] -> int'(rx_outcome_i[0]) < RX_OUTCOMES)
+      && (rx_outcome_valid_i[NUM_PORTS-1] -> int'(rx_outcome_i[NUM_PORTS-1]) < RX_OUTCOMES));
+  a_zero_known : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !$isunknown(zero_valid_i) && (zero_valid_i -> !$isunknown({zero_stream_i, zero_count_i})));
+  a_discard_known : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !$isunknown(discard_valid_i) && (discard_valid_i -> !$isunknown(discard_stream_i)));
+  a_radio_event_known : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !$isunknown(radio_event_i));
+`endif
+  // verilog_format: on
+
+endmodule

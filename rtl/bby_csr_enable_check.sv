@@ -1,0 +1,248 @@
+// Enable checks of every stream, evaluated all the time
+//
+// Each stream gets a flag that its configuration, the frame period, its arm
+// frame and the block-rate budget would all allow an enable now. The flags
+// trail their inputs by at most three cycles. Divisibility of the period by
+// 3, 5 and 7 uses digit sums in base 4, 16 and 8, each of which is 1 modulo
+// its divisor, so no divider is needed.
+module bby_csr_enable_check
+  import bby_pkg::*;
+(
+    input  logic                                     clk_i,
+    input  logic                                     rst_ni,
+    input  stream_cfg_t [NUM_STREAMS-1:0]            stream_cfg_i,
+    input  logic        [  COEF_SETS-1:0][TAP_W-1:0] tap_count_i,
+    input  period_t                                  period_i,
+    input  frame_t                                   frame_now_i,
+    input  logic        [NUM_STREAMS-1:0]            running_i,
+    output logic        [NUM_STREAMS-1:0]            enable_ok_o
+);
+
+  // Block rates in units of 491.52 MHz / 13,440
+  localparam int unsigned RATE_BUDGET = 13440;
+  localparam int unsigned WEIGHT_W = 12;
+  localparam int unsigned SUM_W = WEIGHT_W + $clog2(NUM_STREAMS) + 1;
+
+  // Coprime pairs, bit (L - 1) * 8 + (M - 1)
+  function automatic logic [RATIO_MAX*RATIO_MAX-1:0] coprime_table();
+    logic [RATIO_MAX*RATIO_MAX-1:0] table_bits;
+    int unsigned a;
+    int unsigned b;
+    table_bits = '0;
+    for (int unsigned l = 1; l <= RATIO_MAX; l++) begin
+      for (int unsigned m = 1; m <= RATIO_MAX; m++) begin
+        a = l;
+        b = m;
+        while (a != b) begin
+          if (a > b) begin
+            a = a - b;
+          end else begin
+            b = b - a;
+          end
+        end
+        table_bits[(l-1)*RATIO_MAX+(m-1)] = (a == 1);
+      end
+    end
+    return table_bits;
+  endfunction
+
+  localparam logic [RATIO_MAX*RATIO_MAX-1:0] COPRIME = coprime_table();
+
+  function automatic logic ratio_in_range(ratio_t value);
+    return (value != '0) && (value <= ratio_t'(RATIO_MAX));
+  endfunction
+
+  // 13,440 / (4 x M), before the rate shift
+  function automatic logic [WEIGHT_W-1:0] block_weight(rate_e rate, ratio_t decim);
+    logic [WEIGHT_W-1:0] base;
+    case (decim)
+      4'd1: base = 12'd3360;
+      4'd2: base = 12'd1680;
+      4'd3: base = 12'd1120;
+      4'd4: base = 12'd840;
+      4'd5: base = 12'd672;
+      4'd6: base = 12'd560;
+      4'd7: base = 12'd480;
+      4'd8: base = 12'd420;
+      default: base = '0;
+    endcase
+    case (rate)
+      RATE_122M88: return base;
+      RATE_61M44: return base >> 1;
+      RATE_30M72: return base >> 2;
+      default: return '0;
+    endcase
+  endfunction
+
+  // Power of two in cps x M, as a count of low zero bits
+  function automatic logic [3:0] block_twos(rate_e rate, ratio_t decim);
+    logic [3:0] twos;
+    case (decim)
+      4'd2, 4'd6: twos = 4'd1;
+      4'd4: twos = 4'd2;
+      4'd8: twos = 4'd3;
+      default: twos = 4'd0;
+    endcase
+    return twos + 4'(rate_shift(rate));
+  endfunction
+
+  function automatic logic divisible_by_3(period_t value);
+    logic [5:0] digits;
+    logic [3:0] folded;
+    digits = '0;
+    for (int i = 0; i < PERIOD_W / 2; i++) begin
+      digits = digits + 6'(value[2*i+:2]);
+    end
+    folded = 4'(digits[5:4]) + 4'(digits[3:2]) + 4'(digits[1:0]);
+    return (folded == 4'd0) || (folded == 4'd3) || (folded == 4'd6);
+  endfunction
+
+  function automatic logic divisible_by_5(period_t value);
+    logic [6:0] digits;
+    logic [4:0] folded;
+    digits = '0;
+    for (int i = 0; i < PERIOD_W / 4; i++) begin
+      digits = digits + 7'(value[4*i+:4]);
+    end
+    folded = 5'(digits[6:4]) + 5'(digits[3:0]);
+    return (folded == 5'd0) || (folded == 5'd5) || (folded == 5'd10) || (folded == 5'd15);
+  endfunction
+
+  function automatic logic divisible_by_7(period_t value);
+    logic [5:0] digits;
+    logic [3:0] folded;
+    digits = '0;
+    for (int i = 0; i < PERIOD_W / 3; i++) begin
+      digits = digits + 6'(value[3*i+:3]);
+    end
+    folded = 4'(digits[5:3]) + 4'(digits[2:0]);
+    return (folded == 4'd0) || (folded == 4'd7);
+  endfunction
+
+  // Stage 1: period residues, weights, running set, frame
+  logic period_div3_q;
+  logic period_div5_q;
+  logic period_div7_q;
+  logic [NUM_STREAMS-1:0][WEIGHT_W-1:0] weight_q;
+  logic [NUM_STREAMS-1:0] running_q;
+  frame_t frame_now_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      period_div3_q <= 1'b0;
+      period_div5_q <= 1'b0;
+      period_div7_q <= 1'b0;
+      weight_q      <= '0;
+      running_q     <= '0;
+      frame_now_q   <= '0;
+    end else begin
+      period_div3_q <= divisible_by_3(period_i);
+      period_div5_q <= divisible_by_5(period_i);
+      period_div7_q <= divisible_by_7(period_i);
+      for (int s = 0; s < NUM_STREAMS; s++) begin
+        weight_q[s] <= block_weight(stream_cfg_i[s].rate, stream_cfg_i[s].decim);
+      end
+      running_q   <= running_i;
+      frame_now_q <= frame_now_i;
+    end
+  end
+
+  // Stage 2: configuration, arm frame, running rate sum
+  logic [NUM_STREAMS-1:0] static_ok_d, static_ok_q;
+  logic [NUM_STREAMS-1:0] arm_ok_d, arm_ok_q;
+  logic [SUM_W-1:0] running_sum_d, running_sum_q;
+
+  always_comb begin
+    for (int s = 0; s < NUM_STREAMS; s++) begin
+      // verilator lint_off UNUSEDSIGNAL
+      stream_cfg_t cfg;
+      // verilator lint_on UNUSEDSIGNAL
+      logic [TAP_W-1:0] taps;
+      logic [7:0] low_mask;
+      logic odd_ok;
+      logic [FRAME_W-1:0] ahead;
+      logic ratio_ok;
+      logic codes_ok;
+      logic taps_ok;
+      logic output_rate_ok;
+      logic period_ok;
+      logic limits_ok;
+      logic advance_ok;
+
+      cfg = stream_cfg_i[s];
+      taps = tap_count_i[cfg.coef_set];
+
+      ratio_ok = ratio_in_range(cfg.interp) && ratio_in_range(cfg.decim) &&
+          COPRIME[{3'(cfg.interp-4'd1), 3'(cfg.decim-4'd1)}];
+      codes_ok = (cfg.rate inside {RATE_122M88, RATE_61M44, RATE_30M72})
+          && (cfg.packing inside {PACK_16BIT, PACK_BFP9, PACK_BFP12});
+      taps_ok = (taps != '0) && (taps <= TAP_W'(TAPS_MAX));
+      output_rate_ok = (8'(cfg.interp) <= (8'(cfg.decim) << rate_shift(cfg.rate)));
+
+      low_mask = 8'((9'd1 << block_twos(cfg.rate, cfg.decim)) - 9'd1);
+      case (cfg.decim)
+        4'd3, 4'd6: odd_ok = period_div3_q;
+        4'd5: odd_ok = period_div5_q;
+        4'd7: odd_ok = period_div7_q;
+        default: odd_ok = 1'b1;
+      endcase
+      period_ok = ((period_i[7:0] & low_mask) == '0) && odd_ok;
+
+      limits_ok = (cfg.late_limit >= LIMIT_W'(LATE_MIN)) && (cfg.early_limit > cfg.late_limit);
+      advance_ok = ((PERIOD_W + 1)'(cfg.timing_advance) + (PERIOD_W + 1)'(D_ALIGN))
+          < (PERIOD_W + 1)'(period_i);
+
+      static_ok_d[s] = ratio_ok && codes_ok && taps_ok && output_rate_ok && period_ok
+          && limits_ok && advance_ok;
+
+      ahead = cfg.arm_frame - frame_now_q;
+      arm_ok_d[s] = !ahead[FRAME_W-1] && (ahead >= frame_t'(ARM_LEAD_FRAMES));
+    end
+  end
+
+  always_comb begin
+    running_sum_d = '0;
+    for (int s = 0; s < NUM_STREAMS; s++) begin
+      if (running_q[s]) begin
+        running_sum_d = running_sum_d + SUM_W'(weight_q[s]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      static_ok_q   <= '0;
+      arm_ok_q      <= '0;
+      running_sum_q <= '0;
+    end else begin
+      static_ok_q   <= static_ok_d;
+      arm_ok_q      <= arm_ok_d;
+      running_sum_q <= running_sum_d;
+    end
+  end
+
+  // Stage 3: budget left for each stream
+  logic [NUM_STREAMS-1:0] rate_ok_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rate_ok_q <= '0;
+    end else begin
+      for (int s = 0; s < NUM_STREAMS; s++) begin
+        rate_ok_q[s] <= (running_sum_q + SUM_W'(weight_q[s])) <= SUM_W'(RATE_BUDGET);
+      end
+    end
+  end
+
+  assign enable_ok_o = static_ok_q & arm_ok_q & rate_ok_q;
+
+  // verilog_format: off
+`ifndef SYNTHESIS
+  a_running_known : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !$isunknown(running_i));
+  a_budget_width : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      running_sum_q < (SUM_W'(1) << (SUM_W - 1)));
+`endif
+  // verilog_format: on
+
+endmodule

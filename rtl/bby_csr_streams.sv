@@ -1,0 +1,285 @@
+// Stream registers, ENABLE, sticky status and the stopped view
+//
+// A stream counts as stopped only when ENABLE has been clear for a few cycles
+// and playout reports it stopped, so an enable that playout has not yet seen
+// still blocks configuration writes. A radio reset or an arm-missed event
+// clears ENABLE, and a radio reset holds BUSY until every stream has stopped.
+// Reads take two cycles from the address like the other register banks.
+module bby_csr_streams
+  import bby_pkg::*;
+(
+    input  logic                           clk_i,
+    input  logic                           rst_ni,
+    // Access, stable from the decode cycle to the commit
+    input  stream_t                        stream_i,
+    input  logic         [            2:0] offset_i,
+    input  logic         [    LIMIT_W-1:0] data_i,
+    input  logic                           write_i,
+    input  logic         [NUM_STREAMS-1:0] enable_ok_i,
+    output logic                           refuse_o,
+    output logic                           late_refuse_o,
+    output logic         [           31:0] read_word_o,
+    // Datapath
+    input  logic         [NUM_STREAMS-1:0] stream_stopped_i,
+    input  radio_event_t [NUM_STREAMS-1:0] radio_event_i,
+    input  logic                           radio_in_reset_i,
+    // State
+    output stream_cfg_t  [NUM_STREAMS-1:0] stream_cfg_o,
+    output logic         [NUM_STREAMS-1:0] stream_enable_o,
+    output logic         [NUM_STREAMS-1:0] not_stopped_o,
+    output logic         [  COEF_SETS-1:0] set_in_use_o,
+    output logic                           busy_o,
+    // Interrupt sources
+    output logic                           radio_reset_o,
+    output logic                           align_error_o,
+    output logic                           arm_missed_o
+);
+
+  localparam int unsigned STOP_SETTLE = 8;
+
+  // Register word index
+  localparam int unsigned SREG_CFG = 0;
+  localparam int unsigned SREG_EARLY_LIMIT = 1;
+  localparam int unsigned SREG_LATE_LIMIT = 2;
+  localparam int unsigned SREG_TIMING_ADVANCE = 3;
+  localparam int unsigned SREG_ARM_FRAME = 4;
+  localparam int unsigned SREG_GAIN = 5;
+  localparam int unsigned SREG_ENABLE = 6;
+  localparam int unsigned SREG_STATUS = 7;
+
+  typedef struct packed {
+    stream_cfg_t cfg;
+    logic        enable;
+    logic        stopped;
+    logic        align_error;
+    logic        arm_missed;
+  } stream_view_t;
+
+  stream_cfg_t [NUM_STREAMS-1:0] cfg_q;
+  logic [NUM_STREAMS-1:0] enable_q;
+  logic [NUM_STREAMS-1:0] align_error_q;
+  logic [NUM_STREAMS-1:0] arm_missed_q;
+  logic [NUM_STREAMS-1:0] stopped_in_q;
+  logic [NUM_STREAMS-1:0][STOP_SETTLE-1:0] enable_history_q;
+  logic busy_q;
+  logic [NUM_STREAMS-1:0] not_stopped;
+  logic [NUM_STREAMS-1:0] stopped;
+
+  // Stopped view
+  always_comb begin
+    set_in_use_o = '0;
+    for (int s = 0; s < NUM_STREAMS; s++) begin
+      not_stopped[s] = enable_q[s] || (|enable_history_q[s]) || !stopped_in_q[s];
+      if (not_stopped[s]) begin
+        set_in_use_o[cfg_q[s].coef_set] = 1'b1;
+      end
+    end
+  end
+
+  assign stopped = ~not_stopped;
+
+  // Refusal of a write to this stream
+  always_comb begin
+    case (offset_i)
+      3'(SREG_ENABLE):
+      refuse_o = data_i[0] && !(stopped[stream_i] && enable_ok_i[stream_i] && !busy_q);
+      3'(SREG_STATUS): refuse_o = 1'b0;
+      default: refuse_o = !stopped[stream_i];
+    endcase
+  end
+
+  // Events
+  logic [NUM_STREAMS-1:0] arm_missed_event_q;
+  logic [NUM_STREAMS-1:0] align_event_q;
+  logic radio_in_reset_q;
+  logic radio_reset_rise;
+
+  // A radio reset already under way when the packet reset ends is not an event
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      arm_missed_event_q <= '0;
+      align_event_q      <= '0;
+      radio_in_reset_q   <= 1'b1;
+    end else begin
+      for (int s = 0; s < NUM_STREAMS; s++) begin
+        arm_missed_event_q[s] <= radio_event_i[s].arm_missed;
+        align_event_q[s]      <= radio_event_i[s].align_error;
+      end
+      radio_in_reset_q <= radio_in_reset_i;
+    end
+  end
+
+  assign radio_reset_rise = radio_in_reset_i && !radio_in_reset_q;
+  assign late_refuse_o = (offset_i == 3'(SREG_ENABLE)) && data_i[0] && (busy_q || radio_reset_rise);
+
+  // Configuration
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int s = 0; s < NUM_STREAMS; s++) begin
+        cfg_q[s] <= '{
+            rate: RATE_122M88,
+            packing: PACK_16BIT,
+            interp: ratio_t'(1),
+            decim: ratio_t'(1),
+            coef_set: '0,
+            delay_drop: '0,
+            early_limit: '0,
+            late_limit: '0,
+            timing_advance: '0,
+            arm_frame: '0,
+            gain: GAIN_UNITY
+        };
+      end
+    end else if (write_i) begin
+      case (offset_i)
+        3'(SREG_CFG): begin
+          cfg_q[stream_i].rate       <= rate_e'(data_i[1:0]);
+          cfg_q[stream_i].packing    <= packing_e'(data_i[3:2]);
+          cfg_q[stream_i].interp     <= data_i[7:4];
+          cfg_q[stream_i].decim      <= data_i[11:8];
+          cfg_q[stream_i].coef_set   <= data_i[14:12];
+          cfg_q[stream_i].delay_drop <= data_i[21:16];
+        end
+        3'(SREG_EARLY_LIMIT):    cfg_q[stream_i].early_limit <= data_i[LIMIT_W-1:0];
+        3'(SREG_LATE_LIMIT):     cfg_q[stream_i].late_limit <= data_i[LIMIT_W-1:0];
+        3'(SREG_TIMING_ADVANCE): cfg_q[stream_i].timing_advance <= data_i[TA_W-1:0];
+        3'(SREG_ARM_FRAME):      cfg_q[stream_i].arm_frame <= data_i[FRAME_W-1:0];
+        3'(SREG_GAIN):           cfg_q[stream_i].gain <= data_i[GAIN_W-1:0];
+        default:                 ;
+      endcase
+    end
+  end
+
+  // ENABLE and sticky status, an event wins over a write in the same cycle
+  logic [NUM_STREAMS-1:0] stream_write;
+
+  always_comb begin
+    for (int s = 0; s < NUM_STREAMS; s++) begin
+      stream_write[s] = write_i && (stream_i == stream_t'(s));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      enable_q         <= '0;
+      align_error_q    <= '0;
+      arm_missed_q     <= '0;
+      enable_history_q <= '0;
+      stopped_in_q     <= '1;
+    end else begin
+      for (int s = 0; s < NUM_STREAMS; s++) begin
+        if (radio_reset_rise || arm_missed_event_q[s]) begin
+          enable_q[s] <= 1'b0;
+        end else if (stream_write[s] && (offset_i == 3'(SREG_ENABLE))) begin
+          enable_q[s] <= data_i[0];
+        end
+        if (stream_write[s] && (offset_i == 3'(SREG_STATUS))) begin
+          align_error_q[s] <= (align_error_q[s] && !data_i[1]) || align_event_q[s];
+          arm_missed_q[s]  <= (arm_missed_q[s] && !data_i[2]) || arm_missed_event_q[s];
+        end else begin
+          align_error_q[s] <= align_error_q[s] || align_event_q[s];
+          arm_missed_q[s]  <= arm_missed_q[s] || arm_missed_event_q[s];
+        end
+        enable_history_q[s] <= {enable_history_q[s][STOP_SETTLE-2:0], enable_q[s]};
+      end
+      stopped_in_q <= stream_stopped_i;
+    end
+  end
+
+  // Busy until the radio side is out of reset and every stream has stopped
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      busy_q <= 1'b0;
+    end else if (radio_reset_rise) begin
+      busy_q <= 1'b1;
+    end else if (&stopped && !radio_in_reset_q) begin
+      busy_q <= 1'b0;
+    end
+  end
+
+  // Read stage 1, the stream
+  stream_view_t pick_q;
+  logic [2:0] offset_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pick_q   <= '0;
+      offset_q <= '0;
+    end else begin
+      pick_q <= '{
+          cfg: cfg_q[stream_i],
+          enable: enable_q[stream_i],
+          stopped: stopped[stream_i],
+          align_error: align_error_q[stream_i],
+          arm_missed: arm_missed_q[stream_i]
+      };
+      offset_q <= offset_i;
+    end
+  end
+
+  // Read stage 2, the word
+  logic [31:0] word_d;
+  logic [31:0] word_q;
+
+  always_comb begin
+    word_d = '0;
+    case (offset_q)
+      3'(SREG_CFG): begin
+        word_d[1:0]   = pick_q.cfg.rate;
+        word_d[3:2]   = pick_q.cfg.packing;
+        word_d[7:4]   = pick_q.cfg.interp;
+        word_d[11:8]  = pick_q.cfg.decim;
+        word_d[14:12] = pick_q.cfg.coef_set;
+        word_d[21:16] = pick_q.cfg.delay_drop;
+      end
+      3'(SREG_EARLY_LIMIT): word_d = 32'(pick_q.cfg.early_limit);
+      3'(SREG_LATE_LIMIT): word_d = 32'(pick_q.cfg.late_limit);
+      3'(SREG_TIMING_ADVANCE): word_d = 32'(pick_q.cfg.timing_advance);
+      3'(SREG_ARM_FRAME): word_d = 32'(pick_q.cfg.arm_frame);
+      3'(SREG_GAIN): word_d = 32'(pick_q.cfg.gain);
+      3'(SREG_ENABLE): word_d = 32'(pick_q.enable);
+      default: word_d = {29'b0, pick_q.arm_missed, pick_q.align_error, pick_q.stopped};
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      word_q <= '0;
+    end else begin
+      word_q <= word_d;
+    end
+  end
+
+  assign read_word_o     = word_q;
+  assign stream_cfg_o    = cfg_q;
+  assign stream_enable_o = enable_q;
+  assign not_stopped_o   = not_stopped;
+  assign busy_o          = busy_q;
+  assign radio_reset_o   = radio_reset_rise;
+  assign align_error_o   = |align_event_q;
+  assign arm_missed_o    = |arm_missed_event_q;
+
+  // verilog_format: off
+`ifndef SYNTHESIS
+  a_inputs_known : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !$isunknown({write_i, stream_stopped_i, radio_in_reset_i}));
+  a_align_event_kept : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      align_event_q != '0 |=> (align_error_q & $past(align_event_q)) == $past(align_event_q));
+  a_arm_event_kept : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      arm_missed_event_q != '0
+      |=> (arm_missed_q & $past(arm_missed_event_q)) == $past(arm_missed_event_q));
+  a_busy_blocks_enable : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      busy_q |=> (enable_q & ~$past(enable_q)) == '0);
+
+  for (genvar s = 0; s < NUM_STREAMS; s++) begin : g_stream_assert
+    a_stop_seen : assert property (@(posedge clk_i) disable iff (!rst_ni)
+        $rose(enable_q[s]) |-> ##[1:STOP_SETTLE-1] !stopped_in_q[s]);
+    a_config_frozen : assert property (@(posedge clk_i) disable iff (!rst_ni)
+        not_stopped[s] |=> $stable(cfg_q[s]));
+    a_enable_only_when_stopped : assert property (@(posedge clk_i) disable iff (!rst_ni)
+        $rose(enable_q[s]) |-> $past(stopped[s]));
+  end
+`endif
+  // verilog_format: on
+
+endmodule
