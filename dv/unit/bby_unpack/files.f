@@ -1,0 +1,7 @@
+../../../rtl/bby_pkg.sv
+../../../rtl/bby_unpack_queue.sv
+../../../rtl/bby_unpack_read.sv
+../../../rtl/bby_unpack_decode.sv
+../../../rtl/bby_unpack_merge.sv
+../../../rtl/bby_unpack_return.sv
+../../../rtl/bby_unpack.sv

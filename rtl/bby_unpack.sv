@@ -1,0 +1,642 @@
+// Cells to samples
+//
+// Each stream runs its run commands in order from a two-entry queue. A step
+// takes one stream that has work and FIFO room, reads one cell of its message
+// (or takes up to 32 zeros) and turns it into 4-sample chunks at one chunk per
+// cycle. BFP groups that straddle cells wait in the stream's carry, and the 0
+// to 3 samples that do not fill a FIFO word wait in its residual, so any run
+// length packs without a slip.
+
+// verilator lint_off SYNCASYNCNET
+// The reset also disables the assertions, which looks synchronous to lint.
+module bby_unpack
+  import bby_pkg::*;
+(
+    input  logic                                                       clk_i,
+    input  logic                                                       rst_ni,
+    input  logic                                                       cmd_valid_i,
+    input  stream_t                                                    cmd_stream_i,
+    input  run_cmd_t                                                   cmd_i,
+    output logic           [NUM_STREAMS-1:0]                           cmd_room_o,
+    input  logic           [NUM_STREAMS-1:0]                           drop_i,
+    output logic           [NUM_STREAMS-1:0]                           idle_o,
+    output logic                                                       rd_req_valid_o,
+    output cell_t                                                      rd_req_cell_o,
+    input  logic                                                       rd_req_ready_i,
+    input  logic                                                       rd_rsp_valid_i,
+    input  cell_read_rsp_t                                             rd_rsp_i,
+    output logic                                                       ret_valid_o,
+    output chain_t                                                     ret_chain_o,
+    input  logic                                                       ret_ready_i,
+    output logic                                                       fifo_wr_valid_o,
+    output stream_t                                                    fifo_wr_stream_o,
+    output sample_word_t                                               fifo_wr_word_o,
+    input  logic           [NUM_STREAMS-1:0][$clog2(CDC_FIFO_WORDS):0] fifo_free_i
+);
+  // verilator lint_on SYNCASYNCNET
+
+  localparam int unsigned STEP_DEPTH = 4;
+  localparam int unsigned STEP_PTR_W = 2;
+  localparam int unsigned STEP_COUNT_W = 3;
+  localparam int unsigned CARRY_BYTES = 36;
+  localparam int unsigned CARRY_W = CARRY_BYTES * 8;
+  localparam int unsigned WINDOW_BYTES = CARRY_BYTES + CELL_BYTES;
+  localparam int unsigned WINDOW_W = WINDOW_BYTES * 8;
+  localparam int unsigned OFFSET_W = 7;
+  localparam int unsigned FREE_W = $clog2(CDC_FIFO_WORDS) + 1;
+  localparam int unsigned STEP_SAMPLES_W = 6;
+  localparam int unsigned RESIDUAL_LANES = LANES - 1;
+  localparam int unsigned ZERO_STEP = 32;
+  localparam int unsigned PLAIN_STEP = CELL_BYTES / 4;
+  localparam int unsigned GROUP_SAMPLES = 12;
+  localparam int unsigned BFP9_GROUP = 28;
+  localparam int unsigned BFP12_GROUP = 37;
+  localparam int unsigned BFP9_CHUNK = 9;
+  localparam int unsigned BFP12_CHUNK = 12;
+  localparam int unsigned PLAIN_CHUNK = 16;
+
+  typedef struct packed {
+    stream_t stream;
+    logic    read;
+  } step_t;
+
+  typedef enum logic [1:0] {
+    ENGINE_IDLE  = 2'd0,
+    ENGINE_BUILD = 2'd1,
+    ENGINE_RUN   = 2'd2
+  } engine_state_e;
+
+  // FIFO words one step can write, residual included
+  function automatic logic [FREE_W-1:0] step_words(run_kind_e kind, packing_e packing);
+    if (kind == RUN_ZERO) begin
+      return FREE_W'((RESIDUAL_LANES + ZERO_STEP) / LANES);
+    end
+    unique case (packing)
+      PACK_BFP9:  return FREE_W'((RESIDUAL_LANES + 3 * GROUP_SAMPLES) / LANES);
+      PACK_BFP12: return FREE_W'((RESIDUAL_LANES + 2 * GROUP_SAMPLES) / LANES);
+      default:    return FREE_W'((RESIDUAL_LANES + PLAIN_STEP) / LANES);
+    endcase
+  endfunction
+
+  function automatic logic [STREAM_W:0] round_robin(logic [NUM_STREAMS-1:0] request, stream_t last);
+    logic    [STREAM_W:0] result;
+    stream_t              candidate;
+    result = '0;
+    for (int step = NUM_STREAMS; step >= 1; step--) begin
+      candidate = stream_t'(last + stream_t'(step));
+      if (request[candidate]) begin
+        result = {1'b1, candidate};
+      end
+    end
+    return result;
+  endfunction
+
+  // Command queues
+  run_cmd_t [NUM_STREAMS-1:0] head_cmd;
+  logic [NUM_STREAMS-1:0] queue_filled;
+  logic [NUM_STREAMS-1:0] queue_pop;
+
+  bby_unpack_queue u_queue (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .push_i       (cmd_valid_i),
+      .push_stream_i(cmd_stream_i),
+      .push_cmd_i   (cmd_i),
+      .pop_i        (queue_pop),
+      .head_o       (head_cmd),
+      .filled_o     (queue_filled),
+      .room_o       (cmd_room_o)
+  );
+
+  // Stream context
+  logic [NUM_STREAMS-1:0] busy_q;
+  logic [NUM_STREAMS-1:0] started_q;
+  count_t [NUM_STREAMS-1:0] left_q;
+  cell_t [NUM_STREAMS-1:0] cell_q;
+  logic [NUM_STREAMS-1:0][CARRY_W-1:0] carry_q;
+  logic [NUM_STREAMS-1:0][OFFSET_W-1:0] carry_length_q;
+  logic [NUM_STREAMS-1:0] clear;
+  logic [NUM_STREAMS-1:0] residual_empty;
+
+  assign clear = drop_i & ~busy_q;
+
+  // Step queue, read requests and read data
+  step_t [STEP_DEPTH-1:0] step_q;
+  logic [STEP_PTR_W-1:0] step_head_q, step_tail_q;
+  logic [STEP_COUNT_W-1:0] step_count_q;
+  logic step_push;
+  logic step_pop;
+
+  logic read_room;
+  logic data_valid;
+  cell_read_rsp_t data_head;
+  logic data_pop;
+
+  // Return queue
+  logic return_push;
+  chain_t return_push_chain;
+  logic return_full;
+  logic return_empty;
+
+  // Scheduler
+  //
+  // A stream is picked only when its FIFO can take every word the step might
+  // write, so FIFO writes never wait. Busy holds from the pick until the step's
+  // last word is on the write port, so the next pick of the stream already
+  // sees that word in fifo_free_i.
+  logic [NUM_STREAMS-1:0] pick_request;
+  logic [STREAM_W:0] pick;
+  logic pick_fire;
+  stream_t pick_stream;
+  logic pick_read;
+  stream_t pick_last_q;
+
+  always_comb begin
+    logic fifo_room;
+    logic read_ready;
+    for (int s = 0; s < NUM_STREAMS; s++) begin
+      fifo_room = fifo_free_i[s] >= step_words(head_cmd[s].kind, head_cmd[s].packing);
+      read_ready = head_cmd[s].kind == RUN_ZERO || read_room;
+      pick_request[s] = queue_filled[s] && !busy_q[s] && !drop_i[s] && fifo_room && read_ready;
+    end
+    if (step_count_q == STEP_COUNT_W'(STEP_DEPTH)) begin
+      pick_request = '0;
+    end
+  end
+
+  assign pick        = round_robin(pick_request, pick_last_q);
+  assign pick_fire   = pick[STREAM_W];
+  assign pick_stream = pick[STREAM_W-1:0];
+  assign pick_read   = head_cmd[pick_stream].kind == RUN_DATA;
+  assign step_push   = pick_fire;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pick_last_q <= '0;
+    end else if (pick_fire) begin
+      pick_last_q <= pick_stream;
+    end
+  end
+
+  bby_unpack_read u_read (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .issue_i(pick_fire && pick_read),
+      .issue_cell_i  (started_q[pick_stream] ? cell_q[pick_stream] :
+                      head_cmd[pick_stream].chain.head),
+      .issue_room_o(read_room),
+      .rd_req_valid_o(rd_req_valid_o),
+      .rd_req_cell_o(rd_req_cell_o),
+      .rd_req_ready_i(rd_req_ready_i),
+      .rd_rsp_valid_i(rd_rsp_valid_i),
+      .rd_rsp_i(rd_rsp_i),
+      .head_valid_o(data_valid),
+      .head_o(data_head),
+      .pop_i(data_pop)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      step_q       <= '0;
+      step_head_q  <= '0;
+      step_tail_q  <= '0;
+      step_count_q <= '0;
+    end else begin
+      if (step_push) begin
+        step_q[step_tail_q] <= '{stream: pick_stream, read: pick_read};
+        step_tail_q <= step_tail_q + STEP_PTR_W'(1);
+      end
+      if (step_pop) begin
+        step_head_q <= step_head_q + STEP_PTR_W'(1);
+      end
+      step_count_q <= step_count_q + STEP_COUNT_W'(step_push) - STEP_COUNT_W'(step_pop);
+    end
+  end
+
+  // Engine: take a step and snapshot its stream
+  engine_state_e engine_state_q;
+  step_t take_step;
+  run_cmd_t take_cmd;
+  logic take;
+  logic run_advance;
+  logic last_chunk;
+
+  stream_t engine_stream_q;
+  logic engine_read_q;
+  logic engine_zero_q;
+  packing_e engine_packing_q;
+  logic engine_sof_q;
+  count_t engine_left_q;
+  chain_t engine_chain_q;
+  logic [CARRY_W-1:0] engine_carry_q;
+  logic [OFFSET_W-1:0] engine_carry_length_q;
+
+  assign take_step = step_q[step_head_q];
+  assign take_cmd = head_cmd[take_step.stream];
+  assign take = step_count_q != '0 && (engine_state_q == ENGINE_IDLE ||
+      (engine_state_q == ENGINE_RUN && last_chunk && run_advance));
+  assign step_pop = take;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      engine_stream_q       <= '0;
+      engine_read_q         <= 1'b0;
+      engine_zero_q         <= 1'b0;
+      engine_packing_q      <= PACK_16BIT;
+      engine_sof_q          <= 1'b0;
+      engine_left_q         <= '0;
+      engine_chain_q        <= '0;
+      engine_carry_q        <= '0;
+      engine_carry_length_q <= '0;
+    end else if (take) begin
+      engine_stream_q <= take_step.stream;
+      engine_read_q <= take_step.read;
+      engine_zero_q <= take_cmd.kind == RUN_ZERO;
+      engine_packing_q <= take_cmd.packing;
+      engine_sof_q <= take_cmd.start_of_frame && !started_q[take_step.stream];
+      engine_left_q <= started_q[take_step.stream] ? left_q[take_step.stream] : take_cmd.count;
+      engine_chain_q <= take_cmd.chain;
+      engine_carry_q <= started_q[take_step.stream] ? carry_q[take_step.stream] : '0;
+      engine_carry_length_q <= started_q[take_step.stream] ? carry_length_q[take_step.stream] : '0;
+    end
+  end
+
+  // Engine: plan the step and build the window
+  logic build;
+  logic engine_bfp;
+  logic [OFFSET_W-1:0] bytes_available;
+  logic [1:0] groups_fit;
+  logic [1:0] groups_needed;
+  logic [1:0] groups;
+  logic [OFFSET_W-1:0] group_bytes;
+  logic [OFFSET_W-1:0] groups_bytes;
+  logic [STEP_SAMPLES_W-1:0] step_limit;
+  logic [STEP_SAMPLES_W-1:0] step_samples;
+  logic [WINDOW_W-1:0] window_d;
+
+  assign build = engine_state_q == ENGINE_BUILD && (!engine_read_q || data_valid);
+  assign data_pop = build && engine_read_q;
+  assign engine_bfp = !engine_zero_q && engine_packing_q != PACK_16BIT;
+  assign bytes_available = engine_carry_length_q + OFFSET_W'(CELL_BYTES);
+  assign group_bytes = engine_packing_q == PACK_BFP12 ? OFFSET_W'(BFP12_GROUP) :
+      OFFSET_W'(BFP9_GROUP);
+
+  always_comb begin
+    if (engine_packing_q == PACK_BFP12) begin
+      groups_fit = bytes_available >= OFFSET_W'(2 * BFP12_GROUP) ? 2'd2 : 2'd1;
+    end else begin
+      groups_fit = bytes_available >= OFFSET_W'(3 * BFP9_GROUP) ? 2'd3 : 2'd2;
+    end
+    if (engine_left_q > count_t'(2 * GROUP_SAMPLES)) begin
+      groups_needed = 2'd3;
+    end else if (engine_left_q > count_t'(GROUP_SAMPLES)) begin
+      groups_needed = 2'd2;
+    end else begin
+      groups_needed = 2'd1;
+    end
+    groups = groups_fit < groups_needed ? groups_fit : groups_needed;
+    unique case (groups)
+      2'd1:    groups_bytes = group_bytes;
+      2'd2:    groups_bytes = OFFSET_W'(2 * group_bytes);
+      default: groups_bytes = OFFSET_W'(3 * group_bytes);
+    endcase
+
+    if (engine_zero_q) begin
+      step_limit = STEP_SAMPLES_W'(ZERO_STEP);
+    end else if (engine_bfp) begin
+      step_limit = STEP_SAMPLES_W'(groups * GROUP_SAMPLES);
+    end else begin
+      step_limit = STEP_SAMPLES_W'(PLAIN_STEP);
+    end
+    if (engine_left_q < count_t'(step_limit)) begin
+      step_samples = STEP_SAMPLES_W'(engine_left_q);
+    end else begin
+      step_samples = step_limit;
+    end
+  end
+
+  // The carry holds the start of a group, so the new cell lands right behind
+  // it and group g of the step starts at byte g times the group size.
+  assign window_d = WINDOW_W'(engine_carry_q) |
+      (WINDOW_W'(data_head.data) << (engine_carry_length_q * 8));
+
+  // Engine: chunk per cycle
+  logic [WINDOW_W-1:0] window_q;
+  cell_t next_cell_q;
+  logic [STEP_SAMPLES_W-1:0] run_left_q;
+  count_t new_left_q;
+  logic message_end_q;
+  logic [OFFSET_W-1:0] new_carry_length_q;
+  logic [OFFSET_W-1:0] carry_shift_q;
+  logic [OFFSET_W-1:0] run_offset_q;
+  logic [OFFSET_W-1:0] run_exponent_q;
+  logic [1:0] run_sub_q;
+  logic first_chunk_q;
+  logic [2:0] chunk_samples;
+  logic engine_return;
+  logic [OFFSET_W-1:0] chunk_bytes;
+
+  assign last_chunk = run_left_q <= STEP_SAMPLES_W'(LANES);
+  assign chunk_samples = last_chunk ? 3'(run_left_q) : 3'(LANES);
+  assign engine_return = engine_state_q == ENGINE_RUN && last_chunk && message_end_q &&
+      engine_read_q;
+  assign run_advance = engine_state_q == ENGINE_RUN && !(engine_return && return_full);
+  assign chunk_bytes = engine_packing_q == PACK_BFP12 ? OFFSET_W'(BFP12_CHUNK) :
+      engine_packing_q == PACK_BFP9 ? OFFSET_W'(BFP9_CHUNK) : OFFSET_W'(PLAIN_CHUNK);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      engine_state_q     <= ENGINE_IDLE;
+      window_q           <= '0;
+      next_cell_q        <= '0;
+      run_left_q         <= '0;
+      new_left_q         <= '0;
+      message_end_q      <= 1'b0;
+      new_carry_length_q <= '0;
+      carry_shift_q      <= '0;
+      run_offset_q       <= '0;
+      run_exponent_q     <= '0;
+      run_sub_q          <= '0;
+      first_chunk_q      <= 1'b0;
+    end else begin
+      if (take) begin
+        engine_state_q <= ENGINE_BUILD;
+      end else if (build) begin
+        engine_state_q <= ENGINE_RUN;
+      end else if (run_advance && last_chunk) begin
+        engine_state_q <= ENGINE_IDLE;
+      end
+
+      if (build) begin
+        window_q       <= window_d;
+        next_cell_q    <= data_head.next;
+        run_left_q     <= step_samples;
+        new_left_q     <= engine_left_q - count_t'(step_samples);
+        message_end_q  <= engine_left_q == count_t'(step_samples);
+        carry_shift_q  <= groups_bytes;
+        run_offset_q   <= engine_bfp ? OFFSET_W'(1) : '0;
+        run_exponent_q <= '0;
+        run_sub_q      <= '0;
+        first_chunk_q  <= 1'b1;
+        if (engine_bfp && engine_left_q != count_t'(step_samples)) begin
+          new_carry_length_q <= bytes_available - groups_bytes;
+        end else begin
+          new_carry_length_q <= '0;
+        end
+      end else if (run_advance) begin
+        run_left_q    <= run_left_q - STEP_SAMPLES_W'(chunk_samples);
+        first_chunk_q <= 1'b0;
+        if (engine_bfp && run_sub_q == 2'd2) begin
+          run_sub_q      <= '0;
+          run_exponent_q <= run_exponent_q + group_bytes;
+          run_offset_q   <= run_offset_q + chunk_bytes + OFFSET_W'(1);
+        end else begin
+          run_sub_q    <= run_sub_q + 2'd1;
+          run_offset_q <= run_offset_q + chunk_bytes;
+        end
+      end
+    end
+  end
+
+  // Chunk decode
+  logic chunk_valid_q;
+  stream_t chunk_stream_q;
+  logic [2:0] chunk_count_q;
+  logic chunk_zero_q;
+  logic chunk_sof_q;
+  logic chunk_last_q;
+  sample_t [LANES-1:0] chunk_i;
+  sample_t [LANES-1:0] chunk_q;
+
+  bby_unpack_decode #(
+      .WINDOW_BYTES(WINDOW_BYTES),
+      .OFFSET_W    (OFFSET_W)
+  ) u_decode (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .valid_i          (run_advance && !engine_zero_q),
+      .window_i         (window_q),
+      .packing_i        (engine_packing_q),
+      .offset_i         (run_offset_q),
+      .exponent_offset_i(run_exponent_q),
+      .i_sample_o       (chunk_i),
+      .q_sample_o       (chunk_q)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      chunk_valid_q  <= 1'b0;
+      chunk_stream_q <= '0;
+      chunk_count_q  <= '0;
+      chunk_zero_q   <= 1'b0;
+      chunk_sof_q    <= 1'b0;
+      chunk_last_q   <= 1'b0;
+    end else begin
+      chunk_valid_q <= run_advance;
+      if (run_advance) begin
+        chunk_stream_q <= engine_stream_q;
+        chunk_count_q  <= chunk_samples;
+        chunk_zero_q   <= engine_zero_q;
+        chunk_sof_q    <= first_chunk_q && engine_sof_q;
+        chunk_last_q   <= last_chunk;
+      end
+    end
+  end
+
+  // Merge with the residual into FIFO words
+  logic step_done;
+  stream_t step_done_stream;
+
+  bby_unpack_merge u_merge (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .chunk_valid_i     (chunk_valid_q),
+      .chunk_stream_i    (chunk_stream_q),
+      .chunk_count_i     (chunk_count_q),
+      .chunk_zero_i      (chunk_zero_q),
+      .chunk_sof_i       (chunk_sof_q),
+      .chunk_last_i      (chunk_last_q),
+      .chunk_i_sample_i  (chunk_i),
+      .chunk_q_sample_i  (chunk_q),
+      .drop_i            (drop_i),
+      .clear_i           (clear),
+      .residual_empty_o  (residual_empty),
+      .fifo_wr_valid_o   (fifo_wr_valid_o),
+      .fifo_wr_stream_o  (fifo_wr_stream_o),
+      .fifo_wr_word_o    (fifo_wr_word_o),
+      .step_done_o       (step_done),
+      .step_done_stream_o(step_done_stream)
+  );
+
+  // Stop: drop the queue of one stream per cycle, returning its chains
+  logic [NUM_STREAMS-1:0] drop_request;
+  logic drop_fire;
+  stream_t drop_stream;
+  logic drop_return;
+
+  always_comb begin
+    for (int s = 0; s < NUM_STREAMS; s++) begin
+      drop_request[s] = drop_i[s] && !busy_q[s] && queue_filled[s];
+    end
+    drop_fire   = 1'b0;
+    drop_stream = '0;
+    for (int s = NUM_STREAMS - 1; s >= 0; s--) begin
+      if (drop_request[s]) begin
+        drop_fire   = 1'b1;
+        drop_stream = stream_t'(s);
+      end
+    end
+    if (head_cmd[drop_stream].kind == RUN_DATA && (return_full || engine_return)) begin
+      drop_fire = 1'b0;
+    end
+  end
+
+  assign drop_return = drop_fire && head_cmd[drop_stream].kind == RUN_DATA;
+
+  // Return queue
+  assign return_push = (engine_return && run_advance) || drop_return;
+  assign return_push_chain = engine_return ? engine_chain_q : head_cmd[drop_stream].chain;
+
+  bby_unpack_return u_return (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_i      (return_push),
+      .push_chain_i(return_push_chain),
+      .full_o      (return_full),
+      .empty_o     (return_empty),
+      .ret_valid_o (ret_valid_o),
+      .ret_chain_o (ret_chain_o),
+      .ret_ready_i (ret_ready_i)
+  );
+
+  // Queue and context updates
+  logic engine_step_end;
+
+  assign engine_step_end = run_advance && last_chunk;
+
+  always_comb begin
+    queue_pop = '0;
+    if (engine_step_end && message_end_q) begin
+      queue_pop[engine_stream_q] = 1'b1;
+    end
+    if (drop_fire) begin
+      queue_pop[drop_stream] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      busy_q         <= '0;
+      started_q      <= '0;
+      left_q         <= '0;
+      cell_q         <= '0;
+      carry_q        <= '0;
+      carry_length_q <= '0;
+    end else begin
+      if (pick_fire) begin
+        busy_q[pick_stream] <= 1'b1;
+      end
+      if (step_done) begin
+        busy_q[step_done_stream] <= 1'b0;
+      end
+
+      if (engine_step_end) begin
+        started_q[engine_stream_q] <= !message_end_q;
+        left_q[engine_stream_q]    <= new_left_q;
+        if (engine_read_q) begin
+          cell_q[engine_stream_q] <= next_cell_q;
+        end
+        carry_length_q[engine_stream_q] <= new_carry_length_q;
+        if (new_carry_length_q != '0) begin
+          carry_q[engine_stream_q] <= CARRY_W'(window_q >> (carry_shift_q * 8));
+        end else begin
+          carry_q[engine_stream_q] <= '0;
+        end
+      end
+
+      for (int s = 0; s < NUM_STREAMS; s++) begin
+        if (clear[s]) begin
+          started_q[s]      <= 1'b0;
+          carry_q[s]        <= '0;
+          carry_length_q[s] <= '0;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int s = 0; s < NUM_STREAMS; s++) begin
+      idle_o[s] = !queue_filled[s] && !busy_q[s] && !started_q[s] && residual_empty[s] &&
+          return_empty;
+    end
+  end
+
+`ifndef SYNTHESIS
+  // Words written per step never exceed the room seen when it was picked
+  logic [NUM_STREAMS-1:0][FREE_W-1:0] room_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      room_q <= '0;
+    end else begin
+      for (int s = 0; s < NUM_STREAMS; s++) begin
+        if (pick_fire && pick_stream == stream_t'(s)) begin
+          room_q[s] <= fifo_free_i[s];
+        end else if (fifo_wr_valid_o && fifo_wr_stream_o == stream_t'(s)) begin
+          room_q[s] <= room_q[s] - FREE_W'(1);
+        end
+      end
+    end
+  end
+
+  // Chains held per stream from command to return
+  // verilator lint_off BLKSEQ
+  // The scoreboards are simulation only and count with blocking updates.
+  int chain_stream[cell_t];
+  int chains_held[NUM_STREAMS];
+  logic chain_unknown_q;
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      chain_stream.delete();
+      chains_held = '{default: 0};
+      chain_unknown_q <= 1'b0;
+    end else begin
+      if (return_push) begin
+        if (!chain_stream.exists(return_push_chain.head)) begin
+          chain_unknown_q <= 1'b1;
+        end else begin
+          chains_held[chain_stream[return_push_chain.head]]--;
+          chain_stream.delete(return_push_chain.head);
+        end
+      end
+      if (cmd_valid_i && cmd_i.kind == RUN_DATA) begin
+        if (chain_stream.exists(cmd_i.chain.head)) begin
+          chain_unknown_q <= 1'b1;
+        end
+        chain_stream[cmd_i.chain.head] = int'(cmd_stream_i);
+        chains_held[cmd_stream_i]++;
+      end
+    end
+  end
+  // verilator lint_on BLKSEQ
+
+  for (genvar s = 0; s < NUM_STREAMS; s++) begin : g_assert
+    a_queue_room :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        cmd_valid_i && cmd_stream_i == stream_t'(s) |-> cmd_room_o[s]);
+    a_idle_holds_nothing :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) idle_o[s] |-> chains_held[s] == 0);
+    a_carry_bound :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        carry_length_q[s] <= OFFSET_W'(CARRY_BYTES));
+    a_fifo_room :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        fifo_wr_valid_o && fifo_wr_stream_o == stream_t'(s) |-> room_q[s] != '0);
+  end
+
+  a_chain_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !chain_unknown_q);
+`endif
+
+endmodule

@@ -1,0 +1,69 @@
+// Two run commands per stream, in order
+
+// verilator lint_off SYNCASYNCNET
+// The reset also disables the assertions, which looks synchronous to lint.
+module bby_unpack_queue
+  import bby_pkg::*;
+(
+    input  logic                       clk_i,
+    input  logic                       rst_ni,
+    input  logic                       push_i,
+    input  stream_t                    push_stream_i,
+    input  run_cmd_t                   push_cmd_i,
+    input  logic     [NUM_STREAMS-1:0] pop_i,
+    output run_cmd_t [NUM_STREAMS-1:0] head_o,
+    output logic     [NUM_STREAMS-1:0] filled_o,
+    output logic     [NUM_STREAMS-1:0] room_o
+);
+  // verilator lint_on SYNCASYNCNET
+
+  localparam int unsigned DEPTH = 2;
+  localparam int unsigned ENTRY_COUNT_W = 2;
+
+  run_cmd_t [NUM_STREAMS-1:0][DEPTH-1:0] entry_q;
+  logic [NUM_STREAMS-1:0] head_q;
+  logic [NUM_STREAMS-1:0][ENTRY_COUNT_W-1:0] count_q;
+  logic [NUM_STREAMS-1:0] push;
+
+  always_comb begin
+    push = '0;
+    push[push_stream_i] = push_i;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      entry_q <= '0;
+      head_q  <= '0;
+      count_q <= '0;
+    end else begin
+      for (int s = 0; s < NUM_STREAMS; s++) begin
+        if (push[s]) begin
+          entry_q[s][head_q[s]^count_q[s][0]] <= push_cmd_i;
+        end
+        if (pop_i[s]) begin
+          head_q[s] <= !head_q[s];
+        end
+        count_q[s] <= count_q[s] + ENTRY_COUNT_W'(push[s]) - ENTRY_COUNT_W'(pop_i[s]);
+      end
+    end
+  end
+
+  for (genvar s = 0; s < NUM_STREAMS; s++) begin : g_stream
+    assign head_o[s]   = entry_q[s][head_q[s]];
+    assign filled_o[s] = count_q[s] != '0;
+    assign room_o[s]   = count_q[s] < ENTRY_COUNT_W'(DEPTH);
+  end
+
+`ifndef SYNTHESIS
+  for (genvar s = 0; s < NUM_STREAMS; s++) begin : g_assert
+    a_push_room :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) push[s] |-> room_o[s]);
+    a_pop_filled :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) pop_i[s] |-> filled_o[s]);
+  end
+
+  a_push_count :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) push_i |-> push_cmd_i.count != '0);
+`endif
+
+endmodule

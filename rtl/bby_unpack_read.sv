@@ -1,0 +1,93 @@
+// Cell read requests and the buffer of their responses
+
+// verilator lint_off SYNCASYNCNET
+// The reset also disables the assertions, which looks synchronous to lint.
+module bby_unpack_read
+  import bby_pkg::*;
+(
+    input  logic           clk_i,
+    input  logic           rst_ni,
+    input  logic           issue_i,
+    input  cell_t          issue_cell_i,
+    output logic           issue_room_o,
+    output logic           rd_req_valid_o,
+    output cell_t          rd_req_cell_o,
+    input  logic           rd_req_ready_i,
+    input  logic           rd_rsp_valid_i,
+    input  cell_read_rsp_t rd_rsp_i,
+    output logic           head_valid_o,
+    output cell_read_rsp_t head_o,
+    input  logic           pop_i
+);
+  // verilator lint_on SYNCASYNCNET
+
+  localparam int unsigned DEPTH = 4;
+  localparam int unsigned PTR_W = 2;
+  localparam int unsigned FILL_W = 3;
+
+  // Request
+  logic  rd_req_valid_q;
+  cell_t rd_req_cell_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_req_valid_q <= 1'b0;
+      rd_req_cell_q  <= '0;
+    end else begin
+      if (issue_i) begin
+        rd_req_valid_q <= 1'b1;
+        rd_req_cell_q  <= issue_cell_i;
+      end else if (rd_req_ready_i) begin
+        rd_req_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  assign rd_req_valid_o = rd_req_valid_q;
+  assign rd_req_cell_o  = rd_req_cell_q;
+
+  // Responses come without backpressure, so every request reserves its entry
+  cell_read_rsp_t [DEPTH-1:0] entry_q;
+  logic [PTR_W-1:0] head_q, tail_q;
+  logic [FILL_W-1:0] filled_q;
+  logic [FILL_W-1:0] reserved_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      entry_q    <= '0;
+      head_q     <= '0;
+      tail_q     <= '0;
+      filled_q   <= '0;
+      reserved_q <= '0;
+    end else begin
+      if (rd_rsp_valid_i) begin
+        entry_q[tail_q] <= rd_rsp_i;
+        tail_q <= tail_q + PTR_W'(1);
+      end
+      if (pop_i) begin
+        head_q <= head_q + PTR_W'(1);
+      end
+      filled_q   <= filled_q + FILL_W'(rd_rsp_valid_i) - FILL_W'(pop_i);
+      reserved_q <= reserved_q + FILL_W'(issue_i) - FILL_W'(pop_i);
+    end
+  end
+
+  assign issue_room_o = (!rd_req_valid_q || rd_req_ready_i) && reserved_q < FILL_W'(DEPTH);
+  assign head_valid_o = filled_q != '0;
+  assign head_o       = entry_q[head_q];
+
+`ifndef SYNTHESIS
+  a_issue_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) issue_i |-> issue_room_o);
+  a_response_expected :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_rsp_valid_i |-> reserved_q > filled_q);
+  a_pop_filled :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pop_i |-> head_valid_o);
+  a_request_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rd_req_valid_o && !rd_req_ready_i |=> rd_req_valid_o && $stable(
+      rd_req_cell_o
+  ));
+`endif
+
+endmodule
