@@ -95,8 +95,11 @@ module bby_cdc
 
   // Peer resets use two stages against three on the data, so a side always
   // learns of the reset no later than it sees the first disturbed value.
+  // While a side is in reset it takes the peer to be in reset too, so a
+  // reset of both domains together raises no peer-reset event afterwards.
   bby_sync_bit #(
-      .STAGES(2)
+      .STAGES(2),
+      .RESET_VALUE(1'b1)
   ) u_sync_radio_reset (
       .clk_i  (clk_pkt_i),
       .rst_ni (rst_pkt_ni),
@@ -105,7 +108,8 @@ module bby_cdc
   );
 
   bby_sync_bit #(
-      .STAGES(2)
+      .STAGES(2),
+      .RESET_VALUE(1'b1)
   ) u_sync_pkt_reset (
       .clk_i  (clk_radio_i),
       .rst_ni (rst_radio_ni),

@@ -1,0 +1,42 @@
+bby_pkg.sv
+bby_airtime.sv
+bby_align.sv
+bby_align_gain.sv
+bby_align_stream.sv
+bby_cdc.sv
+bby_cdc_event.sv
+bby_cdc_fifo.sv
+bby_cdc_gray.sv
+bby_cdc_hold.sv
+bby_cellmgr.sv
+bby_cellmgr_fifo.sv
+bby_cellmgr_free.sv
+bby_cellmgr_group.sv
+bby_cellmgr_read.sv
+bby_cellmgr_rr.sv
+bby_csr.sv
+bby_csr_coef.sv
+bby_csr_counter.sv
+bby_csr_counters.sv
+bby_csr_enable_check.sv
+bby_csr_streams.sv
+bby_playout.sv
+bby_ram_sp.sv
+bby_rx_parse.sv
+bby_rx_parse_header.sv
+bby_rx_parse_pack.sv
+bby_rx_parse_release.sv
+bby_src.sv
+bby_src_engine.sv
+bby_src_history.sv
+bby_src_sched.sv
+bby_sync_bit.sv
+bby_sync_reset.sv
+bby_timebase.sv
+bby_unpack.sv
+bby_unpack_decode.sv
+bby_unpack_merge.sv
+bby_unpack_queue.sv
+bby_unpack_read.sv
+bby_unpack_return.sv
+bby_top.sv
