@@ -402,8 +402,10 @@ module bby_rx_parse
     return queued;
   endfunction
 
+  // The reset leaves on a clock edge, so we look one cycle back before
+  // expecting tready.
   a_tready_out_of_reset :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) 1'b1 |=> s_axis_tready_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $past(rst_ni) |-> s_axis_tready_o);
   a_write_no_overflow :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       pack_write_valid |-> write_count_q < WRITE_COUNT_W'(WRITE_DEPTH) || write_pop);
