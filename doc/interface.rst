@@ -72,7 +72,7 @@ Ports
      - out
      - 1
      - pkt
-     - High whenever the packet domain is out of reset
+     - High from the fourth ``clk_pkt_i`` cycle after ``rst_pkt_ni`` is released until the next packet reset
    * - ``psel_i`` ... ``pslverr_o``
      - 
      - 
@@ -110,8 +110,11 @@ Ports
      - Level interrupt, high while any enabled status bit is set
 
 The MAC ports deliver frames without their FCS. ``macN_tready_o`` never falls
-while the packet domain is out of reset, because a MAC cannot be held off.
-Frames that arrive during a packet reset are lost.
+while the packet domain is out of reset, because a MAC cannot be held off. The
+packet reset is released through a synchronizer, so for the first cycles after
+``rst_pkt_ni`` rises the port holds ``tready`` low and a MAC keeps its first
+beat, as AXI4-Stream requires. Frames that arrive during a packet reset are
+lost.
 
 Message format
 --------------
@@ -385,15 +388,22 @@ Alignment and last guard
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
 At the first strobe of every frame the aligner checks that the next sample is
-output sample 0 of that frame. If a strobe finds no sample ready, a zero is
-sent, counted as a last-guard zero, and one later sample is dropped so that
-the stream stays aligned. If a pulse comes early, the rest of the previous
-frame is dropped, the stream's strobes carry last-guard zeros until its samples
-are aligned again, and an alignment error is counted. If a pulse comes late,
-the valid strobe stays low after N_out samples until the first strobe of the
-new frame, and an alignment error is counted. While a stream owes at least L
-dropped samples, the resampler drops whole blocks of input without using an
-engine cycle, so a stream recovers even when the engine is fully loaded.
+output sample 0 of that frame. A strobe that finds no sample ready sends a
+zero, counted as a last-guard zero, and the stream then owes one sample. Owed
+samples are paid by dropping samples as they arrive, or by the resampler
+skipping whole blocks of input without an engine cycle, so a stream recovers
+even when the engine is fully loaded. A skip that goes past what is owed sends
+zeros in place of the samples it skipped, also counted as last-guard zeros.
+At most 4,095 samples can be owed, and a longer loss realigns at the next
+frame.
+
+If a pulse comes early, the rest of the previous frame is dropped, the
+stream's strobes carry last-guard zeros until its samples are aligned again,
+and an alignment error is counted. The first strobe of a frame whose output
+sample 0 is not at the head of the buffer always carries a last-guard zero. If
+a pulse comes late, the valid strobe stays low after N_out samples until the
+first strobe of the new frame, and an alignment error is counted. Only samples
+that are sent are checked for saturation.
 
 Resampler
 ---------
@@ -425,7 +435,7 @@ A stream is configured while it is stopped, then enabled. Enabling checks the
 configuration and is refused with PSLVERR when any of these holds:
 
 * L or M is 0 or above 8, or L and M are not coprime.
-* Rate or packing is not one of the listed codes, or K exceeds 63.
+* Rate or packing is not one of the listed codes.
 * The coefficient set has a tap count outside 1 to 48.
 * L > M x cps (more than one output per radio cycle).
 * The block rates of all running streams plus this one exceed 491.52 MHz.
@@ -433,7 +443,7 @@ configuration and is refused with PSLVERR when any of these holds:
 * The late limit is below LATE_MIN = 2,048 cycles, or the early limit is not above the late limit.
 * TA + D_align is not below P.
 * The arm frame is not between 2 and 32,767 frames ahead of ``FRAME_NOW``.
-* The stream is not stopped, or the block is busy after a radio reset.
+* The stream is not stopped, or STATUS.BUSY is set.
 
 Clearing ENABLE starts a stop. The stream's arrivals are classed disabled at
 once, its queued and stored messages are discarded and their cells freed, its
@@ -458,7 +468,9 @@ A radio reset clears the time base, the sample FIFOs and the resampler and
 aligner. ``duc_valid_o`` is low while it is asserted. The packet side sees it
 through a synchronizer, stops every running stream, frees their cells and sets
 the radio-reset interrupt status. ``STATUS.BUSY`` is set and enables are
-refused until every stream has stopped. Until the first pulse after the radio
+refused while the radio side is in reset and until every stream has stopped.
+A radio reset that is already asserted when the packet reset ends is not
+reported, so a reset of both domains together raises no interrupt. Until the first pulse after the radio
 reset the packet side keeps its last epoch. The packet side sends the current
 ``FRAME_PERIOD`` again when the radio side leaves reset, and any frame number
 load that was pending is lost.
@@ -468,9 +480,11 @@ Registers
 
 Registers are 32 bits wide at word addresses. A write whose ``pstrb_i`` is not
 all ones, a write to a read-only register, and any access to an unmapped
-address complete with PSLVERR and change nothing (reads return 0). A refused
-write also changes nothing. ``pready_o`` may be held low for up to 8 cycles.
-``pprot_i`` is ignored.
+address (including one with ``paddr_i[1:0]`` not zero) complete with PSLVERR
+and change nothing (reads return 0). A refused write also changes nothing.
+Reserved bits are ignored on write and read as 0. ``pready_o`` may be held low
+for up to 8 cycles. ``pprot_i`` is ignored. An access whose setup cycle falls
+inside a packet reset is answered once the reset has ended.
 
 Global registers
 ~~~~~~~~~~~~~~~~
@@ -492,12 +506,12 @@ Global registers
      - FRAME_PERIOD
      - RW
      - 4,915,200
-     - Bits 23:0: P in radio cycles, applied at the next pulse. Refused while any stream is not stopped, or if below 1,024
+     - Bits 23:0: P in radio cycles, applied at the next pulse. Refused while any stream is not stopped, while STATUS.UPDATE is set, or if below 1,024
    * - 0x0008
      - FRAME_LOAD
      - RW
      - 0
-     - Bits 15:0: frame number given to the next pulse. Refused while any stream is not stopped
+     - Bits 15:0: frame number given to the next pulse. Refused while any stream is not stopped or while STATUS.UPDATE is set
    * - 0x000C
      - FRAME_NOW
      - RO
@@ -547,7 +561,7 @@ Global registers
      - STREAM_STOPPED
      - RO
      - 0xFF
-     - Bit s is 1 when stream s is stopped
+     - Bit s is 1 when stream s is stopped. A stream counts as not stopped from the write that enables it until its stop has finished
 
 .. list-table:: Interrupt bits
    :header-rows: 1
@@ -586,7 +600,7 @@ Coefficient sets
 
 The tap count of set c is at 0x0200 + 4 x c (RW, bits 5:0, reset 0). Tap t of
 set c is at 0x1000 + 0x100 x c + 4 x t (RW, bits 17:0, signed, reset 0) for t
-from 0 to 47. Both are refused while a stream that is not stopped uses the set.
+from 0 to 47. A coefficient reads back as its 18 bits, not sign-extended. Both are refused while a stream that is not stopped uses the set.
 
 Stream registers
 ~~~~~~~~~~~~~~~~
@@ -640,7 +654,9 @@ Counters
 Every counter is 48 bits wide, counts from 0 after a packet reset and wraps.
 The low word is at the counter's address and the high word (bits 15:0) 4 bytes
 above it. Reading the low word latches the high word of the same counter,
-which the next read of the high word returns. Counter writes are refused.
+which the next read of that counter's high word returns. There is one latch,
+so reading the high word of any other counter returns its live value. Counter
+writes are refused.
 
 Counter c of stream s is at 0x2000 + 0x100 x s + 8 x c.
 

@@ -252,7 +252,9 @@ module bby_csr
     end else begin
       case (state_q)
         APB_IDLE: begin
-          if (psel_i && !penable_i) begin
+          // An access whose setup cycle fell inside reset is taken up in its
+          // access cycle, so the master is never left waiting.
+          if (psel_i) begin
             state_q       <= APB_DECODE;
             addr_q        <= paddr_i;
             wdata_q       <= pwdata_i;
