@@ -1,0 +1,3 @@
+../../../rtl/bby_pkg.sv
+../../../rtl/bby_airtime.sv
+../../../rtl/bby_window.sv
