@@ -10,7 +10,7 @@ RTL_F := rtl/bby_top.f
 SIM_MACROS_F := rtl/sim_macros.f
 TOP := bby_top
 
-.PHONY: all ci lint lint-verilator lint-slang test test-unit test-top test-model elab model synth pnr coverage formal mutants clean
+.PHONY: all ci lint lint-verilator lint-slang test test-unit test-top test-model elab model synth pnr coverage formal formal-sim mutants clean
 
 all: ci
 
@@ -37,6 +37,13 @@ test-top:
 
 test-model:
 	$(PYTHON) dv/run_all.py --build $(BUILD)/test --jobs $(JOBS) --seed $(SEED) --only pytest
+
+# Formal proofs at small sizes, and their concurrent versions in simulation
+formal:
+	$(MAKE) -C formal formal BUILD=$(BUILD)/formal
+
+formal-sim:
+	$(MAKE) -C formal sim BUILD=$(BUILD)/formal
 
 # Protocol models, outside CI
 model:

@@ -32,10 +32,11 @@ def simulation_runs(only):
     sources = []
     if only in (None, "unit"):
         sources += sorted(ROOT.glob("dv/unit/*/run.args"))
+        sources += sorted(ROOT.glob("formal/sim/run.args"))
     if only in (None, "top"):
         sources += sorted(ROOT.glob("dv/top/run.args"))
     for args_file in sources:
-        group = args_file.parent.name
+        group = args_file.parent.name if args_file.parent.name != "sim" else "formal"
         lines = [l.strip() for l in args_file.read_text().splitlines()]
         lines = [l for l in lines if l and not l.startswith("#")]
         for number, line in enumerate(lines):

@@ -1,0 +1,203 @@
+Formal proofs
+=============
+
+We prove with SymbiYosys the properties that random simulation is most likely
+to miss: that the free lists never lose or duplicate a cell, that the sample
+FIFO keeps order across its two clocks, and that reorder runs one operation
+per stream and answers each request once. Each unit has a harness in
+``formal/`` that wraps it, taps its registers and states every property once
+as a single expression. The proof reads the harness through the Yosys slang
+frontend, which takes immediate assertions only, so the same harness also
+holds the properties as concurrent SVA. Those run in the simulator under
+random stimulus (``formal/sim/``), where the harness assumptions turn into
+checks on the testbench that drives the unit.
+
+Running
+-------
+
+``make -C formal formal`` runs every proof and every cover task and fails
+unless each one ends in PASS. An undecided induction or an unreached cover is
+a failure. ``make -C formal sim`` runs the
+three cocotb tests through ``dv/run_test.py``. Results go to ``BUILD``
+(``build/formal`` by default).
+
+Each proof has a cover task beside it. The cover task shows that the events
+the properties talk about can happen at all under the harness assumptions, so
+a proof cannot pass because the assumptions ruled everything out.
+
+Tracked elements
+----------------
+
+The free-list unit and reorder take their sizes from the package, so we prove
+them at full size. Instead of a shadow of every cell or slot, the harness
+follows one element that the solver picks freely: a cell (``tracked_cell_i``)
+or a stream and slot. Because the choice is free, a property proved for that
+one element holds for every element. For example, if some cell could be
+handed out while it is still on a free list, the solver would pick that cell,
+and the check that a cell enters a prefetch queue only from the first-use
+range or from the head of the list being popped would fail for it.
+
+For the free lists the harness keeps the tracked cell's place (first-use
+range, prefetch queue, client, returned chain or free list) and its position
+there, counting from the head. The link RAM is outside the unit. The harness
+constrains only what matters to the tracked cell: a link read returns the
+tracked cell exactly when the cell is next in line on that list, and any
+other cell otherwise. The client returns only chains whose head and tail agree
+with where the tracked cell is, and never more cells than it holds.
+
+Results
+-------
+
+Run times are wall-clock times from one serial run of ``make formal`` on an
+8-core build machine that other jobs shared, 3 minutes 16 seconds in all. They
+vary with the load. Over six runs the pdr run of the FIFO took between 80 and
+235 seconds, and ``make -j8`` took between 2 minutes 16 seconds and 3 minutes
+56 seconds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit and size
+     - Proof
+     - Time
+     - Cover depth
+     - Time
+   * - ``bby_cellmgr_free``: 8,192 cells, 5 return sources, prefetch depth 4, link latency 3
+     - k-induction of depth 3 (bitwuzla), unbounded
+     - 43 s
+     - 20 cycles
+     - 8 s
+   * - ``bby_cdc_fifo``: 4 words, 3-stage synchronizers, both clocks free
+     - abc pdr, unbounded
+     - 106 s
+     - 40 steps of either clock
+     - 3 s
+   * - ``bby_reorder``: 8 streams of 64 slots, descriptor RAM returning any data
+     - k-induction of depth 10 (bitwuzla), unbounded
+     - 23 s
+     - 16 cycles
+     - 8 s
+
+Free lists
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Label
+     - Property
+   * - ``p_count``
+     - Free cells (both lists, first-use range, prefetch queues and the chain
+       waiting for its splice) plus held cells equal 8,192, and the held count
+       matches the cells the client holds
+   * - ``p_fresh``
+     - The tracked cell is in the first-use range exactly while the first-use
+       counter has not reached it
+   * - ``p_handout``
+     - A cell enters a prefetch queue only from the first-use range or from
+       the head of the list being popped, so no cell is handed out twice
+   * - ``p_alloc``
+     - A port offers the tracked cell exactly when it is at the head of that
+       port's queue
+   * - ``p_head``, ``p_tail``, ``p_position``
+     - A list's head and tail registers name the tracked cell exactly when it
+       is first or last on that list, so no cell sits on a list twice or on
+       both lists
+   * - ``p_meet``
+     - After a pop of a one-cell list meets a splice onto the same list, the
+       list holds exactly the spliced chain, with its head, tail and length
+   * - ``p_first_splice``
+     - The first splice after reset lands on an empty list and writes no link
+   * - ``p_queue``, ``p_hold``, ``p_flight``, ``p_state``
+     - Helper relations for the induction: queue contents, the waiting chain,
+       one link read in flight per list, counter ranges
+
+Sample FIFO
+~~~~~~~~~~~
+
+The writer numbers its words, and the reader expects the numbers back in
+order whether it reads a word or flushes it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Label
+     - Property
+   * - ``p_take``
+     - A word leaves the FIFO exactly when the reader takes it, or while a
+       flush runs
+   * - ``p_order``
+     - Every word that leaves (read or flushed) carries the next number, so
+       words keep their order and none is lost or taken twice
+   * - ``p_count``
+     - Words written minus words taken equal the true occupancy
+   * - ``p_occupancy``
+     - The true occupancy never exceeds the depth (no overflow)
+   * - ``p_free``
+     - The free count never claims more room than there is, so a writer that
+       keeps to it cannot overflow the FIFO
+   * - ``p_underflow``
+     - A word is taken only while the FIFO holds one
+   * - ``p_progress``
+     - A stored word is shown within 4 read cycles (synchronizer stages plus
+       one) unless a flush is running. With a bound of 3 the proof fails, so
+       the bound is tight
+
+Reorder
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Label
+     - Property
+   * - ``p_one_open``, ``p_lock``
+     - At most one operation per stream between admission and response, and
+       the stream lock covers exactly that time
+   * - ``p_insert_response``
+     - Every admitted insert is answered once, 3 cycles later, with its
+       stream and chain, and no other insert response appears
+   * - ``p_decide_response``
+     - Every admitted decide is answered once, 7 cycles later, with its
+       stream, and no other decide response appears
+   * - ``p_slot_insert``, ``p_slot_free``, ``p_slot_shadow``
+     - A slot is written only while free and released at most once per
+       insert, and the occupancy bit follows the shadow
+   * - ``p_anchor``
+     - A stream is anchored exactly while it stores a message
+
+What the proofs leave out
+-------------------------
+
+* Free lists: the link RAM and the client are abstract, as described above.
+  The owed link writes (``link_owed_i``) take any value, so the order of cell
+  writes against splices is not proved here. The high-water mark is not
+  checked.
+* Sample FIFO: the proof runs at 4 words, not 16. The block inputs stay low
+  and both resets happen only at the start, so the reset handshake between
+  the domains is left to simulation. Synchronizer flops are plain flops, so
+  metastability is not modelled. Only one 4-bit lane of each word is
+  compared.
+* Reorder: the RAM returns any data, so which outcome a decide gives, its
+  zero count and its body are not proved. The unit testbench checks those
+  against its model. The response latencies are fixed in the harness
+  parameters (``INSERT_LATENCY``, ``DECIDE_LATENCY``) and must follow the
+  pipeline.
+
+Simulation of the harnesses
+---------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+   * - ``test_cellmgr_free_formal``
+     - A client with a link RAM model fills all 8,192 cells, then returns and
+       allocates at random. A second phase trades single cells with almost
+       every cell held until a one-cell pop meets a splice (at least once)
+   * - ``test_cdc_fifo_formal``
+     - Random writes, reads and flushes with the writer clock faster, then
+       the reader clock faster
+   * - ``test_reorder_formal``
+     - Random inserts and decides on all eight streams, in bursts of each

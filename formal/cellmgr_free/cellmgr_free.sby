@@ -1,0 +1,27 @@
+# Free lists at full size (8,192 cells, five return sources), one tracked cell
+# prove: k-induction of depth 3, unbounded
+# cover: reachability of the tracked cell's places, depth 20
+
+[tasks]
+prove
+cover
+
+[options]
+prove: mode prove
+prove: depth 3
+cover: mode cover
+cover: depth 20
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang -D FORMAL -D SYNTHESIS --top bby_cellmgr_free_formal bby_pkg.sv bby_cellmgr_fifo.sv bby_cellmgr_rr.sv bby_cellmgr_free.sv bby_cellmgr_free_formal.sv
+prep -top bby_cellmgr_free_formal
+
+[files]
+../../rtl/bby_pkg.sv
+../../rtl/bby_cellmgr_fifo.sv
+../../rtl/bby_cellmgr_rr.sv
+../../rtl/bby_cellmgr_free.sv
+bby_cellmgr_free_formal.sv

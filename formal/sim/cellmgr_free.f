@@ -1,0 +1,5 @@
+../../rtl/bby_pkg.sv
+../../rtl/bby_cellmgr_fifo.sv
+../../rtl/bby_cellmgr_rr.sv
+../../rtl/bby_cellmgr_free.sv
+../cellmgr_free/bby_cellmgr_free_formal.sv

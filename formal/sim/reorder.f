@@ -1,0 +1,5 @@
+-F ../../rtl/sim_macros.f
+../../rtl/bby_pkg.sv
+../../rtl/bby_ram_sp.sv
+../../rtl/bby_reorder.sv
+../reorder/bby_reorder_formal.sv
