@@ -309,8 +309,10 @@ time, as a signed number.
      - On time
      - The message is stored for playout
 
-Only on-time messages keep their cells. Time is judged before sequence, so
-the class of a message never depends on how far playout has got.
+A lead exactly equal to the early limit or to the late limit is on time. Only
+on-time messages keep their cells. Time is judged before sequence, so the
+class of a message never depends on how far playout has got. N_in is taken
+from the frame period of the latest epoch.
 
 Sequence window
 ~~~~~~~~~~~~~~~
@@ -689,7 +691,10 @@ Requests that meet
   one message, one on each port, give one on-time and one duplicate, and which
   copy is stored is not specified.
 * A register write and a counter event in the same cycle never lose the event.
-* An arrival for a stream whose ENABLE was cleared on an earlier cycle is
-  classed disabled.
+* An arrival whose last beat is accepted after the cycle in which ENABLE is
+  cleared is classed disabled. One that ends up to 16 packet cycles before it
+  may be classed either way.
+* Class events are not reported in arrival order, even within one stream.
+  Only the counter totals are specified.
 * A coefficient or configuration write is either refused or complete before the
   enable that uses it.

@@ -1,0 +1,145 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had no part in it.
+They worked concrete cases through it and reported only faults they could
+show. A second reading of the plan added six cases. Each row gives the failing
+case, its severity, what was changed, and the test or run that covers it. A
+row whose test is not yet written says so and also appears in the known
+issues.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 10 30 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - With one free cell X, a pop reads link[X] while a chain return writes link[X], so cells are handed out twice. At bring-up a splice onto the reset tail (cell 0) links a dropped frame into a live chain.
+     - Data corruption
+     - Splices write only a tail's link, a one-cell list pops without a link read, a splice onto an empty list only sets head and tail. Two free lists keep pops at 0.25 per cycle.
+     - ``test_bby_cellmgr.exhaustion_and_recovery`` (pop and splice on a one-cell list in one cycle), ``test_bby_cellmgr.first_splice_after_reset``, pipeline model (``make model``)
+   * - 2
+     - One sequence number on both ports two cycles apart passes the duplicate check twice, the second overwrites the first and 23 cells leak. A flush one cycle after an insert misses the insert.
+     - Data corruption, leak
+     - Inserts and decisions share one read-modify-write pipeline with per-stream serialization, so the second copy sees the slot taken and a stopping decision sees the insert.
+     - ``test_bby_reorder.copies_two_cycles_apart``, ``test_bby_reorder.stop_right_after_insert``, ``test_bby_window.copies_on_both_ports``, pipeline model
+   * - 3
+     - A stream disabled to change coefficients keeps its queue, context, cells and samples, and after re-enable about 1,300 stale samples shift every frame. A configuration write right after disable changes M under a running cadence.
+     - Data corruption, leak
+     - Stop sequence through playout, unpack, reorder and the radio side with an acknowledge and a stopped status. Writes and enables are refused until stopped. The radio side captures its configuration at enable.
+     - ``test_bby_playout.stop_sequence``, ``test_bby_unpack.drop_mid_message``, ``test_bby_align.test_run_fall_and_packet_reset``, ``test_bby_csr.test_refused_writes``. A disable, reconfigure and re-enable at the top level is not yet tested (known issues)
+   * - 4
+     - A radio reset alone moves a FIFO read pointer by several Gray bits at once, and a packet reset alone lets the radio side read garbage with valid high. A short reset pulse can be missed.
+     - Data corruption, hang
+     - Each domain sees the peer's reset through a synchronizer, blocks the crossing and clears its own side synchronously. Valid strobes drop. Enables are refused with a busy status until every stream has stopped.
+     - ``test_bby_cdc.test_resets_mid_traffic``, ``test_top.test_resets`` (failing, known issues)
+   * - 5
+     - A pulse 8 cycles early leaves the previous frame's last samples ahead of sample 0, so every later frame is late. A frame number load of 500 while frame 100 plays makes playout zero-fill 399 frames.
+     - Missed target, hang
+     - Start-of-frame tag from unpack to the aligner and a check at every frame. Period and frame number load are applied at a pulse and refused while any stream runs.
+     - ``test_bby_align.test_early_and_late_pulse``, ``test_bby_csr.test_refused_writes`` (period and frame load refused while a stream runs)
+   * - 6
+     - Four streams at 4/1 from 122.88 Msps fill the engine and a three-block output buffer underflows every round.
+     - Data corruption
+     - Output buffer of 32 samples per stream, which covers L - 1 + 7 + engine and gain latency + 2 for every allowed ratio.
+     - ``test_bby_src.test_full_load`` (eight 3/2 streams at full engine load), ``test_bby_align_src.test_early_pulse_full_engine``. The four 4/1 streams of the finding are not run as such (known issues)
+   * - 7
+     - Playout revisits a stream before its previous decision retires and releases or discards one message twice.
+     - Data corruption
+     - At most one decision in flight per stream, and reorder takes no second operation for a stream with one in flight.
+     - ``test_bby_reorder.decide_meets_its_stream_again``, ``test_bby_playout.eight_streams_random`` with the one-decide-in-flight assertion
+   * - 8
+     - Gain applied after the resampler's own rounding gives an error of 1.24 LSB, and saturating before the gain clips wrongly.
+     - Missed target
+     - The resampler leaves exact sums. The aligner multiplies by the gain, rounds once and saturates once.
+     - ``test_bby_align.test_rounding``, ``test_bby_align.test_saturation``, ``test_top.test_nr_waveform``
+   * - 9
+     - A saturation count stepping by up to L per cycle crosses as Gray code and can add about 2^w to a counter.
+     - Counter corruption
+     - Saturation is counted in the aligner as samples are strobed, so every crossed count steps by at most one per cycle.
+     - ``test_bby_cdc.test_events_and_run``, ``test_bby_align.test_saturation``
+   * - 10
+     - ASAP7 has no macro of the buffer's shapes, and packing link entries into wider words needs read-modify-write.
+     - Missed target (layout)
+     - The RAM wrapper tiles fakeram7_2048x39 and fakeram_256x128 with a registered tile multiplexer, one link entry per row.
+     - ``test_bby_ram_sp.every_tile`` on all three shapes, ``make elab``
+   * - 11
+     - A zero run or BFP message leaves 1 to 3 samples that do not fill a FIFO word, so a stream slips by up to 3 samples per command.
+     - Data corruption
+     - Unpack keeps a residual of 0 to 3 samples per stream across messages, zero runs and frames.
+     - ``test_bby_unpack.zero_runs_no_slip``, ``test_bby_unpack.bfp_straddling``
+   * - 12
+     - A message classed on time just before the late limit reaches its slot after playout has already zero-filled its positions.
+     - Missed target
+     - Positions are decided only after their gate, the late limit plus G = 128 cycles, which covers the path and the time-view skew.
+     - ``test_bby_playout.single_stream_gate``, message model and its counterexample with G too small (``make -C model counterexamples``)
+   * - 13
+     - One coefficient set serves a 3/2 and a 3/1 stream whose filter delays differ by about 10 samples.
+     - Missed target
+     - The delay drop K is a per-stream register.
+     - ``test_bby_align.test_delay_drop``
+   * - 14
+     - The budgets used 1,472-byte payloads, but eCPRI leaves 1,476 bytes, 369 samples in 24 cells.
+     - Minor
+     - Budgets recomputed, about 420 KB at the performance point.
+     - Budget table in the design document (no test)
+   * - 15
+     - After a re-anchor only 31 slots lie ahead, too few for short messages at a 100 us early limit.
+     - Minor
+     - Anchoring moved to s - 27 (see case 5 of the second reading) and the bound on message length stated in the specification.
+     - ``test_bby_reorder.anchoring_and_window_edges``
+   * - 16
+     - Masked reduction trees and slot routing for every (L, M) could exceed the multipliers' own area.
+     - Minor (area)
+     - The structure was chosen with a synthesized figure of the resampler alone.
+     - Synthesis of the resampler alone, three structures compared (figures in the design document)
+
+Second reading
+--------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 10 30 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - S1
+     - Timing advance moved air time but not the output, so with TA = 30 us a message 26 us ahead of air time was on time while its strobe had already passed, and streams with different TA left on the same cycle.
+     - Missed target
+     - Output sample 0 of frame f leaves TA + D_align after the pulse, per stream. An enable is refused when the late limit is below 2,048 cycles or TA + D_align is not below P.
+     - ``test_bby_align.test_cadence`` (strobe cycles for several TA), ``test_bby_csr.test_enable_checks`` (late limit and TA rules), ``test_top.test_streams``
+   * - S2
+     - At full engine load a stream that owes dropped samples never catches up and sends zeros until stopped.
+     - Hang (data)
+     - While a stream owes at least L drops, the resampler moves M inputs through its history without an engine cycle.
+     - ``test_bby_align_src.test_early_pulse_full_engine`` (eight 3/2 streams, pulse 800 cycles early), ``test_bby_align.test_last_guard_full_load``
+   * - S3
+     - One domain's reset asynchronously cleared flops that feed running logic in the other domain.
+     - Data corruption
+     - The peer's reset is synchronized, access is blocked first and the surviving side is cleared on its own clock.
+     - ``test_bby_cdc.test_resets_mid_traffic``, ``test_top.test_resets`` (failing, known issues)
+   * - S4
+     - An enable that reaches the radio side after the arm frame's pulse hangs the stream for 65,536 frames and fills the buffer.
+     - Hang
+     - An enable is refused unless the arm frame is 2 to 32,767 frames ahead. If the radio side still finds the pulse passed, the stream is stopped with an arm-missed status and interrupt.
+     - ``test_bby_csr.test_enable_checks`` (arm frame 1, 2, 3, 32,767 and 32,768 ahead), ``test_bby_csr.test_arm_missed``, ``test_bby_align.test_arm_missed``
+   * - S5
+     - Anchoring at s - 32 leaves 31 slots ahead, but the performance point needs about 34.
+     - Missed target
+     - Anchor at s - 27, which leaves 27 behind and 36 ahead.
+     - ``test_bby_reorder.anchoring_and_window_edges``
+   * - S6
+     - A duplicate's class depended on FIFO fill and could be counted as on time.
+     - Counter error
+     - Time is judged before sequence, and a position is decided only after its gate. A copy that arrives before the release sees its slot taken, and one that arrives after it is late, whatever the queues hold.
+     - ``test_bby_window.outside_and_slot_reuse``, ``test_bby_reorder.duplicate_after_slot_reuse``, message model
