@@ -7,9 +7,6 @@ package bby_pkg;
   localparam int unsigned NUM_PORTS = 2;
   localparam int unsigned PORT_W = 1;
 
-  // Clock ratio figures
-  localparam int unsigned RADIO_HZ = 491_520_000;
-
   // MAC stream
   localparam int unsigned AXIS_DATA_W = 64;
   localparam int unsigned AXIS_KEEP_W = AXIS_DATA_W / 8;
@@ -79,7 +76,6 @@ package bby_pkg;
   localparam logic [GAIN_W-1:0] GAIN_UNITY = 18'h20000;
   localparam int unsigned K_W = 6;
   localparam int unsigned OBUF_DEPTH = 32;
-  localparam int unsigned HISTORY_DEPTH = 64;
   localparam int unsigned SRC_LATENCY = 5;
   localparam int unsigned CDC_FIFO_WORDS = 16;
 

@@ -22,6 +22,7 @@ bby_csr_enable_check.sv
 bby_csr_streams.sv
 bby_playout.sv
 bby_ram_sp.sv
+bby_reorder.sv
 bby_rx_parse.sv
 bby_rx_parse_header.sv
 bby_rx_parse_pack.sv
@@ -39,4 +40,5 @@ bby_unpack_merge.sv
 bby_unpack_queue.sv
 bby_unpack_read.sv
 bby_unpack_return.sv
+bby_window.sv
 bby_top.sv
