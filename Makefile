@@ -45,6 +45,11 @@ formal:
 formal-sim:
 	$(MAKE) -C formal sim BUILD=$(BUILD)/formal
 
+# One-line deliberate faults on copies of the RTL, each against its unit test
+MUTANT_UNITS ?=
+mutants:
+	$(PYTHON) dv/mutants/run.py --build $(BUILD)/mutants --jobs $(JOBS) $(if $(MUTANT_UNITS),--units $(MUTANT_UNITS))
+
 # Protocol models, outside CI
 model:
 	$(MAKE) -C model BUILD=$(BUILD)/model
