@@ -38,6 +38,10 @@ test-top:
 test-model:
 	$(PYTHON) dv/run_all.py --build $(BUILD)/test --jobs $(JOBS) --seed $(SEED) --only pytest
 
+# Line and branch coverage of the RTL under Verilator, from every unit and top-level run
+coverage:
+	$(PYTHON) dv/coverage/run_coverage.py --build $(BUILD)/coverage --jobs $(JOBS)
+
 # Formal proofs at small sizes, and their concurrent versions in simulation
 formal:
 	$(MAKE) -C formal formal BUILD=$(BUILD)/formal

@@ -1,0 +1,296 @@
+Coverage
+========
+
+The simulator that runs the unit and top-level tests counts no line or branch
+coverage, so we measure it with Verilator instead. Every testbench is run a
+second time on a Verilator model with coverage counters, the counts of all runs
+are merged, and the result is compared with the target. The target is 90% of
+the lines and 90% of the branches of the RTL (``rtl/*.sv``) after the
+exclusions listed below, and every cover point hit at least once. Testbench
+files and the RAM macro models in ``rtl/macros/`` are not counted.
+
+Running it
+----------
+
+The whole flow is one command::
+
+   python3 dv/coverage/run_coverage.py --build build/coverage --jobs 8
+
+It prints one line per model build and per run, a table of figures per RTL
+file, a table per unit, the cover points, and a closing line with the line and
+branch totals. The exit status is non-zero when a model does not build, a run
+has a failing test or leaves no results or coverage file, an RTL file is
+compiled by no run that finished, a total is below 90%, a cover point is never
+hit, or an entry of the exclusion list is malformed or matches nothing. The
+figures are printed in every case.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Option
+     - Use
+   * - ``--build DIR``
+     - Build folder. Models go to ``DIR/models``, runs to ``DIR/runs``, the
+       merged counts to ``DIR/merged.dat``, annotated sources to
+       ``DIR/annotate`` and the figures to ``DIR/summary.json``.
+   * - ``--jobs N``
+     - Model builds and runs in parallel (default: the number of CPUs).
+   * - ``--seed N``
+     - Seed of every run (default 1, as in ``make test``).
+   * - ``--only unit`` or ``--only top``
+     - Unit runs or top-level runs alone.
+   * - ``--unit NAME``
+     - The runs of one unit folder alone. Repeatable.
+   * - ``--random-init``
+     - Start the lines that ask for it from random state (see below).
+   * - ``--report-only``
+     - Merge and report the coverage files of the last runs again.
+
+A partial run (``--only`` or ``--unit``) reports and checks only the files
+that its models compile.
+
+How a run is rebuilt
+--------------------
+
+Every line of ``dv/unit/*/run.args`` and ``dv/top/run.args`` is read with the
+same options as ``dv/run_test.py``. The file lists are expanded (``-F`` paths
+are relative to the list), and the toplevel, sources, parameters and defines
+make up one model. Lines that share all four share the model, so the 28 lines
+listed now need 15 models. A model is rebuilt only when its description changes
+or a source is newer than its binary.
+
+Models are built through cocotb's own Verilator runner (``cocotb_tools.runner``)
+with cocotb's VPI library, and ``dv/coverage/verilator_run.py`` is the small
+wrapper that drives it in a process of its own. The options on top of the
+runner's are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Option
+     - Reason
+   * - ``--coverage-line``
+     - Statement blocks and the arms of ``if``, ``case`` and ``?:``.
+   * - ``--coverage-user``
+     - Cover properties and covergroups.
+   * - ``--assert``
+     - The concurrent assertions run as they do in ``make test``.
+   * - ``--timing``
+     - The SystemVerilog testbenches (``tb_align``, ``tb_radio``, ``tb_cdc``)
+       use delays.
+   * - ``--timescale 1ns/1ps``
+     - Same time unit as the simulator runs.
+   * - ``-Wno-fatal -Wno-lint -Wno-style``
+     - Lint is ``make lint``'s job, so warnings do not stop a coverage build.
+
+A run uses the line's test module, its test filter (exact test names, as in
+``dv/run_test.py``), the seed and ``COCOTB_TRUST_INERTIAL_WRITES=1``, which
+cocotb's runner sets for Verilator. It passes only when ``results.xml`` lists
+at least one test and none failed, the simulator exits with 0, and a coverage
+file was written. A test listed in ``dv/known_failures.txt`` is reported as an
+expected failure and does not fail the flow, as in ``make test``.
+
+How counts become figures
+-------------------------
+
+``verilator_coverage --write`` merges the coverage files of all runs into
+``merged.dat``. Verilator gives each point a type (statement block, ``if``,
+``elsif``, ``else``, ``case`` arm, ``?:`` arm) and the range of source lines
+it covers. We count as follows:
+
+* A line is a source line inside the range of any line or branch point. It is
+  covered when one of those points was reached.
+* A branch is one arm of an ``if``, ``case`` or ``?:``. The default arm of a
+  ``case`` is a branch like the others.
+* The instances of one source point are added up, so an arm that one
+  testbench never reaches still counts when another testbench does. For
+  example, the gain stage is instantiated by both ``tb_align`` and
+  ``tb_radio``, and only ``tb_align`` saturates it.
+* Cover points count in neither figure.
+
+The per-unit table counts the files named after the unit (``bby_csr.sv`` and
+``bby_csr_*.sv`` for ``bby_csr``) with the runs of that unit alone. Shared
+files such as ``bby_pkg.sv`` and the synchronizers only appear in the
+per-file table.
+
+Exclusions
+----------
+
+``dv/coverage/exclusions.txt`` holds one exclusion per line as
+``file pattern | selector | reason``. A selector is ``region TEXT`` (from a
+line that starts with TEXT to its `` `endif``), ``function NAME...`` (the
+bodies of the named functions) or ``line REGEX``. Anchors are used rather than
+line numbers so that an entry survives edits, and an entry that matches
+nothing stops the flow to avoid stale exclusions. Excluded lines and branches
+are left out of both the hit count and the total.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 30 45
+
+   * - Files
+     - What
+     - Reason
+   * - ``rtl/*.sv``
+     - The assertion section under `` `ifndef SYNTHESIS``
+     - Helper counters and checks that are not built into the chip. A check
+       that fails already stops the run.
+   * - ``bby_src_engine.sv``
+     - Fifteen constant functions, ``gcd`` to ``output_table``
+     - They fill the slot routing localparams during elaboration and never run
+       in simulation. ``pair_code``, ``decode_pair`` and ``decode_ratio`` are
+       called at run time and stay counted.
+   * - ``bby_csr_enable_check.sv``
+     - ``coprime_table``
+     - Constant function behind ``COPRIME``, elaboration only.
+   * - ``bby_playout.sv``
+     - ``default`` arm of the stream state case
+     - The 3-bit state holds five legal values and no transition writes
+       another, so the arm is only reached from a corrupted state.
+
+Differences from the simulator runs
+-----------------------------------
+
+Random initial state
+   Lines with ``--random-init`` start from Verilator's zero state, and the
+   run prints a note. Verilator fills every variable from one seed, the
+   toplevel's inputs included, and its concurrent assertions evaluate
+   ``disable iff (!rst_ni)`` on the sampled value. At time zero the reset
+   therefore looks released, and an assertion fires on the random state before
+   the test has driven reset. With ``--random-init`` every such line failed in
+   its first test at 0 or 1 ns (``bby_align`` 0 and 1, ``bby_cdc`` 0,
+   ``bby_csr`` 1, ``bby_rx_parse`` 1, ``bby_src`` 0), while the same lines
+   pass in the simulator. This is a limitation of the coverage flow, not of
+   the design. Start from random state stays verified by ``make test``.
+
+Simulator options
+   ``--sim-arg`` values belong to the simulator of ``make test`` and are not
+   carried over. The run goes ahead from zero state and prints them in a note.
+   The second lines of ``bby_reorder`` and ``bby_window`` and the last top-level
+   line use it to ask for random state, which ``--random-init MODULE``
+   expresses without naming a tool.
+
+Functions that return from a branch
+   Verilator 5.052 never counts an ``if`` or ``case`` arm whose body is a
+   ``return`` inside a function. A probe module with the same ``case`` written
+   once with ``return`` in each arm and once with a result variable shows zero
+   counts for the first and correct counts for the second. Three functions are
+   affected: ``decode_region`` in ``bby_csr.sv``, ``block_weight`` in
+   ``bby_csr_enable_check.sv`` and ``step_words`` in ``bby_unpack.sv``. We
+   keep them in the figures as uncovered rather than exclude real logic.
+   Assigning a result variable in each arm and returning it once would let
+   them count.
+
+Measured figures
+----------------
+
+Measured with ``python3 dv/coverage/run_coverage.py --build build/coverage
+--jobs 8`` on every line present (22 unit and 6 top-level runs on 15 models).
+It takes about 4 minutes on 8 CPUs when the models are kept. From a clean
+build folder the unit models took 6.5 minutes to build and run, and the
+top-level model takes another 1.5 minutes to build. Every unit run
+passes under Verilator, and so do the top-level runs except for
+``test_registers`` and ``test_resets``, which fail in ``make test`` as well.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 15 30 30
+
+   * - Unit
+     - Runs
+     - Lines
+     - Branches
+   * - ``bby_align``
+     - 2
+     - 329/329 (100%)
+     - 108/109 (99.1%)
+   * - ``bby_cdc``
+     - 1
+     - 125/125 (100%)
+     - 48/48 (100%)
+   * - ``bby_cellmgr``
+     - 2
+     - 229/229 (100%)
+     - 95/95 (100%)
+   * - ``bby_csr``
+     - 2
+     - 523/537 (97.4%)
+     - 184/196 (93.9%)
+   * - ``bby_playout``
+     - 2
+     - 221/221 (100%)
+     - 92/92 (100%)
+   * - ``bby_ram_sp``
+     - 3
+     - 20/20 (100%)
+     - 7/8 (87.5%)
+   * - ``bby_reorder``
+     - 2
+     - 198/198 (100%)
+     - 78/78 (100%)
+   * - ``bby_rx_parse``
+     - 2
+     - 356/356 (100%)
+     - 158/159 (99.4%)
+   * - ``bby_src``
+     - 2
+     - 178/178 (100%)
+     - 53/53 (100%)
+   * - ``bby_unpack``
+     - 2
+     - 340/344 (98.8%)
+     - 141/145 (97.2%)
+   * - ``bby_window``
+     - 2
+     - 153/153 (100%)
+     - 53/53 (100%)
+   * - Top level
+     - 6
+     - 2697/2785 (96.8%)
+     - 1003/1072 (93.6%)
+   * - All runs
+     - 28
+     - 2763/2785 (99.2%)
+     - 1051/1072 (98.0%)
+
+The top-level row counts every RTL file, because the top-level model holds
+them all. ``bby_top.sv`` itself holds only instances and has no coverage
+point. No cover point exists yet in the RTL or the testbenches, so the cover point
+part of the target is still open.
+
+Files short of the target
+-------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 14 34 30
+
+   * - File
+     - Figure
+     - Uncovered
+     - Test that would cover it
+   * - ``bby_airtime.sv``
+     - branches 88.2%
+     - Clamping of the frame distance to the 12-bit range, in both directions.
+     - A message whose frame number is more than 2047 frames ahead of the
+       epoch or 2048 behind it, in the window or playout unit test.
+   * - ``bby_csr_enable_check.sv``
+     - branches 86.2%
+     - The rate arms of ``block_weight``, which Verilator cannot count (see
+       above). The rest of the function is reached.
+     - None needed. Rewriting the function with a result variable makes the
+       arms count.
+   * - ``bby_ram_sp.sv``
+     - branches 87.5%
+     - The single-row case of the address split (``ROWS`` of 1). Every RAM of
+       the design and of the unit test has two rows or more.
+     - A ``bby_ram_sp`` line with ``DEPTH=256``, ``WIDTH=128`` and the
+       256 x 128 macro.
+
+Smaller gaps in files above the target are the saturation of the flush debt
+counter in ``bby_align_stream.sv``, the beat counter limit in ``bby_rx_parse.sv``
+(a frame longer than 2047 beats, about 16 KB), the misaligned address and the last
+register regions of ``decode_region`` in ``bby_csr.sv`` (partly the counting
+limit above), and ``step_words`` in ``bby_unpack.sv`` (counting limit only).
