@@ -122,6 +122,8 @@ module bby_align
   end
 
   // Streams
+  logic [NUM_STREAMS-1:0] stream_valid;
+
   for (genvar s = 0; s < NUM_STREAMS; s++) begin : g_stream
     bby_align_stream u_stream (
         .clk_i(clk_i),
@@ -147,12 +149,16 @@ module bby_align
         .skip_issue_i(skip_done_i[s]),
         .skip_req_o(skip_req_o[s]),
         .release_o(obuf_release_o[s]),
-        .valid_o(duc_valid_o[s]),
+        .valid_o(stream_valid[s]),
         .i_o(duc_i_o[s]),
         .q_o(duc_q_o[s]),
         .event_o(event_o[s])
     );
   end
+
+  // The strobes are also gated by the reset itself, so they are low from the
+  // moment the reset asserts even where no flop has seen a reset edge yet.
+  assign duc_valid_o = stream_valid & {NUM_STREAMS{rst_ni}};
 
 `ifndef SYNTHESIS
   // Assertions
