@@ -1,0 +1,207 @@
+# Transaction-level model of the jitter buffer: frames in, timed samples and counters out
+
+from dataclasses import dataclass
+
+import numpy as np
+
+from ecpri import RX_ACCEPTED, parse_frame
+from playout import CLASS_DELAY, Message, StreamConfig, StreamState
+from resampler import D_ALIGN, OUT_MAX, OUT_MIN, output_offset, upfirdn_int64
+from timebase import TimeBase, frame_distance
+
+NUM_STREAMS = 8
+NUM_PORTS = 2
+TABLE_ENTRIES = 16
+NUM_COEF_SETS = 8
+
+# Stream counter numbers beyond the arrival classes
+CNT_ZERO_FILLED = 7
+CNT_DISCARDED = 8
+CNT_LAST_GUARD = 9
+CNT_SATURATED = 10
+CNT_ALIGN_ERROR = 11
+
+# A stop completes within a few microseconds.
+STOP_TIME = 4096
+
+
+@dataclass
+class FrameIn:
+    port: int
+    data: bytes
+    bad_fcs: bool
+    arrival: int
+
+
+@dataclass
+class Strobe:
+    cycle: int
+    i: int
+    q: int
+
+
+def align_vector(y, gain):
+    """Gain, one round half to even of v / 2**34, saturation. Returns values and a saturation mask."""
+    y = np.asarray(y, dtype=np.int64)
+    if np.any(np.abs(y) >= 1 << 44):
+        raise OverflowError("resampler sum outside the range the vector path handles")
+    v = y * np.int64(gain)
+    quotient = v >> 34
+    remainder = v & ((1 << 34) - 1)
+    half = 1 << 33
+    quotient = quotient + ((remainder > half) | ((remainder == half) & (quotient & 1 == 1)))
+    saturated = (quotient > OUT_MAX) | (quotient < OUT_MIN)
+    return np.clip(quotient, OUT_MIN, OUT_MAX), saturated
+
+
+class BbyModel:
+    def __init__(self, period):
+        self.timebase = TimeBase(period)
+        self.eaxc = [[(False, 0, 0)] * TABLE_ENTRIES for _ in range(NUM_PORTS)]
+        self.coefs = [[] for _ in range(NUM_COEF_SETS)]
+        self.configs = {}
+        self.enables = {}
+        self.stops = {}
+        self.frames = []
+        self.port_log = [[] for _ in range(NUM_PORTS)]
+        self.streams = {}
+        self.warnings = []
+        self.saturations = {}
+
+    # Setup
+    def set_eaxc(self, port, entry, eaxc_id, stream, valid=True):
+        self.eaxc[port][entry] = (valid, eaxc_id, stream)
+
+    def set_coefficients(self, coef_set, taps):
+        self.coefs[coef_set] = [int(t) for t in taps]
+
+    def enable(self, stream, cfg, time):
+        self.configs[stream] = cfg
+        self.enables[stream] = time
+
+    def stop(self, stream, time):
+        self.stops[stream] = time
+
+    def pulse(self, cycle):
+        return self.timebase.pulse(cycle)
+
+    def add_frame(self, port, data, bad_fcs, arrival):
+        self.frames.append(FrameIn(port, bytes(data), bool(bad_fcs), arrival))
+
+    # Run
+    def run(self, until):
+        """Plays every frame in. Playout is run twice, deciding each position at its gate and as late as the
+        design may, and any arrival whose class differs between the two is reported in warnings."""
+        self.until = until
+        self.streams = self._play(until, lagging=False)
+        late = self._play(until, lagging=True)
+        for s, state in self.streams.items():
+            self.warnings += [f"stream {s}: {w}" for w in state.warnings]
+            early_classes = [(a, k, m.seq) for a, k, m in state.classes]
+            late_classes = [(a, k, m.seq) for a, k, m in late[s].classes]
+            for first, second in zip(early_classes, late_classes):
+                if first != second:
+                    self.warnings.append(f"stream {s}: seq {first[2]} at {first[0]} is class {first[1]} or "
+                                         f"{second[1]} depending on how far playout has got")
+        return self
+
+    def _play(self, until, lagging):
+        streams = {s: StreamState(cfg, self.timebase, self.enables[s], lagging)
+                   for s, cfg in self.configs.items()}
+        # streams never configured keep the reset CFG, whose packing is 16-bit
+        packing = {s: 0 for s in range(NUM_STREAMS)}
+        packing.update({s: cfg.packing for s, cfg in self.configs.items()})
+        port_log = [[] for _ in range(NUM_PORTS)]
+        self.unconfigured = [0] * NUM_STREAMS
+        stops = sorted((t, s) for s, t in self.stops.items())
+        for frame in sorted(self.frames, key=lambda f: (f.arrival, f.port)):
+            while stops and stops[0][0] <= frame.arrival:
+                t, s = stops.pop(0)
+                streams[s].stop(t)
+            parsed = parse_frame(frame.data, frame.bad_fcs, self.eaxc[frame.port], packing)
+            port_log[frame.port].append((frame.arrival, parsed.outcome, parsed))
+            if parsed.outcome != RX_ACCEPTED:
+                continue
+            state = streams.get(parsed.stream)
+            if state is None:
+                self.unconfigured[parsed.stream] += 1
+                continue
+            state.arrive(Message(parsed.stream, parsed.seq, parsed.frame, parsed.index, parsed.count,
+                                 parsed.samples, frame.arrival, frame.port))
+        for t, s in stops:
+            streams[s].stop(t)
+        for state in streams.values():
+            state.advance(until)
+        if not lagging:
+            self.port_log = port_log
+        return streams
+
+    # Radio side
+    def outputs(self, stream, frames):
+        """Expected strobes of stream for `frames` frames from its arm frame on."""
+        cfg = self.configs[stream]
+        state = self.streams[stream]
+        taps = self.coefs[cfg.coef_set]
+        period = self.timebase.period
+        n_out = cfg.n_out(period)
+        total = frames * n_out + cfg.K
+        needed = (total * cfg.M) // cfg.L + 1
+        x_i, x_q = state.input_samples(needed)
+        y_i = upfirdn_int64(taps, x_i, cfg.L, cfg.M, total)
+        y_q = upfirdn_int64(taps, x_q, cfg.L, cfg.M, total)
+        out_i, sat_i = align_vector(y_i[cfg.K:], cfg.gain)
+        out_q, sat_q = align_vector(y_q[cfg.K:], cfg.gain)
+        offsets = [output_offset(k, cfg.L, cfg.M, cfg.cps) for k in range(n_out)]
+        strobes = []
+        saturations = []
+        pulse = self.timebase.pulse_of(cfg.arm, self.enables[stream])
+        for rel in range(frames):
+            frame_pulse = None if pulse is None else self._pulse_after(pulse, rel)
+            for k in range(n_out):
+                j = rel * n_out + k
+                cycle = None if frame_pulse is None else frame_pulse + cfg.ta + D_ALIGN + offsets[k]
+                strobes.append(Strobe(cycle, int(out_i[j]), int(out_q[j])))
+                if sat_i[j] or sat_q[j]:
+                    saturations.append(cycle)
+        self.saturations[stream] = saturations
+        return strobes
+
+    def _pulse_after(self, arm_pulse, rel):
+        k = self.timebase.pulses.index(arm_pulse) + rel
+        if k < len(self.timebase.pulses):
+            return self.timebase.pulses[k]
+        return None
+
+    # Counters
+    def port_counters(self, port, t=None):
+        counts = [0] * 8
+        for arrival, outcome, _ in self.port_log[port]:
+            if t is None or arrival <= t:
+                counts[outcome] += 1
+        return counts
+
+    def stream_counters(self, stream, t=None, latest=False):
+        """Counters 0 to 11 of a stream at radio cycle t.
+
+        Events are taken at the earliest time the design may count them, or with latest, at the latest.
+        """
+        t = self.until if t is None else t
+        state = self.streams[stream]
+        lag = state.decision_lag() if latest else 0
+        counts = [0] * 12
+        for arrival, klass, _ in state.classes:
+            if arrival + (CLASS_DELAY if latest else 0) <= t:
+                counts[klass] += 1
+        stop = state.stop_time
+        counts[CNT_ZERO_FILLED] = state.zero_count(t if stop is None else min(t, stop), latest)
+        counts[CNT_DISCARDED] = sum(1 for when, _ in state.discarded
+                                    if when + (lag if stop is None or when < stop else STOP_TIME) <= t)
+        saturations = self.saturations.get(stream, [])
+        counts[CNT_SATURATED] = sum(1 for cycle in saturations if cycle is not None and cycle <= t)
+        return counts
+
+    def classes(self, stream):
+        return [(arrival, klass, message.seq) for arrival, klass, message in self.streams[stream].classes]
+
+
+__all__ = ["BbyModel", "StreamConfig", "Strobe", "FrameIn", "frame_distance"]

@@ -1,0 +1,475 @@
+import random
+import struct
+
+import numpy as np
+import pytest
+from scipy.signal import upfirdn
+
+import ecpri
+from bby_model import BbyModel
+from ecpri import IqMessage, pack_samples, parse_frame, unpack_samples
+from playout import (CLASS_DISABLED, CLASS_DUPLICATE, CLASS_EARLY, CLASS_LATE, CLASS_MISPLACED,
+                     CLASS_ON_TIME, CLASS_OUTSIDE, GATE_GUARD, StreamConfig)
+from resampler import (align, branch_delay, output_offset, prefix_delay, round_half_even_shift,
+                       upfirdn_exact, upfirdn_int64)
+from timebase import TimeBase, frame_distance
+
+DST = bytes.fromhex("020000000001")
+SRC = bytes.fromhex("020000000002")
+
+
+def ether(payload, vlan=None, ethertype=0xAEFE):
+    head = DST + SRC
+    if vlan is not None:
+        head += struct.pack(">HH", 0x8100, vlan)
+    frame = head + struct.pack(">H", ethertype) + payload
+    return frame + bytes(max(0, 60 - len(frame)))
+
+
+def table(*entries):
+    rows = [(False, 0, 0)] * 16
+    for k, row in entries:
+        rows[k] = row
+    return rows
+
+
+# Resampler
+
+@pytest.mark.parametrize("L,M", [(1, 1), (3, 2), (2, 3), (3, 5), (4, 3), (5, 4), (8, 7), (1, 8), (7, 8)])
+def test_upfirdn_matches_scipy(L, M):
+    rng = np.random.default_rng(L * 10 + M)
+    taps = rng.integers(-(1 << 17), 1 << 17, rng.integers(1, 49))
+    x = rng.integers(-32768, 32768, 300)
+    padded = np.concatenate([np.zeros(prefix_delay(L, M), dtype=np.int64), taps])
+    reference = upfirdn(padded.astype(np.float64), x.astype(np.float64), L, M)
+    n = len(reference)
+    exact = upfirdn_exact(taps, x, L, M, n)
+    assert exact == [int(v) for v in reference]
+    assert list(upfirdn_int64(taps, x, L, M, n)) == exact
+
+
+def test_branch_delay_values():
+    assert [branch_delay(L, M) for L, M in [(3, 5), (3, 2), (2, 3), (1, 7), (8, 1), (5, 4)]] == [3, 1, 1, 0, 0, 3]
+
+
+def test_paper_three_fifths_by_impulse():
+    # 15 taps, L = 3, M = 5: one coefficient per path at a time, unit input impulse at sample 0
+    L, M, taps = 3, 5, 15
+    assert branch_delay(L, M) == 3
+    q = [(j * M) // L for j in range(3)]
+    r = [(j * M) % L for j in range(3)]
+    assert q == [0, 1, 3]
+    assert r == [0, 2, 1]
+    for t in range(taps):
+        h = [0] * taps
+        h[t] = 1000 + t
+        x = [0] * 12
+        x[0] = 1
+        y = upfirdn_exact(h, x, L, M, 20)
+        hits = [j for j, v in enumerate(y) if v]
+        # tap t sits in path t mod 3; output j uses path jM mod L on input q - 3 - t // 3
+        expected = [j for j in range(20) if (j * M) % L == t % L and (j * M) // L - 3 - t // L == 0]
+        assert hits == expected
+        assert all(y[j] == 1000 + t for j in hits)
+    # extra delay of three input samples: path 0 gives y[3m] = x[5m - 3]
+    y = upfirdn_exact([1] + [0] * 14, [0, 0, 7, 0, 0, 0, 0, 9], L, M, 12)
+    assert y[0] == 0 and y[3] == 7 and y[6] == 9
+    assert [j for j, v in enumerate(y) if v] == [3, 6]
+
+
+def test_round_half_even():
+    s = 34
+    unit = 1 << s
+    cases = {unit // 2: 0, 3 * unit // 2: 2, 5 * unit // 2: 2, -unit // 2: 0, -3 * unit // 2: -2,
+             unit // 2 + 1: 1, unit // 2 - 1: 0, -unit // 2 - 1: -1, 7 * unit: 7}
+    for value, expected in cases.items():
+        assert round_half_even_shift(value, s) == expected
+
+
+def test_align_saturates_and_rounds_once():
+    assert align(1 << 17, 0x20000) == (1, False)
+    assert align(32767 << 17, 0x20000) == (32767, False)
+    assert align(32768 << 17, 0x20000) == (32767, True)
+    assert align(-(32769 << 17), 0x20000) == (-32768, True)
+    # 0.5 + 2**-18: one rounding of the full product goes up, rounding in two steps would not
+    assert align((1 << 16) + 1, 0x20000) == (1, False)
+    assert align(1 << 16, 0x20000) == (0, False)
+    assert align(3 << 16, 0x20000) == (2, False)
+
+
+def test_aligned_output_within_one_lsb_of_float():
+    rng = np.random.default_rng(5)
+    for _ in range(2000):
+        y = int(rng.integers(-(1 << 40), 1 << 40))
+        gain = int(rng.integers(0, 1 << 18))
+        value, saturated = align(y, gain)
+        reference = np.clip(float(y) * float(gain) / 2.0 ** 34, -32768, 32767)
+        assert abs(value - reference) <= 1.0
+        assert saturated == (not -32768.5 <= y * gain / 2 ** 34 <= 32767.5) or abs(value) >= 32767
+
+
+def test_output_cadence():
+    assert [output_offset(k, 3, 2, 4) for k in range(6)] == [0, 3, 6, 8, 11, 14]
+    assert [output_offset(k, 1, 1, 16) for k in range(3)] == [0, 16, 32]
+    assert [output_offset(k, 4, 1, 4) for k in range(5)] == [0, 1, 2, 3, 4]
+
+
+# Packing
+
+def test_pack_16bit_layout():
+    assert pack_samples(0, [(1, -2), (-32768, 32767)]) == bytes.fromhex("0001fffe80007fff")
+
+
+def test_pack_bfp9_layout():
+    mantissas = [(1, 0)] + [(0, 0)] * 10 + [(0, -1)]
+    data = pack_samples(1, mantissas, [5])
+    assert len(data) == 28
+    assert data[0] == 5
+    # I0 = 000000001 then Q0 ..., the last Q is 111111111
+    assert data[1:3] == bytes([0x00, 0x80])
+    assert int.from_bytes(data[1:], "big") & 0x1FF == 0x1FF
+    samples, shift = unpack_samples(1, data, 12)
+    assert shift == 5
+    assert samples[0] == (32, 0) and samples[11] == (0, -32)
+
+
+def test_pack_bfp12_layout():
+    mantissas = [(0x7FF, -0x800)] + [(0, 0)] * 11
+    data = pack_samples(2, mantissas, [0xF4])
+    assert len(data) == 37
+    assert data[:4] == bytes([0xF4, 0x7F, 0xF8, 0x00])
+    samples, shift = unpack_samples(2, data, 12)
+    assert shift == 4
+    assert samples[0] == (0x7FF << 4, -0x800 << 4)
+
+
+@pytest.mark.parametrize("packing,limit", [(1, 7), (2, 4)])
+def test_bfp_round_trip(packing, limit):
+    width = ecpri.MANTISSA_BITS[packing]
+    rng = random.Random(packing)
+    mantissas = [(rng.randrange(-(1 << width - 1), 1 << width - 1), rng.randrange(-(1 << width - 1), 1 << width - 1))
+                 for _ in range(48)]
+    shifts = [rng.randrange(0, limit + 1) for _ in range(4)]
+    samples, worst = unpack_samples(packing, pack_samples(packing, mantissas, shifts), 48)
+    assert worst == max(shifts)
+    assert samples == [(i << shifts[k // 12], q << shifts[k // 12]) for k, (i, q) in enumerate(mantissas)]
+    assert all(-32768 <= v <= 32767 for pair in samples for v in pair)
+
+
+# Parser outcomes
+
+def message(**fields):
+    defaults = dict(pc_id=0x1234, seq=7, frame=3, index=0, count=12, packing=0,
+                    samples=[(k, -k) for k in range(12)])
+    defaults.update(fields)
+    return IqMessage(**defaults)
+
+
+TABLE = table((3, (True, 0x1234, 5)), (1, (False, 0x1234, 2)), (7, (True, 0x1234, 6)))
+PACKING = {5: 0, 6: 1}
+
+
+def outcome(frame, bad_fcs=False, eaxc=TABLE):
+    return parse_frame(frame, bad_fcs, eaxc, PACKING).outcome
+
+
+def test_accepted_uses_lowest_valid_entry():
+    result = parse_frame(ether(message().ecpri_bytes()), False, TABLE, PACKING)
+    assert result.outcome == 0 and result.stream == 5
+    assert result.samples == [(k, -k) for k in range(12)]
+
+
+def test_vlan_tagged_frame():
+    assert outcome(ether(message().ecpri_bytes(), vlan=0x0123)) == 0
+    assert outcome(ether(message().ecpri_bytes(), vlan=0x0123, ethertype=0x0800)) == 6
+
+
+def test_outcome_precedence():
+    good = ether(message().ecpri_bytes())
+    assert outcome(ether(message().ecpri_bytes(), ethertype=0x0800), bad_fcs=True) == 1
+    assert outcome(good[:13]) == 6
+    assert outcome(ether(message(revision=2).ecpri_bytes(), ethertype=0x88F7)) == 6
+    assert outcome(ether(message(revision=2, e_bit=0).ecpri_bytes())) == 2
+    assert outcome(ether(message(e_bit=0, pc_id=0x999).ecpri_bytes())) == 4
+    assert outcome(ether(message(subseq=1).ecpri_bytes())) == 4
+    assert outcome(ether(message(pc_id=0x999).ecpri_bytes())) == 3
+    assert outcome(good) == 0
+
+
+@pytest.mark.parametrize("fields", [
+    dict(revision=2), dict(c_bit=1), dict(msg_type=2), dict(size=20 + 47), dict(count=0, samples=[]),
+    dict(index=0x01000000), dict(packing=3, layout=0), dict(packing=1), dict(e_bit=0, packing=1),
+])
+def test_malformed_headers(fields):
+    assert outcome(ether(message(**fields).ecpri_bytes())) == 2
+
+
+def test_reserved_bits_ignored():
+    assert outcome(ether(message(reserved_bits=7).ecpri_bytes())) == 0
+
+
+def test_lengths_and_padding():
+    short = message(count=1, samples=[(5, 5)])
+    frame = ether(short.ecpri_bytes())
+    assert len(frame) == 60 and outcome(frame) == 0
+    body = message().ecpri_bytes()
+    assert outcome(ether(body + bytes(4))) == 2
+    assert outcome(ether(body)[:-1]) == 2
+    assert outcome(ether(body[:20])) == 2
+    fits = message(count=369, samples=[(1, 1)] * 369)
+    assert len(fits.ecpri_bytes()) == 1500 and outcome(ether(fits.ecpri_bytes())) == 0
+    big = message(count=370, samples=[(1, 1)] * 370)
+    assert outcome(ether(big.ecpri_bytes())) == 2
+
+
+def test_bfp_rules():
+    good = message(pc_id=0x55, packing=1, count=24, samples=[(1, 1)] * 24, shifts=[7, 0])
+    eaxc = table((0, (True, 0x55, 6)))
+    assert outcome(ether(good.ecpri_bytes()), eaxc=eaxc) == 0
+    too_far = message(pc_id=0x55, packing=1, count=24, samples=[(1, 1)] * 24, shifts=[0, 8])
+    assert outcome(ether(too_far.ecpri_bytes()), eaxc=eaxc) == 2
+    high_nibble = message(pc_id=0x55, packing=1, count=24, samples=[(1, 1)] * 24, shifts=[0xF7, 0x30])
+    assert outcome(ether(high_nibble.ecpri_bytes()), eaxc=eaxc) == 0
+    odd = message(pc_id=0x55, packing=1, count=13, samples=[(1, 1)] * 24)
+    assert outcome(ether(odd.ecpri_bytes()), eaxc=eaxc) == 2
+
+
+# Arrival classes and the window
+
+P = 26880
+CFG = StreamConfig(rate=0, packing=0, L=1, M=1, early=49152, late=12288, ta=300, arm=2)
+
+
+def build_model(cfg=CFG, pulses=6, enable=100):
+    model = BbyModel(P)
+    model.set_eaxc(0, 0, 0x100, 0)
+    model.set_coefficients(0, [1 << 17])
+    model.enable(0, cfg, enable)
+    for k in range(pulses):
+        model.pulse(1000 + k * P)
+    return model
+
+
+def air(frame, index, cfg=CFG):
+    # frame 0 starts at cycle 1000
+    return 1000 + frame * P + index * cfg.cps + cfg.ta
+
+
+def send(model, seq, frame, index, count, lead=None, port=0, arrival=None):
+    samples = [(seq * 100 + k, -k) for k in range(count)]
+    data = ether(IqMessage(0x100, seq, frame, index, count, 0, samples).ecpri_bytes())
+    arrival = air(frame, index) - lead if arrival is None else arrival
+    model.add_frame(port, data, False, arrival)
+    return arrival
+
+
+def test_hand_worked_classes():
+    # air(2, i) = 55060 + 4i, air(3, i) = 81940 + 4i; nothing is played out before 42900
+    model = build_model(enable=30000)
+    cases = [
+        (1, 1, 0, 20000, CLASS_DISABLED),
+        (2, 2, 6700, 31000, CLASS_MISPLACED),
+        (3, 3, 0, 31100, CLASS_EARLY),
+        (4, 3, 6700, 31200, CLASS_MISPLACED),
+        (11, 3, 100, 32000, CLASS_EARLY),
+        (10, 2, 3000, 40000, CLASS_ON_TIME),
+        (10, 2, 3100, 40100, CLASS_DUPLICATE),
+        (47, 2, 5000, 40200, CLASS_OUTSIDE),
+        (46, 2, 4900, 40300, CLASS_ON_TIME),
+        (239, 2, 1000, 40400, CLASS_ON_TIME),
+        (238, 2, 900, 40500, CLASS_OUTSIDE),
+        (5, 2, 100, 50000, CLASS_LATE),
+    ]
+    for seq, frame, index, arrival, _ in cases:
+        send(model, seq, frame, index, 100, arrival=arrival)
+    model.run(until=1000 + 5 * P)
+    assert [(a, k) for a, k, _ in model.classes(0)] == [(c[3], c[4]) for c in cases]
+    assert model.stream_counters(0, t=50000)[:7] == [3, 2, 1, 1, 2, 1, 2]
+    assert not model.warnings
+
+
+def test_window_edges_after_anchor():
+    for offset, expected in [(-27, CLASS_ON_TIME), (-28, CLASS_OUTSIDE), (36, CLASS_ON_TIME), (37, CLASS_OUTSIDE)]:
+        model = build_model()
+        first = send(model, 100, 2, 3000, 10, 30000)
+        send(model, 100 + offset, 2, 3000 + 20 * offset, 10, arrival=first + 1000)
+        model.run(until=1000 + 3 * P)
+        assert model.classes(0)[1][1] == expected, offset
+
+
+def test_playout_lost_reordered_late_and_passed():
+    model = build_model()
+    lead = 30000
+    # frame 2: messages of 240 samples at 0, 240, ...; seq 3 lost, seq 5 before seq 4, seq 7 late
+    for seq in range(28):
+        index = seq * 240
+        if seq == 3:
+            continue
+        if seq == 4:
+            send(model, 4, 2, index, 240, lead - 500)
+            continue
+        if seq == 5:
+            send(model, 5, 2, index, 240, lead + 1200)
+            continue
+        if seq == 7:
+            send(model, 7, 2, index, 240, 5000)
+            continue
+        send(model, seq, 2, index, 240, lead)
+    # seq 28 overlaps seq 27 on frame 3 and is released; seq 29 starts inside it and is passed
+    send(model, 28, 3, 0, 240, lead)
+    send(model, 29, 3, 120, 240, lead)
+    send(model, 30, 3, 360, 240, lead)
+    model.run(until=1000 + 5 * P)
+    classes = {seq: k for _, k, seq in model.classes(0)}
+    assert classes[7] == CLASS_LATE
+    assert all(classes[s] == CLASS_ON_TIME for s in classes if s != 7)
+    released = [m.seq for _, m in model.streams[0].released]
+    assert released == [s for s in range(31) if s not in (3, 7, 29)]
+    assert [m.seq for _, m in model.streams[0].discarded] == [29]
+    counters = model.stream_counters(0, t=air(3, 6719) - CFG.late + GATE_GUARD)
+    assert counters[0] == 29 and counters[2] == 1 and counters[8] == 1
+    # seq 3 and 7 of frame 2, then 240..359 and 600..6719 of frame 3
+    assert counters[7] == 240 * 2 + 120 + 6120
+    x_i, _ = model.streams[0].input_samples(3 * 6720)
+    assert x_i[719] == 2 * 100 + 239
+    assert x_i[720:960] == [0] * 240 and x_i[1680:1920] == [0] * 240
+    assert x_i[960] == 400 and x_i[1200] == 500
+    assert x_i[6720 + 120] == 2800 + 120
+    assert x_i[6720 + 240:6720 + 360] == [0] * 120
+    assert x_i[6720 + 360] == 3000
+
+
+def test_unanchor_and_reanchor():
+    model = build_model()
+    send(model, 10, 2, 0, 100, 30000)
+    # seq 10 is released at gate(0) = 42900, which empties the window
+    send(model, 200, 2, 2000, 100, arrival=45000)
+    send(model, 201, 2, 2100, 100, arrival=45100)
+    send(model, 100, 2, 2200, 100, arrival=45200)
+    model.run(until=1000 + 4 * P)
+    assert [k for _, k, _ in model.classes(0)] == [CLASS_ON_TIME] * 3 + [CLASS_OUTSIDE]
+    assert [m.seq for _, m in model.streams[0].released] == [10, 200, 201]
+
+
+def test_stop_discards_and_disables():
+    model = build_model()
+    send(model, 1, 2, 0, 100, 30000)
+    send(model, 2, 2, 100, 100, 30000)
+    model.stop(0, air(2, 0) - 20000)
+    send(model, 3, 2, 200, 100, 19000)
+    model.run(until=1000 + 4 * P)
+    assert [k for _, k, _ in model.classes(0)] == [CLASS_ON_TIME, CLASS_ON_TIME, CLASS_DISABLED]
+    assert model.stream_counters(0)[8] == 2
+
+
+# Radio side
+
+def test_impulse_through_model_with_delay_drop():
+    cfg = StreamConfig(rate=0, packing=0, L=3, M=2, K=5, early=49152, late=12288, ta=300, arm=2)
+    model = build_model(cfg)
+    taps = [0] * 48
+    taps[0], taps[4] = 1 << 17, -(1 << 16)
+    model.set_coefficients(0, taps)
+    samples = [(0, 0)] * 12
+    samples[3] = (1000, -999)
+    data = ether(IqMessage(0x100, 1, 2, 60, 12, 0, samples).ecpri_bytes())
+    model.add_frame(0, data, False, air(2, 60) - 30000)
+    model.run(until=1000 + 5 * P)
+    out = model.outputs(0, 2)
+    n_out = 6720 * 3 // 2
+    assert len(out) == 2 * n_out
+    assert out[0].cycle == 1000 + 2 * P + 300 + 64
+    assert out[n_out].cycle == 1000 + 3 * P + 300 + 64
+    assert out[1].cycle - out[0].cycle == 3 and out[2].cycle - out[0].cycle == 6
+    # input 63 meets tap 0 at output 3 x 63 / 2, tap 4 sits on path 1, one input later
+    # p = 1: tap 0 meets input 63 at 2j = 3 x 64, tap 4 (path 1) at 2j = 3 x 65 + 1; -999 / 2 ties to even
+    nonzero = {k: (s.i, s.q) for k, s in enumerate(out) if s.i or s.q}
+    assert nonzero == {96 - 5: (1000, -999), 98 - 5: (-500, 500)}
+    assert model.stream_counters(0, t=air(3, 6719) - cfg.late + GATE_GUARD)[7] == 2 * 6720 - 12
+
+
+def test_timebase_prediction_and_load():
+    tb = TimeBase(1000)
+    assert tb.pulse(50) == 0
+    assert tb.pulse(1050) == 1
+    tb.load(0xFFFE)
+    assert tb.pulse(2050) == 0xFFFE
+    assert tb.pulse(3050) == 0xFFFF
+    assert tb.epoch(2, 3100) == 3050 + 3 * 1000
+    assert tb.epoch(0xFFFD, 3100) == 1050
+    assert frame_distance(1, 0xFFFF) == 2 and frame_distance(0xFFFF, 1) == -2
+
+
+def test_model_outputs_against_float_reference():
+    cfg = StreamConfig(rate=1, packing=2, L=4, M=3, coef_set=2, K=3, early=49152, late=12288, ta=40, arm=2,
+                       gain=0x1C000)
+    model = build_model(cfg)
+    model.set_eaxc(0, 0, 0x100, 0)
+    from resampler import design_taps
+    taps = design_taps(4, 3, 40)
+    model.set_coefficients(2, taps)
+    rng = random.Random(9)
+    samples = []
+    n_in = P // 8
+    for seq, index in enumerate(range(0, n_in, 240)):
+        mantissas = [(rng.randrange(-2048, 2048), rng.randrange(-2048, 2048)) for _ in range(240)]
+        shifts = [rng.randrange(0, 5) for _ in range(20)]
+        data = ether(IqMessage(0x100, seq, 2, index, 240, 2, mantissas, shifts).ecpri_bytes())
+        model.add_frame(1 if seq % 2 else 0, data, False, 1000 + 2 * P + index * 8 - 30000)
+        samples += [(i << shifts[k // 12], q << shifts[k // 12]) for k, (i, q) in enumerate(mantissas)]
+    model.set_eaxc(1, 5, 0x100, 0)
+    model.run(until=1000 + 5 * P)
+    out = model.outputs(0, 1)
+    padded = np.concatenate([np.zeros(prefix_delay(4, 3)), np.asarray(taps, dtype=np.float64) / 2 ** 17])
+    for part, column in ((0, "i"), (1, "q")):
+        x = np.array([s[part] for s in samples], dtype=np.float64)
+        reference = upfirdn(padded, x, 4, 3)[cfg.K:cfg.K + len(out)] * cfg.gain / 2 ** 17
+        reference = np.clip(reference, -32768, 32767)
+        got = np.array([getattr(s, column) for s in out], dtype=np.float64)
+        assert np.max(np.abs(got - reference)) <= 1.0
+    assert sum(1 for s in out if s.i or s.q) > 0.9 * len(out)
+
+
+def test_vector_align_matches_scalar():
+    from bby_model import align_vector
+    rng = np.random.default_rng(3)
+    y = list(rng.integers(-(1 << 43), 1 << 43, 3000)) + [1 << 16, 3 << 16, -(1 << 16), -(3 << 16), (1 << 16) + 1]
+    for gain in (0x20000, 0x1FFFF, 0x3FFFF, 0x10001, 0):
+        values, saturated = align_vector(y, gain)
+        for k, value in enumerate(y):
+            assert (int(values[k]), bool(saturated[k])) == align(int(value), gain)
+
+
+@pytest.mark.parametrize("seed", [1, 2, 3])
+def test_random_playout_invariants(seed):
+    rng = random.Random(seed)
+    model = build_model(pulses=7)
+    sent = 0
+    for seq in range(3 * 28):
+        frame, index = 2 + seq // 28, (seq % 28) * 240
+        if rng.random() < 0.1:
+            continue
+        send(model, seq & 0xFF, frame, index, 240, rng.randint(5000, 60000))
+        sent += 1
+        if rng.random() < 0.1:
+            send(model, seq & 0xFF, frame, index, 240, rng.randint(13000, 48000))
+            sent += 1
+    until = 1000 + 6 * P
+    model.run(until=until)
+    state = model.streams[0]
+    counts = model.stream_counters(0, until)
+    assert sum(counts[:7]) == sent
+    stored_now = len(state.slots)
+    assert counts[0] == len(state.released) + len(state.discarded) + stored_now
+    # positions are filled once each, by data or by zeros, in order up to the cursor
+    filled = [0] * state.cursor
+    for _, message in state.released:
+        for p in range(message.position, message.position + message.count):
+            filled[p] += 1
+    for start, count in state.zero_runs:
+        for p in range(start, start + count):
+            filled[p] += 1
+    assert set(filled) == {1}
+    assert counts[7] == sum(count for _, count in state.zero_runs)
+    for _, message in state.released:
+        assert message.position >= 0

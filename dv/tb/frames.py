@@ -1,0 +1,73 @@
+# Ethernet frames of eCPRI IQ data messages, built with scapy
+
+from scapy.fields import BitField, ByteField, ShortField, IntField, StrFixedLenField
+from scapy.layers.l2 import Dot1Q, Ether
+from scapy.packet import Packet, Raw, bind_layers
+from scapy.utils import PcapWriter
+
+from ecpri import ETHERTYPE_ECPRI, IqMessage
+
+SOURCE_MAC = "02:00:5e:10:00:01"
+RADIO_MAC = "02:00:5e:10:00:02"
+
+
+class EcpriIq(Packet):
+    name = "eCPRI IQ data"
+    fields_desc = [
+        BitField("revision", 1, 4),
+        BitField("reserved", 0, 3),
+        BitField("c", 0, 1),
+        ByteField("type", 0),
+        ShortField("size", None),
+        ShortField("pc_id", 0),
+        ByteField("seq_id", 0),
+        BitField("e", 1, 1),
+        BitField("subseq", 0, 7),
+        ShortField("frame", 0),
+        ShortField("reserved2", 0),
+        IntField("index", 0),
+        ShortField("count", 0),
+        ByteField("packing", 0),
+        StrFixedLenField("reserved3", b"\0" * 5, 5),
+    ]
+
+    def post_build(self, pkt, pay):
+        if self.size is None:
+            size = len(pkt) - 4 + len(pay)
+            pkt = pkt[:2] + size.to_bytes(2, "big") + pkt[4:]
+        return pkt + pay
+
+
+bind_layers(Ether, EcpriIq, type=ETHERTYPE_ECPRI)
+bind_layers(Dot1Q, EcpriIq, type=ETHERTYPE_ECPRI)
+
+
+def iq_packet(message: IqMessage, vlan=None, ethertype=ETHERTYPE_ECPRI, pad=True):
+    """Scapy packet of one message. The frame is padded to 60 bytes, FCS excluded."""
+    samples = message.sample_bytes()
+    size = 20 + len(samples) if message.size is None else message.size
+    header = EcpriIq(revision=message.revision, reserved=message.reserved_bits, c=message.c_bit,
+                     type=message.msg_type, size=size, pc_id=message.pc_id,
+                     seq_id=message.seq & 0xFF, e=message.e_bit, subseq=message.subseq,
+                     frame=message.frame & 0xFFFF, index=message.index, count=message.count,
+                     packing=message.packing)
+    body = Raw(load=samples)
+    if vlan is None:
+        packet = Ether(dst=RADIO_MAC, src=SOURCE_MAC, type=ethertype) / header / body
+    else:
+        packet = Ether(dst=RADIO_MAC, src=SOURCE_MAC) / Dot1Q(vlan=vlan, type=ethertype) / header / body
+    if pad and len(packet) < 60:
+        packet = packet / Raw(load=bytes(60 - len(packet)))
+    return packet
+
+
+def other_packet(length=64, ethertype=0x0800, seed=0):
+    payload = bytes((seed + k * 7) & 0xFF for k in range(max(0, length - 14)))
+    return Ether(dst=RADIO_MAC, src=SOURCE_MAC, type=ethertype) / Raw(load=payload)
+
+
+def write_pcap(path, packets):
+    """Write packets or raw frame bytes as Ethernet records."""
+    with PcapWriter(str(path), linktype=1, sync=False) as writer:
+        for packet in packets:
+            writer.write(bytes(packet))

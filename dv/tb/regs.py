@@ -1,0 +1,64 @@
+# Register map
+
+ID = 0x0000
+FRAME_PERIOD = 0x0004
+FRAME_LOAD = 0x0008
+FRAME_NOW = 0x000C
+TOD_SEC_LO = 0x0010
+TOD_SEC_HI = 0x0014
+TOD_NSEC = 0x0018
+STATUS = 0x001C
+FREE_CELLS = 0x0020
+HIGH_WATER = 0x0024
+IRQ_STATUS = 0x0028
+IRQ_ENABLE = 0x002C
+STREAM_STOPPED = 0x0030
+
+ID_VALUE = 0x42424A01
+RESET_PERIOD = 4_915_200
+NUM_CELLS = 8192
+
+IRQ_RADIO_RESET = 1 << 0
+IRQ_ALIGN_ERROR = 1 << 1
+IRQ_ARM_MISSED = 1 << 2
+IRQ_NO_CELL = 1 << 3
+IRQ_SATURATION = 1 << 4
+IRQ_LAST_GUARD = 1 << 5
+
+# Stream register offsets
+CFG = 0x00
+EARLY_LIMIT = 0x04
+LATE_LIMIT = 0x08
+TIMING_ADVANCE = 0x0C
+ARM_FRAME = 0x10
+GAIN = 0x14
+ENABLE = 0x18
+STREAM_STATUS = 0x1C
+
+
+def eaxc_entry(port, entry):
+    return 0x0100 + 0x40 * port + 4 * entry
+
+
+def eaxc_word(eaxc_id, stream, valid=True):
+    return (int(valid) << 31) | (stream << 16) | eaxc_id
+
+
+def tap_count(coef_set):
+    return 0x0200 + 4 * coef_set
+
+
+def tap(coef_set, index):
+    return 0x1000 + 0x100 * coef_set + 4 * index
+
+
+def stream_reg(stream, offset):
+    return 0x0400 + 0x40 * stream + offset
+
+
+def stream_counter(stream, counter):
+    return 0x2000 + 0x100 * stream + 8 * counter
+
+
+def port_counter(port, outcome):
+    return 0x2800 + 0x40 * port + 8 * outcome
