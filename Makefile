@@ -10,7 +10,7 @@ RTL_F := rtl/bby_top.f
 SIM_MACROS_F := rtl/sim_macros.f
 TOP := bby_top
 
-.PHONY: all ci lint lint-verilator lint-slang test test-unit test-top test-model elab model synth pnr coverage formal formal-sim mutants clean
+.PHONY: all ci lint lint-verilator lint-slang test test-unit test-top test-model elab model synth pnr coverage formal formal-sim mutants perf clean
 
 all: ci
 
@@ -53,6 +53,11 @@ formal-sim:
 MUTANT_UNITS ?=
 mutants:
 	$(PYTHON) dv/mutants/run.py --build $(BUILD)/mutants --jobs $(JOBS) $(if $(MUTANT_UNITS),--units $(MUTANT_UNITS))
+
+# Performance point: both ports at line rate, eight uncompressed streams, outside CI
+perf:
+	$(PYTHON) dv/run_all.py --build $(BUILD)/perf --jobs 1 --seed $(SEED) --only perf
+	@grep -h "peak buffer occupancy\|beats per packet cycle" $(BUILD)/perf/perf-0/sim.log
 
 # Protocol models, outside CI
 model:

@@ -35,8 +35,11 @@ def simulation_runs(only):
         sources += sorted(ROOT.glob("formal/sim/run.args"))
     if only in (None, "top"):
         sources += sorted(ROOT.glob("dv/top/run.args"))
+    if only == "perf":
+        sources += sorted(ROOT.glob("dv/top/perf.args"))
     for args_file in sources:
-        group = args_file.parent.name if args_file.parent.name != "sim" else "formal"
+        group = {"sim": "formal", "top": args_file.stem.replace("run", "top")}.get(
+            args_file.parent.name, args_file.parent.name)
         lines = [l.strip() for l in args_file.read_text().splitlines()]
         lines = [l for l in lines if l and not l.startswith("#")]
         for number, line in enumerate(lines):
@@ -88,7 +91,7 @@ def main():
     parser.add_argument("--build", required=True)
     parser.add_argument("--jobs", type=int, default=4)
     parser.add_argument("--seed", type=int, default=1)
-    parser.add_argument("--only", choices=["unit", "top", "pytest"])
+    parser.add_argument("--only", choices=["unit", "top", "pytest", "perf"])
     args = parser.parse_args()
 
     build = Path(args.build).resolve()

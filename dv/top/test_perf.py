@@ -57,7 +57,10 @@ async def test_line_rate(dut):
     for plan in plans:
         for message in build_messages(plan, frames, rng, P):
             assert len(bytes(packet_of(plan, message))) <= 1514
-            lead = rng.randint(LATE + 1500, EARLY - 1500)
+            # Queueing behind other frames on a full port only delays an
+            # arrival, so the late side keeps 3 us clear and the early side
+            # only the time-view guard band.
+            lead = rng.randint(LATE + 1500, EARLY - 100)
             send = air(first, P, plan.cfg, message.frame, message.index) - lead
             schedule.append((send, plan.port, packet_of(plan, message), False))
     cocotb.start_soon(env.send_at(schedule))
