@@ -72,7 +72,9 @@ searching the RAM.
 fills the cursor only once the cursor's gate has passed, so an on-time
 message is always in its slot before its positions are decided. The answer
 is a release, a zero run or a discard. Releases and zero runs go to unpack as
-run commands. Playout also runs the stop sequence of a stream.
+run commands. When several streams wait, playout serves them round-robin in
+ascending stream order, starting from the one after the stream served last.
+Playout also runs the stop sequence of a stream.
 
 ``bby_unpack`` keeps one context per stream and turns run commands into
 4-sample words for the stream's FIFO. It decodes 16-bit, BFP9 and BFP12

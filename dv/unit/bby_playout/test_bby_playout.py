@@ -533,3 +533,50 @@ async def stop_sequence(dut):
     stopped = int(dut.stream_stopped_o.value)
     bench.check(stopped == 0xFF, f"stopped flags {stopped:#x}")
     dut._log.info("stops %d discards %d", bench.stops, bench.discards)
+
+
+@cocotb.test()
+async def arbitration_order(dut):
+    """Decides held back on all eight streams leave in ascending order from the last one served."""
+    bench = await start(dut, 55, period=2048)
+    for stream in range(NUM_STREAMS):
+        bench.enable_stream(stream, 0, late=4000, ta=300, arm_ahead=2)
+    await run_cycles(bench, 6000)
+
+    # A held decide passed its gate up to the whole hold ago, so the ready
+    # count check gets that much more lag until the burst is over
+    served = []
+    sweeps = []
+    hold_start = [None]
+    accept = bench.accept_decide
+
+    def record(request):
+        served.append(request["stream"])
+        if hold_start[0] is not None:
+            bench.dec_wait = max(bench.dec_wait, bench.cycle - hold_start[0])
+        accept(request)
+
+    bench.accept_decide = record
+    for _ in range(6):
+        bench.dec_ready_rate = 0.0
+        hold_start[0] = bench.cycle
+        await run_cycles(bench, 300)
+        served.clear()
+        bench.dec_ready_rate = 1.0
+        await run_cycles(bench, 12)
+
+        # A stream that starts waiting late is served on the next round, so
+        # the sweep ends where the order wraps past the first one served
+        bench.check(len(set(served)) >= 4, f"only {served} waited during the hold")
+        sweep = served[:1]
+        for stream in served[1:]:
+            if (stream - served[0]) % NUM_STREAMS <= (sweep[-1] - served[0]) % NUM_STREAMS:
+                break
+            sweep.append(stream)
+        bench.check(len(sweep) >= 3, f"decide order {served} does not ascend")
+        sweeps.append(sweep)
+        hold_start[0] = None
+        bench.dec_ready_rate = 0.8
+        await run_cycles(bench, bench.rng.randrange(200, 600))
+    dut._log.info("sweeps %s", sweeps)
+    await drain(bench)

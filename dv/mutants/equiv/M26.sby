@@ -1,0 +1,31 @@
+# The reset value of ctx_malformed_q is read only by an end token without a
+# first token before it since reset, and the parser never sends one. Run from
+# the project root after run.py --ids M26 --dry-run has made the faulty copy.
+[options]
+mode prove
+depth 8
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -D SYNTHESIS --top bby_rx_parse_pack gate/bby_pkg.sv gate/bby_rx_parse_pack.sv
+hierarchy -top bby_rx_parse_pack
+proc
+expose bby_rx_parse_pack/ctx_malformed_q bby_rx_parse_pack/ctx_fragment_q bby_rx_parse_pack/ctx_hit_q bby_rx_parse_pack/ctx_packing_q bby_rx_parse_pack/ctx_bytes_q bby_rx_parse_pack/storing_q bby_rx_parse_pack/no_cell_q bby_rx_parse_pack/shift_bad_q bby_rx_parse_pack/remaining_q bby_rx_parse_pack/slot_q bby_rx_parse_pack/group_q bby_rx_parse_pack/length_q
+rename bby_rx_parse_pack gate_pack
+setattr -mod -unset top gate_pack
+read_slang -D SYNTHESIS --top rx_parse_pack_miter gold/bby_pkg.sv gold/bby_rx_parse_header.sv gold/bby_rx_parse_pack.sv gold/bby_rx_parse_release.sv gold/bby_rx_parse.sv M26_miter.sv
+hierarchy -top rx_parse_pack_miter
+proc
+flatten
+
+[files]
+gold/bby_pkg.sv rtl/bby_pkg.sv
+gold/bby_rx_parse_header.sv rtl/bby_rx_parse_header.sv
+gold/bby_rx_parse_pack.sv rtl/bby_rx_parse_pack.sv
+gold/bby_rx_parse_release.sv rtl/bby_rx_parse_release.sv
+gold/bby_rx_parse.sv rtl/bby_rx_parse.sv
+gate/bby_pkg.sv build/mutants/M26/tree/rtl/bby_pkg.sv
+gate/bby_rx_parse_pack.sv build/mutants/M26/tree/rtl/bby_rx_parse_pack.sv
+dv/mutants/equiv/M26_miter.sv
