@@ -583,6 +583,16 @@ module bby_align_stream
   a_ack_follows_run :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !run_i && (state_q == ST_IDLE) |-> !run_ack_o)
   else $error("align_stream: acknowledge without run");
+
+  // Frame pulses, guards and saturation
+  c_last_guard_zero :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) valid_q && event_q.last_guard);
+  c_early_pulse :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) window_start && early);
+  c_late_pulse :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) window_start && late);
+  c_saturated_sample :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) valid_q && event_q.saturated);
 `endif
 
 endmodule

@@ -180,6 +180,10 @@ module bby_cdc_fifo
       wr_block_i
   ))
   else $error("cdc_fifo: write pointer moved by more than one word");
+
+  // Flush
+  c_flush :
+  cover property (@(posedge clk_rd_i) disable iff (!rst_rd_ni) flush_i && pop);
 `endif
 
 endmodule

@@ -379,6 +379,14 @@ module bby_cellmgr_free
         ret_chain_i[source]
     ));
   end
+
+  // One-cell list and exhaustion
+  c_pop_meets_splice :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    pop_fire && pop_single && splice_fire && splice_list == pop_list);
+  c_alloc_refused :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    |(alloc_ready_i & ~alloc_valid_o) && free_count_o == '0);
 `endif
 
 endmodule

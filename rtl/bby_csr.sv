@@ -648,6 +648,12 @@ module bby_csr
       (period_update_o || frame_load_update_o) && !radio_in_reset_i |=> timebase_update_busy_i);
   a_update_value_held : assert property (@(posedge clk_i) disable iff (!rst_ni)
       update_active |=> $stable(period_q) && $stable(frame_load_q));
+
+  // Refused writes
+  c_write_refused :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    state_q == APB_RESPOND && write_q && region_q != REGION_NONE
+    && (error_q || late_error));
 `endif
   // verilog_format: on
 

@@ -604,6 +604,23 @@ module bby_playout
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
       {dec_valid_o, cmd_valid_o, ret_valid_o, zero_valid_o, discard_valid_o}
   ));
+
+  // Decide outcomes and the stop sequence
+  c_release :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) push_data);
+  c_zero_run :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) push_zero);
+  c_zero_run_behind_stored :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) push_zero && !response_q.empty);
+  c_discard :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    push_return && response_q.outcome == DECIDE_DISCARD);
+
+  for (genvar s = 0; s < NUM_STREAMS; s++) begin : g_cover
+    c_stop_sequence :
+    cover property (@(posedge clk_i) disable iff (!rst_ni)
+      state_q[s] == STATE_RADIO_STOP ##1 state_q[s] == STATE_STOPPED);
+  end
 `endif
 
 endmodule

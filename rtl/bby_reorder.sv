@@ -626,6 +626,29 @@ module bby_reorder
   a_ram_read_held_slot :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     s3_ram_en_q && !s3_ram_we_q |-> occupancy_q[s3_addr_q[RAM_ADDR_W-1:SLOT_W]][s3_addr_q[SLOT_W-1:0]]);
+
+  // Insert verdicts and anchoring
+  c_verdict_duplicate :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    s2_insert_commit && s2_verdict_q == VERDICT_DUPLICATE);
+  c_verdict_outside :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    s2_insert_commit && s2_verdict_q == VERDICT_OUTSIDE);
+  c_outside_on_reused_slot :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    s1_valid_q && !s1_decide_q && s1_verdict == VERDICT_OUTSIDE && s1_occupied);
+  c_anchor :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) s2_inserted && !s2_anchored_q);
+
+  // Decides
+  c_gap_across_wrap :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    s2_valid_q && s2_decide_q && s2_found && s2_first != '0 && s2_seq < s2_head_q);
+  c_head_wrap :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    s6_frees && seq_t'(s6_seq_q + seq_t'(1)) < head_q[s6_stream_q]);
+  c_decide_stopping :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) s6_valid_q && s6_stopping_q && s6_found_q);
   // verilator lint_on SYNCASYNCNET
 `endif
 

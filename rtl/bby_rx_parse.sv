@@ -450,6 +450,28 @@ module bby_rx_parse
   assert property (@(posedge clk_i) disable iff (!rst_ni) outcome_valid_o |-> !$isunknown(
       outcome_o
   ));
+
+  // Tagged frames and drop outcomes
+  c_vlan_frame :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) end_valid_q && vlan);
+  c_outcome_bad_fcs :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    outcome_valid_o && outcome_o == RX_BAD_FCS);
+  c_outcome_malformed :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    outcome_valid_o && outcome_o == RX_MALFORMED);
+  c_outcome_unknown_eaxc :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    outcome_valid_o && outcome_o == RX_UNKNOWN_EAXC);
+  c_outcome_fragmented :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    outcome_valid_o && outcome_o == RX_FRAGMENTED);
+  c_outcome_no_cell :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    outcome_valid_o && outcome_o == RX_NO_CELL);
+  c_outcome_not_ecpri :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    outcome_valid_o && outcome_o == RX_NOT_ECPRI);
 `endif
 
 endmodule

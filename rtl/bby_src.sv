@@ -131,6 +131,16 @@ module bby_src
   endproperty
   assert property (p_block_count)
   else $error("src: block with an output count outside 1 to %0d", RATIO_MAX);
+
+  // Skips, tags and the 3/5 example
+  c_skip :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) skip_done_o != '0);
+  c_tagged_block :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) block_valid_o && block_o.start_of_frame);
+  c_ratio_3_5_taps_15 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    grant_valid && interp[grant_stream] == ratio_t'(3) && decim[grant_stream] == ratio_t'(5)
+    && tap_count_i[coef_set[grant_stream]] == (TAP_W + 1)'(15));
 `endif
 
 endmodule

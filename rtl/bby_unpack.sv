@@ -637,6 +637,25 @@ module bby_unpack
 
   a_chain_once :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !chain_unknown_q);
+
+  // Carries, residuals and frame tags
+  c_group_straddles_cell :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    build && engine_bfp && engine_carry_length_q != '0);
+  c_residual_between_commands :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) |(~started_q & ~busy_q & ~residual_empty));
+  c_sof_lane0 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    fifo_wr_valid_o && fifo_wr_word_o.start_of_frame[0]);
+  c_sof_lane1 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    fifo_wr_valid_o && fifo_wr_word_o.start_of_frame[1]);
+  c_sof_lane2 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    fifo_wr_valid_o && fifo_wr_word_o.start_of_frame[2]);
+  c_sof_lane3 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    fifo_wr_valid_o && fifo_wr_word_o.start_of_frame[3]);
 `endif
 
 endmodule

@@ -471,6 +471,25 @@ module bby_window
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       inside_q[s] <= BUSY_W'(2 * QUEUE_DEPTH));
   end
+
+  // Arrival classes
+  c_class_on_time :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) class_valid_o && class_o == CLASS_ON_TIME);
+  c_class_early :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) class_valid_o && class_o == CLASS_EARLY);
+  c_class_late :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) class_valid_o && class_o == CLASS_LATE);
+  c_class_duplicate :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    class_valid_o && class_o == CLASS_DUPLICATE);
+  c_class_outside :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) class_valid_o && class_o == CLASS_OUTSIDE);
+  c_class_disabled :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    class_valid_o && class_o == CLASS_DISABLED);
+  c_class_misplaced :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    class_valid_o && class_o == CLASS_MISPLACED);
   // verilator lint_on SYNCASYNCNET
 `endif
 

@@ -134,7 +134,12 @@ async def exhaustion_and_recovery(dut):
 
     # Exhaustion
     await with_timeout(bench.wait_for(lambda: len(bench.owned) == CELL_COUNT, 12000), 1, "ms")
+
+    # Both ports keep asking while no cell is free, and none is handed out
+    bench.held_limit = CELL_COUNT + 1
     await bench.run(50)
+    assert len(bench.owned) == CELL_COUNT
+    bench.held_limit = CELL_COUNT
     assert dut.alloc_valid_o.value.to_unsigned() == 0
     assert dut.free_count_o.value.to_unsigned() == 0
     assert dut.high_water_o.value.to_unsigned() == CELL_COUNT
