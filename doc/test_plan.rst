@@ -112,10 +112,8 @@ Numbers in parentheses are rows of the design review.
        top-level test that fills the buffer behind a lost message.
    * - An allocation refused because no free cell is left
      - ``bby_cellmgr_free``: ``c_alloc_refused``
-     - Not yet covered. ``test_bby_cellmgr.exhaustion_and_recovery`` takes
-       every cell, but its bench lowers ``alloc_ready_i`` as soon as all cells
-       are held, so no request ever meets the empty pool. Keeping one port
-       asking after exhaustion would hit it.
+     - ``test_bby_cellmgr.exhaustion_and_recovery`` (both ports keep asking
+       for 50 cycles while every cell is held)
    * - A pop and a splice on a one-cell free list in one cycle (1)
      - ``bby_cellmgr_free``: ``c_pop_meets_splice``
      - ``test_bby_cellmgr.exhaustion_and_recovery``
