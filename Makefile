@@ -14,7 +14,7 @@ TOP := bby_top
 
 all: ci
 
-ci: lint test elab
+ci: lint test elab coverage formal mutants
 
 # Lint: Verilator and slang on the shipped file list
 lint: lint-verilator lint-slang
