@@ -257,8 +257,10 @@ passes under Verilator, and so do the top-level runs except for
 
 The top-level row counts every RTL file, because the top-level model holds
 them all. ``bby_top.sv`` itself holds only instances and has no coverage
-point. No cover point exists yet in the RTL or the testbenches, so the cover point
-part of the target is still open.
+point. The cover points of the test plan (43 ``cover property`` statements in
+the units' assertion sections) are counted by the same run, and ``make
+coverage`` fails if any of them is never hit. The figures above were measured
+before the cover points were added, which changed no logic.
 
 Files short of the target
 -------------------------

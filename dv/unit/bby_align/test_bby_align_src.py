@@ -8,7 +8,7 @@ from cocotb.triggers import FallingEdge, RisingEdge
 
 import resampler as model
 from align_harness import (CLOCK_PS, CPS, D_ALIGN, EVENT_ALIGN_ERROR, EVENT_LAST_GUARD,
-                           NUM_STREAMS, AlignBench, StreamSource)
+                           EVENT_SATURATED, NUM_STREAMS, AlignBench, StreamSource)
 
 FIRST_PULSE = 200
 LANES = 4
@@ -16,18 +16,23 @@ SAMPLE_MASK = 0xFFFF
 COEF_W = 18
 TAPS_MAX = 48
 TAP_COUNT_W = 7
+OUT_LOW = model.OUT_MIN
+OUT_HIGH = model.OUT_MAX
 
 
 class FedStream(StreamSource):
     """A stream's input samples in FIFO words, with the model outputs for checking."""
 
     def __init__(self, rng, index, rate, interp, decim, delay_drop, ta, taps, period, frames,
-                 gain=0x20000, arm=2):
+                 gain=0x20000, arm=2, inputs=None):
         cps = CPS[rate]
         n_in = period // cps
         count_in = (frames + 2) * n_in
-        x_i = [rng.randint(-30000, 30000) for _ in range(count_in)]
-        x_q = [rng.randint(-30000, 30000) for _ in range(count_in)]
+        if inputs is None:
+            x_i = [rng.randint(-30000, 30000) for _ in range(count_in)]
+            x_q = [rng.randint(-30000, 30000) for _ in range(count_in)]
+        else:
+            x_i, x_q = inputs(count_in)
         n_out = period * interp // (decim * cps)
         count_out = (frames + 1) * n_out + delay_drop
         y_i = [int(v) for v in model.upfirdn_int64(taps, x_i, interp, decim, count_out)]
@@ -166,3 +171,85 @@ async def test_early_pulse_full_engine(dut):
         assert len([c for c in bench.events[s][EVENT_LAST_GUARD] if c <= span(bench, s, 5)[1]]) \
             == guards
         dut._log.info(f"stream {s}: {guards} guard zeros, {bench.skips[s]} skips")
+
+
+def alternating(q_sign):
+    """Full-scale +32767, -32768, ... on I, and on Q the same (q_sign 1) or its opposite (-1)."""
+    def inputs(count):
+        x_i = [OUT_HIGH if n % 2 == 0 else OUT_LOW for n in range(count)]
+        x_q = x_i if q_sign > 0 else [OUT_LOW if n % 2 == 0 else OUT_HIGH for n in range(count)]
+        return x_i, x_q
+    return inputs
+
+
+def alternating_taps(magnitudes):
+    return [m if t % 2 == 0 else -m for t, m in enumerate(magnitudes)]
+
+
+def split_taps(even_total, odd_total, pairs=20):
+    """Alternating taps whose even and odd positions sum to the given magnitudes."""
+    magnitudes = []
+    for total in (even_total, odd_total):
+        share = [total // pairs] * pairs
+        share[0] += total - sum(share)
+        magnitudes.append(share)
+    return alternating_taps([magnitudes[t % 2][t // 2] for t in range(2 * pairs)])
+
+
+@cocotb.test()
+async def test_full_scale_alternating_saturation(dut):
+    """Full-scale alternating input through high-gain alternating taps saturates as modeled."""
+    period = 1536
+    frames = 3
+    rng = random.Random(33)
+
+    # Taps alternate in sign, so with odd L every branch adds the alternating input coherently.
+    # The 3/2 branches get different magnitudes, so one of them stays below full scale.
+    branch_magnitudes = ((8000, 9500), (4000, 5000), (6500, 7500))
+    polyphase = alternating_taps([rng.randint(*branch_magnitudes[t % 3]) for t in range(48)])
+    busy = alternating_taps([rng.randint(2000, 3000) for _ in range(48)])
+    corner = [131071, -131072, 131071, -131072, 131071, -131072, 131071]
+
+    # At gain 1.5 these sums give steady outputs that round to exactly 32,767 and -32,768
+    # without saturating. One more count on an even tap saturates the positive samples only.
+    edge = split_taps(55000, 32381)
+    over = split_taps(55001, 32381)
+
+    plans = [(0, 3, 2, 0, 30, polyphase, 0x30000, -1), (1, 1, 1, 3, 200, busy, 0x28000, 1),
+             (0, 1, 1, 0, 400, edge, 0x30000, -1), (2, 1, 1, 1, 600, over, 0x30000, 1),
+             (2, 3, 2, 2, 10, corner, 0x3FFFF, 1)]
+    bench = RadioBench(dut, 33, period)
+    for s, (rate, interp, decim, drop, ta, taps, gain, q_sign) in enumerate(plans):
+        bench.add_stream(FedStream(rng, s, rate, interp, decim, drop, ta, taps, period, frames,
+                                   gain=gain, inputs=alternating(q_sign)))
+    pulses = [FIRST_PULSE + n * period for n in range(frames + 2)]
+    bench.max_cycles = pulses[-1] + 2 * period
+    await bench.start()
+    bench.pulse_at = set(pulses)
+    bench.write_cfg()
+    await bench.run_until(FIRST_PULSE + 20)
+    for s in bench.streams:
+        bench.set_run(s, 1)
+    await bench.run_until(pulses[-1] + period)
+    assert not bench.violations, bench.violations[0]
+
+    # Outputs, flags and events
+    saturated_by_ratio = {}
+    unsaturated_extremes = 0
+    for s, plan in enumerate(plans):
+        first, last = span(bench, s, 2)[0], span(bench, s, 3)[1]
+        assert bench.check_stream(s, [2, 3], first, last, exact_after=0, log=dut._log) == 0
+        want = {c: value for c, value in bench.expected(s, [2, 3]).items() if first <= c <= last}
+        want_saturated = sorted(c for c, value in want.items() if value[2])
+        seen_saturated = [c for c in bench.events[s][EVENT_SATURATED] if first <= c <= last]
+        assert seen_saturated == want_saturated, \
+            f"stream {s}: {len(seen_saturated)} saturation events, model {len(want_saturated)}"
+        ratio = plan[1:3]
+        saturated_by_ratio[ratio] = saturated_by_ratio.get(ratio, 0) + len(want_saturated)
+        extremes = sum(1 for value in want.values() if {OUT_LOW, OUT_HIGH} & set(value[:2]))
+        unsaturated_extremes += sum(1 for value in want.values()
+                                    if not value[2] and {OUT_LOW, OUT_HIGH} & set(value[:2]))
+        dut._log.info(f"stream {s}: {len(want)} outputs, {len(want_saturated)} saturated,"
+                      f" {extremes} at full scale")
+    assert all(count > 0 for count in saturated_by_ratio.values()), saturated_by_ratio
+    assert unsaturated_extremes > 0
