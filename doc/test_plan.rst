@@ -129,11 +129,12 @@ Numbers in parentheses are rows of the design review.
    * - Full-scale alternating input through the filter, and saturation after
        the gain (8, 9)
      - ``bby_align_stream``: ``c_saturated_sample``
-     - ``test_bby_src.test_full_scale`` checks that the exact sums never
-       wrap, and ``test_bby_align.test_saturation`` saturates large sums fed
-       straight into the aligner. Not yet covered as one chain: no unit test
-       drives full-scale alternating input through the resampler into the
-       saturation.
+     - ``test_bby_align_src.test_full_scale_alternating_saturation`` drives
+       full-scale alternating input through the resampler and the aligner
+       into saturation at 3/2 and 1/1, bit-exact to the model.
+       ``test_bby_src.test_full_scale`` checks that the exact sums never wrap,
+       and ``test_bby_align.test_saturation`` saturates large sums fed
+       straight into the aligner.
    * - Last-guard zeros, an early pulse and a late pulse (5, S2)
      - ``bby_align_stream``: ``c_last_guard_zero``, ``c_early_pulse``,
        ``c_late_pulse``
