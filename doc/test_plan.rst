@@ -104,12 +104,12 @@ Numbers in parentheses are rows of the design review.
        going on by time
      - ``bby_rx_parse``: ``c_outcome_no_cell``; ``bby_playout``:
        ``c_zero_run_behind_stored``
-     - Not yet covered as one case. The parts are reached on their own:
-       ``test_bby_rx_parse.test_no_cell`` runs the free list dry in mid-frame,
-       and ``test_bby_playout.single_stream_gate`` loses one message in five,
-       so zero runs are played while later messages wait behind the gap. The
-       top-level tests never run out of cells, so the whole case needs a
-       top-level test that fills the buffer behind a lost message.
+     - ``test_exhaustion.test_exhaustion_missing_head``: eight streams lose
+       the first message of their arm frame while 63 messages each run the
+       buffer dry, and every stream keeps its cadence, plays zeros or whole
+       messages, and frees every cell after the stop.
+       ``test_bby_rx_parse.test_no_cell`` and
+       ``test_bby_playout.single_stream_gate`` reach the two parts alone.
    * - An allocation refused because no free cell is left
      - ``bby_cellmgr_free``: ``c_alloc_refused``
      - ``test_bby_cellmgr.exhaustion_and_recovery`` (both ports keep asking
