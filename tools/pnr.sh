@@ -1,0 +1,116 @@
+#!/usr/bin/env bash
+# Layout of one unit of the synthesized netlist with laypnr under OpenROAD-flow-scripts
+#
+# Usage: pnr.sh BUILD_DIR NETLIST UNIT [FLOW_TARGET]
+# The unit's module is taken out of the netlist and laid out from
+# syn/config.mk and syn/bby_top.sdc. The flow runs to FLOW_TARGET (finish
+# by default), and the result is checked for unrouted nets, router DRC
+# violations and negative setup or hold slack at both corners.
+set -euo pipefail
+
+build=$1
+netlist=$(realpath "$2")
+unit=$3
+target=${4:-finish}
+root=$(cd "$(dirname "$0")/.." && pwd)
+config=$root/syn/config.mk
+
+laypnr=$(command -v laypnr) || { echo "pnr: laypnr not found"; exit 1; }
+: "${FLOW_HOME:?pnr: FLOW_HOME is not set}"
+[ -f "$netlist" ] || { echo "pnr: $netlist not found"; exit 1; }
+[ -f "$config" ] || { echo "pnr: $config not found"; exit 1; }
+
+# A fresh start, as the flow does not see changes of the settings
+rm -rf "${build:?}/$unit"
+mkdir -p "$build/$unit"
+work=$(realpath "$build/$unit")
+
+# The unit's module, under the name synthesis gave it, with the kept modules
+# inside it (the reset synchronizers of bby_cdc)
+module=$(sed -n -E "s/^module ($unit(__[0-9a-f]+)?)[ (].*/\1/p" "$netlist" | head -n 1)
+[ -n "$module" ] || { echo "pnr: no module $unit in $netlist"; exit 1; }
+awk -v module="$module" '
+  function name_of(word) { sub(/\(.*/, "", word); return word }
+  FNR == 1 { pass++ }
+  pass == 1 && $1 == "module" { defined[name_of($2)] = 1 }
+  pass == 2 && $1 == "module" { current = name_of($2) }
+  pass == 2 && $1 in defined && $1 != current { uses[current] = uses[current] " " $1 }
+  pass == 3 && FNR == 1 {
+    wanted[module] = 1
+    queue[1] = module
+    tail = 1
+    for (head = 1; head <= tail; head++) {
+      n = split(uses[queue[head]], names, " ")
+      for (i = 1; i <= n; i++) {
+        if (!(names[i] in wanted)) { wanted[names[i]] = 1; queue[++tail] = names[i] }
+      }
+    }
+  }
+  pass == 3 && $1 == "module" { keep = name_of($2) in wanted }
+  pass == 3 && keep { print }
+' "$netlist" "$netlist" "$netlist" >"$work/$unit.v"
+grep -q -E "^module $module[ (]" "$work/$unit.v" || { echo "pnr: module $module not copied"; exit 1; }
+
+log=$work/flow.log
+start=$(date +%s)
+status=0
+
+# The flow's make must not inherit the options of a calling make, such as -k
+MAKEFLAGS= MAKELEVEL= make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$config" WORK_HOME="$work" \
+  DESIGN_NAME="$module" DESIGN_NICKNAME="$unit" SYNTH_NETLIST_FILES="$work/$unit.v" \
+  OPENROAD_EXE="$laypnr" NUM_CORES="$(nproc)" "$target" >"$log" 2>&1 || status=$?
+seconds=$(($(date +%s) - start))
+if [ "$status" -ne 0 ]; then
+  tail -n 30 "$log"
+  echo "pnr: $unit FAILED in the flow (exit $status) after ${seconds} s, see $log"
+  exit 1
+fi
+
+# Constraints that leave a port or a flop untimed show up in the setup check
+logs=$work/logs/asap7/$unit/base
+warnings=$(sed -n '/Floorplan check_setup/,/number instances/p' "$logs/2_1_floorplan.log" |
+  grep -E '^(\[WARNING STA|Warning:)' | grep -v 'STA-1122' || true)
+if [ -n "$warnings" ]; then
+  echo "$warnings" | head -n 10
+  echo "pnr: $unit FAILED, the timing setup check warns"
+  exit 1
+fi
+
+# Routing, DRC and slack
+reports=$work/reports/asap7/$unit/base
+corners=$reports/corners.rpt
+drc=$reports/5_route_drc.rpt
+[ -f "$corners" ] || { echo "pnr: $unit has no corner report"; exit 1; }
+[ -f "$drc" ] || { echo "pnr: $unit has no router DRC report"; exit 1; }
+violations=$(grep -c -i '^violation type' "$drc" || true)
+route_log=$logs/5_2_route.log
+final_count=$(sed -n -E 's/.*Number of violations = ([0-9]+).*/\1/p' "$route_log" | tail -n 1)
+[ -n "$final_count" ] || { echo "pnr: $unit has no violation count in $route_log"; exit 1; }
+[ "$final_count" -eq "$violations" ] || violations=$((violations > final_count ? violations : final_count))
+summary=$work/summary.txt
+{
+  echo "unit $unit"
+  echo "module $module"
+  echo "seconds $seconds"
+  echo "drc_violations $violations"
+  cat "$corners"
+} >"$summary"
+cat "$summary"
+
+verdict=pass
+unrouted=$(awk '$1 == "unrouted_nets" { print $2 }' "$corners")
+[ -n "$unrouted" ] || { echo "pnr: $unit has no count of unrouted nets"; exit 1; }
+[ "$unrouted" -eq 0 ] || verdict=fail
+[ "$violations" -eq 0 ] || verdict=fail
+for corner in WC BC; do
+  for check in setup hold; do
+    slack=$(awk -v corner=$corner -v check=$check '$1 == corner && $2 == check { print $4 }' "$corners")
+    case $slack in
+      '') echo "pnr: $unit has no $check slack at $corner"; exit 1 ;;
+      none) ;;
+      -*) verdict=fail ;;
+    esac
+  done
+done
+echo "pnr: $unit $verdict"
+[ "$verdict" = pass ]
