@@ -10,6 +10,13 @@ FLOW_BUILD := $(BUILD)/flow
 elab:
 	bash $(TOOLS_DIR)/elab.sh $(FLOW_BUILD)/elab $(RTL_F) $(SIM_MACROS_F) $(TOP)
 
+# One unit alone, for an area and timing figure (its radio or packet clock by name)
+UNIT ?= bby_src
+UNIT_PERIOD ?= $(if $(filter bby_src bby_align bby_timebase,$(UNIT)),2.035,1.667)
+.PHONY: synth-unit
+synth-unit:
+	bash $(TOOLS_DIR)/synth_unit.sh $(UNIT) dv/unit/$(UNIT)/files.f $(FLOW_BUILD)/synth_unit/$(UNIT) $(UNIT_PERIOD)
+
 # Full-size synthesis with timing at the slow corner
 synth:
 	bash $(TOOLS_DIR)/synth.sh $(FLOW_BUILD)/synth $(RTL_F) $(TOP)
