@@ -97,7 +97,33 @@ Radio side
 ``bby_timebase`` counts radio cycles and frames. ``bby_src`` is the
 resampler: one block of one stream per cycle, M samples in and L samples out,
 following the optimum polyphase realization of "Polyphase Realisation of
-Fractional Sample Rate Converters" (Section 2). It leaves its sums exact.
+Fractional Sample Rate Converters" (Section 2). It leaves its sums exact, and
+a block leaves the engine five cycles after its grant (``SRC_LATENCY``).
+
+Tap t of the filter serves output l of a block when t mod L = (lM) mod L, so
+we sort the 48 complex MAC slots by that residue and every residue owns a run
+of neighbouring slots. Products are first summed into 20 fixed groups of
+slots that no L splits, and each output lane then adds the groups of its run.
+We chose this over a masked adder tree per output after synthesizing both.
+
+.. list-table:: Resampler alone, slow corner, 2.035 ns
+   :header-rows: 1
+
+   * - Structure
+     - Cells
+     - Area (um2)
+     - Slack (ps)
+   * - Residue-sorted slots, fixed groups, lane masks (built)
+     - 154,485
+     - 21,713
+     - +66
+   * - Tap order, masked tree per output
+     - 201,346
+     - 26,891
+     - +22
+
+The first row is measured by ``make synth-unit UNIT=bby_src``. The second was
+measured on a version of the engine that was not kept.
 ``bby_align`` applies the gain, rounds once, saturates, buffers the outputs
 and strobes them on the stream's cadence. It also checks alignment at every
 frame, sends last-guard zeros and asks the resampler to skip blocks when a

@@ -76,10 +76,16 @@ them and the eCPRI dissector.
 | Error power, py3gpp 100 MHz NR downlink at 12 dB backoff, 16-bit packing | 80 dB below the signal | 85.9 dB below, worst sample 0.50 LSB from float64 | `make test` (`test_nr_waveform`) |
 | Both ports at line rate, 1,500-byte frames, eight uncompressed 122.88 Msps streams, arrivals jittered uniformly | 75 us of jitter, no on-time message discarded | 71.8 us of jitter (3 us kept clear of the late limit for queueing), none discarded, 0.643 beats per cycle per port | `make perf` |
 | Peak buffer occupancy at that point | reported | 4,463 of 8,192 cells (279 KB) | `make perf` |
-| RTL line and branch coverage | 90% | 99.2% of lines, 98.0% of branches | `make coverage` |
+| RTL line and branch coverage, test plan cover points | 90%, all | 99.2% of lines, 98.0% of branches, 43 of 43 cover points | `make coverage` |
+| Deliberate one-line faults | every one caught, at most two waived | 27 killed, 2 proved equivalent, 1 waived | `make mutants` |
+| Formal proofs (free lists, sample FIFO, reorder) | proved | all proved, unbounded | `make formal` |
+| Full-size synthesis, ASAP7 slow corner | 600 and 491.52 MHz | 461,386 cells; worst slack -152.9 ps (packet) and -280.4 ps (radio) before layout repair, a miss | `make synth` |
+| Layout unit by unit, both corners | routed, no DRC, no negative slack | all routed with no DRC; 10 of 11 units meet, `bby_cellmgr` misses setup by 94.1 ps | `make pnr` |
 
-Synthesis, layout and the state of the remaining sign-off steps are listed in
-`doc/known_issues.rst` and `syn/README.rst`.
+The design is laid out unit by unit from one configuration and one SDC,
+because it is far over 40,000 cells. Synthesis and layout details are in
+`syn/README.rst`, and every miss and open item is in
+`doc/known_issues.rst`.
 
 ## Documents
 
