@@ -76,7 +76,8 @@ package bby_pkg;
   localparam logic [GAIN_W-1:0] GAIN_UNITY = 18'h20000;
   localparam int unsigned K_W = 6;
   localparam int unsigned OBUF_DEPTH = 32;
-  localparam int unsigned SRC_LATENCY = 5;
+  localparam int unsigned ALIGN_GAIN_LATENCY = 8;
+  localparam int unsigned SRC_LATENCY = 8;
   localparam int unsigned CDC_FIFO_WORDS = 16;
 
   // Counters
@@ -289,6 +290,21 @@ package bby_pkg;
       RATE_30M72: rate_shift = 3'd4;
       default:    rate_shift = 3'd2;
     endcase
+  endfunction
+
+  // Round-robin pick in ascending stream order from the one after last.
+  // The top bit flags a pick.
+  function automatic logic [STREAM_W:0] round_robin(logic [NUM_STREAMS-1:0] request, stream_t last);
+    logic    [STREAM_W:0] result;
+    stream_t              candidate;
+    result = '0;
+    for (int step = NUM_STREAMS; step >= 1; step--) begin
+      candidate = stream_t'(last + stream_t'(step));
+      if (request[candidate]) begin
+        result = {1'b1, candidate};
+      end
+    end
+    return result;
   endfunction
 
 endpackage

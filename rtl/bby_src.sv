@@ -4,12 +4,13 @@
 // new samples have entered, the stream asks for an engine cycle, and a
 // round-robin scheduler grants one stream per cycle while its output buffer
 // has room for L more outputs. The engine returns the block of L exact sums
-// five cycles after the grant (bby_src_engine LATENCY).
+// SRC_LATENCY cycles after the grant.
 
 // The history line and the engine datapath carry no reset
 // verilator lint_off SYNCASYNCNET
 module bby_src
   import bby_pkg::*;
+  import bby_src_pkg::*;
 (
     input  logic                                         clk_i,
     input  logic                                         rst_ni,
@@ -28,9 +29,6 @@ module bby_src
     output logic         [NUM_STREAMS-1:0]               skip_done_o
 );
 
-  // History of 48 taps at L = 1 behind the M - 1 newer inputs of a block
-  localparam int unsigned WINDOW = TAPS_MAX + RATIO_MAX - 1;
-
   ratio_t [NUM_STREAMS-1:0] interp;
   ratio_t [NUM_STREAMS-1:0] decim;
   logic [NUM_STREAMS-1:0][COEF_SET_W-1:0] coef_set;
@@ -41,7 +39,7 @@ module bby_src
   stream_t grant_stream;
   sample_t [NUM_STREAMS-1:0][WINDOW-1:0] window_i;
   sample_t [NUM_STREAMS-1:0][WINDOW-1:0] window_q;
-  logic [NUM_STREAMS-1:0][$clog2(WINDOW+1)-1:0] fill;
+  logic [NUM_STREAMS-1:0][FILL_W-1:0] fill;
 
   always_comb begin
     for (int s = 0; s < NUM_STREAMS; s++) begin
@@ -88,26 +86,95 @@ module bby_src
       .grant_stream_o(grant_stream)
   );
 
-  // Engine
-  bby_src_engine #(
-      .WINDOW(WINDOW)
-  ) u_engine (
+  // Engine control
+  logic   multiply_valid;
+  logic   reduce_valid;
+  ratio_t reduce_interp;
+  ratio_t reduce_decim;
+
+  bby_src_engine u_engine (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .grant_valid_i   (grant_valid),
+      .grant_stream_i  (grant_stream),
+      .start_tag_i     (start_tag),
+      .interp_i        (interp),
+      .decim_i         (decim),
+      .clear_i         (stream_clear_i),
+      .multiply_valid_o(multiply_valid),
+      .reduce_valid_o  (reduce_valid),
+      .reduce_interp_o (reduce_interp),
+      .reduce_decim_o  (reduce_decim),
+      .block_valid_o   (block_valid_o),
+      .block_stream_o  (block_o.stream),
+      .block_count_o   (block_o.count),
+      .block_tag_o     (block_o.start_of_frame)
+  );
+
+  // Routing, multipliers and reduction tree
+  sample_t [SLOTS-1:0] operand_i;
+  sample_t [SLOTS-1:0] operand_q;
+  digits_t [SLOTS-1:0] digit_neg;
+  digits_t [SLOTS-1:0] digit_one;
+  digits_t [SLOTS-1:0] digit_two;
+  part_t [SLOTS-1:0][PARTS-1:0] part_i;
+  part_t [SLOTS-1:0][PARTS-1:0] part_q;
+
+  // The history of a granted stream shifts again two cycles after its grant at
+  // the earliest, so the window is read from the registered grant.
+  bby_src_route u_route (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .grant_valid_i (grant_valid),
+      .grant_i       (grant),
       .grant_stream_i(grant_stream),
-      .start_tag_i   (start_tag),
       .interp_i      (interp),
       .decim_i       (decim),
       .coef_set_i    (coef_set),
+      .clear_i       (stream_clear_i),
       .window_i_i    (window_i),
       .window_q_i    (window_q),
       .fill_i        (fill),
       .coef_i        (coef_i),
       .tap_count_i   (tap_count_i),
-      .clear_i       (stream_clear_i),
-      .block_valid_o (block_valid_o),
-      .block_o       (block_o)
+      .operand_i_o   (operand_i),
+      .operand_q_o   (operand_q),
+      .digit_neg_o   (digit_neg),
+      .digit_one_o   (digit_one),
+      .digit_two_o   (digit_two)
+  );
+
+  bby_src_multiply u_multiply (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .valid_i    (multiply_valid),
+      .operand_i_i(operand_i),
+      .operand_q_i(operand_q),
+      .digit_neg_i(digit_neg),
+      .digit_one_i(digit_one),
+      .digit_two_i(digit_two),
+      .part_i_o   (part_i),
+      .part_q_o   (part_q)
+  );
+
+  bby_src_reduce u_reduce_i (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .valid_i (reduce_valid),
+      .interp_i(reduce_interp),
+      .decim_i (reduce_decim),
+      .part_i  (part_i),
+      .sum_o   (block_o.i_sum)
+  );
+
+  bby_src_reduce u_reduce_q (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .valid_i (reduce_valid),
+      .interp_i(reduce_interp),
+      .decim_i (reduce_decim),
+      .part_i  (part_q),
+      .sum_o   (block_o.q_sum)
   );
 
   // Assertions

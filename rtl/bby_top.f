@@ -1,6 +1,8 @@
 bby_pkg.sv
+bby_src_pkg.sv
 bby_airtime.sv
 bby_align.sv
+bby_align_cadence.sv
 bby_align_gain.sv
 bby_align_stream.sv
 bby_cdc.sv
@@ -12,6 +14,7 @@ bby_cellmgr.sv
 bby_cellmgr_fifo.sv
 bby_cellmgr_free.sv
 bby_cellmgr_group.sv
+bby_cellmgr_link.sv
 bby_cellmgr_read.sv
 bby_cellmgr_rr.sv
 bby_csr.sv
@@ -19,6 +22,7 @@ bby_csr_coef.sv
 bby_csr_counter.sv
 bby_csr_counters.sv
 bby_csr_enable_check.sv
+bby_csr_irq.sv
 bby_csr_streams.sv
 bby_playout.sv
 bby_ram_sp.sv
@@ -30,6 +34,9 @@ bby_rx_parse_release.sv
 bby_src.sv
 bby_src_engine.sv
 bby_src_history.sv
+bby_src_multiply.sv
+bby_src_reduce.sv
+bby_src_route.sv
 bby_src_sched.sv
 bby_sync_bit.sv
 bby_sync_reset.sv

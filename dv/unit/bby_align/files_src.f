@@ -2,10 +2,15 @@
 ../../../rtl/bby_sync_bit.sv
 ../../../rtl/bby_sync_reset.sv
 ../../../rtl/bby_timebase.sv
+../../../rtl/bby_src_pkg.sv
 ../../../rtl/bby_src_history.sv
 ../../../rtl/bby_src_sched.sv
+../../../rtl/bby_src_route.sv
+../../../rtl/bby_src_multiply.sv
+../../../rtl/bby_src_reduce.sv
 ../../../rtl/bby_src_engine.sv
 ../../../rtl/bby_src.sv
+../../../rtl/bby_align_cadence.sv
 ../../../rtl/bby_align_gain.sv
 ../../../rtl/bby_align_stream.sv
 ../../../rtl/bby_align.sv

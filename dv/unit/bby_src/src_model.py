@@ -18,7 +18,7 @@ OBUF_DEPTH = 32
 FIFO_WORDS = 16
 
 # Grant to block_valid_o, as stated by the engine
-LATENCY = 5
+LATENCY = 8
 
 CFG_FIELDS = [("rate", 2), ("packing", 2), ("interp", 4), ("decim", 4), ("coef_set", 3),
               ("delay_drop", 6), ("early_limit", 24), ("late_limit", 24),

@@ -509,3 +509,65 @@ async def test_skip_clear(dut):
     stream.running = True
     await bench.run_until(lambda: bench.finished([stream]), 5000)
     bench.check(stream)
+
+
+@cocotb.test()
+async def test_clear_on_output(dut):
+    """A clear drops its stream's block wherever it is, the output cycle included."""
+    bench = Bench(dut, 16)
+    await bench.start()
+    rng = bench.rng
+    for c in range(COEF_SETS):
+        bench.random_set(c, rng.randint(1, TAPS_MAX))
+    bench.write_coefs()
+    # Neighbours keep running through every clear and must stay exact
+    neighbours = []
+    for s, (interp, decim) in enumerate([(3, 2), (5, 7), (8, 3)], start=1):
+        stream = bench.streams[s]
+        stream.load(interp, decim, s, *bench.random_input(blocks_for(decim, 400), decim * 8))
+        stream.push_chance = 0.5
+        neighbours.append(stream)
+    target = bench.streams[0]
+    ratios = [(2, 3), (7, 4), (1, 1), (4, 1), (3, 8), (8, 5)]
+    bench.write_config()
+    await bench.step()
+    for stream in neighbours:
+        stream.running = True
+    dropped = 0
+    for offset in range(1, LATENCY + 1):
+        interp, decim = ratios[offset % len(ratios)]
+        target.load(interp, decim, 0, *bench.random_input(blocks_for(decim, 60), 0))
+        bench.write_config()
+        await bench.step()
+        target.running = True
+        while len(target.grants) < 4:
+            if bench.cycle > 30000:
+                raise AssertionError("watchdog: no grant before clear")
+            await bench.step()
+        granted = target.grants[-1]
+        while bench.cycle < granted + offset:
+            await bench.step()
+        cleared_at = bench.cycle
+        # Every grant from here on was still inside the engine at the clear
+        in_flight = [g for g in target.grants if g + LATENCY >= cleared_at]
+        assert granted in in_flight
+        await bench.clear([target])
+        for _ in range(2 * LATENCY):
+            await bench.step()
+        late = [b[0] for b in target.blocks if b[0] >= cleared_at]
+        assert not late, f"clear {offset} cycles after a grant: blocks left at cycles {late}"
+        assert len(target.blocks) == len(target.grants) - len(in_flight), \
+            f"clear {offset} cycles after a grant: a block granted before the clear was lost"
+        dropped += len(in_flight)
+        dut._log.info("clear %d cycles after a grant dropped %d blocks", offset, len(in_flight))
+    assert not bench.errors, bench.errors[:5]
+    target.load(5, 3, 0, *bench.random_input(blocks_for(3, 30), 6))
+    bench.write_config()
+    await bench.step()
+    target.running = True
+    await bench.run_until(lambda: bench.finished([target] + neighbours), 20000)
+    bench.check(target)
+    for stream in neighbours:
+        bench.check(stream)
+    assert dropped >= LATENCY
+

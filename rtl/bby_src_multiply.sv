@@ -1,0 +1,98 @@
+// Multiplier array of the resampler engine, one I and one Q product per slot
+//
+// Every product is formed as partial products of an 8-bit sample piece and
+// three radix-4 digits of the coefficient, which leave in registers, and the
+// reduction tree adds them with their weights. The digits come recoded from
+// the routing registers, so each partial product is a short sum of selected
+// sample copies with no recoding logic ahead of it.
+
+// Partial product registers carry no reset
+// verilator lint_off SYNCASYNCNET
+module bby_src_multiply
+  import bby_pkg::*;
+  import bby_src_pkg::*;
+(
+    input  logic                           clk_i,
+    input  logic                           rst_ni,
+    // Block valid, for the checks only
+    input  logic                           valid_i,
+    input  sample_t [SLOTS-1:0]            operand_i_i,
+    input  sample_t [SLOTS-1:0]            operand_q_i,
+    input  digits_t [SLOTS-1:0]            digit_neg_i,
+    input  digits_t [SLOTS-1:0]            digit_one_i,
+    input  digits_t [SLOTS-1:0]            digit_two_i,
+    output part_t   [SLOTS-1:0][PARTS-1:0] part_i_o,
+    output part_t   [SLOTS-1:0][PARTS-1:0] part_q_o
+);
+
+  typedef logic signed [SAMPLE_PIECE_W:0] sample_piece_t;
+
+  // Pieces below the top one are unsigned and get a zero sign bit
+  function automatic sample_piece_t sample_piece(sample_t sample, int piece);
+    logic [SAMPLE_PIECE_W-1:0] bits;
+    bits = sample[piece*SAMPLE_PIECE_W+:SAMPLE_PIECE_W];
+    if (piece == SAMPLE_PIECES - 1) begin
+      return {bits[SAMPLE_PIECE_W-1], bits};
+    end
+    return {1'b0, bits};
+  endfunction
+
+  // A negative digit adds the complement of its multiple and a one at its weight
+  function automatic part_t piece_product(sample_piece_t sample, digits_t neg, digits_t one,
+                                          digits_t two, int piece);
+    part_t product;
+    product = '0;
+    for (int k = 0; k < PIECE_DIGITS; k++) begin
+      part_t multiple;
+      multiple = (one[piece*PIECE_DIGITS+k] ? PART_W'(sample) : '0) | (two[piece*PIECE_DIGITS+k] ? PART_W'(sample) <<< 1 : '0);
+      product += (neg[piece*PIECE_DIGITS+k] ? ~multiple : multiple) <<< (2 * k);
+      product += PART_W'(neg[piece*PIECE_DIGITS+k]) <<< (2 * k);
+    end
+    return product;
+  endfunction
+
+  part_t [SLOTS-1:0][PARTS-1:0] part_i_d, part_q_d;
+  part_t [SLOTS-1:0][PARTS-1:0] part_i_q, part_q_q;
+
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      for (int c = 0; c < COEF_PIECES; c++) begin
+        for (int x = 0; x < SAMPLE_PIECES; x++) begin
+          part_i_d[s][c*SAMPLE_PIECES+x] = piece_product(
+              sample_piece(operand_i_i[s], x), digit_neg_i[s], digit_one_i[s], digit_two_i[s], c);
+          part_q_d[s][c*SAMPLE_PIECES+x] = piece_product(
+              sample_piece(operand_q_i[s], x), digit_neg_i[s], digit_one_i[s], digit_two_i[s], c);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    part_i_q <= part_i_d;
+    part_q_q <= part_q_d;
+  end
+
+  assign part_i_o = part_i_q;
+  assign part_q_o = part_q_q;
+
+  // Assertions
+`ifndef SYNTHESIS
+  property p_parts_known;
+    @(posedge clk_i) disable iff (!rst_ni) valid_i |=> !$isunknown(
+        part_i_q
+    ) && !$isunknown(
+        part_q_q
+    );
+  endproperty
+  assert property (p_parts_known)
+  else $error("multiply: unknown partial product for a valid block");
+
+  // A digit is never both one and two
+  property p_digits;
+    @(posedge clk_i) disable iff (!rst_ni) valid_i |-> (digit_one_i & digit_two_i) == '0;
+  endproperty
+  assert property (p_digits)
+  else $error("multiply: coefficient digit both one and two");
+`endif
+
+endmodule
