@@ -43,27 +43,22 @@ module bby_align
 );
   // verilator lint_on SYNCASYNCNET
 
-  // Input register plus the gain pipeline
-  localparam int unsigned GAIN_LATENCY = 3;
-  localparam int unsigned PIPE_DEPTH = 1 + GAIN_LATENCY;
+  // The gain pipeline registers its own inputs
+  localparam int unsigned PIPE_DEPTH = ALIGN_GAIN_LATENCY;
   localparam int unsigned SKIP_DELAY = ENGINE_LATENCY + PIPE_DEPTH;
 
-  // Input register
-  logic block_valid_q;
-  block_out_t block_q;
-  logic [GAIN_W-1:0] gain_q;
+  logic [GAIN_W-1:0] gain;
+  logic [RATIO_MAX-1:0] lane_used;
+  logic [RATIO_MAX-1:0] lane_free;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      block_valid_q <= 1'b0;
-    end else begin
-      block_valid_q <= block_valid_i;
-    end
-  end
+  assign gain = shadow_cfg_o[block_i.stream].gain;
 
-  always_ff @(posedge clk_i) begin
-    block_q <= block_i;
-    gain_q  <= shadow_cfg_o[block_i.stream].gain;
+  // A gain instance loads its inputs only for a block that uses its output.
+  // The Q instances also load between blocks, which does no harm and keeps
+  // synthesis from merging their gain copies with those of the I instances.
+  for (genvar o = 0; o < RATIO_MAX; o++) begin : g_lane
+    assign lane_used[o] = block_valid_i && (block_i.count > ratio_t'(o));
+    assign lane_free[o] = !block_valid_i || (block_i.count > ratio_t'(o));
   end
 
   // Gain of every output of the block
@@ -75,39 +70,55 @@ module bby_align
   for (genvar o = 0; o < RATIO_MAX; o++) begin : g_gain
     bby_align_gain u_gain_i (
         .clk_i      (clk_i),
-        .sum_i      (block_q.i_sum[o]),
-        .gain_i     (gain_q),
+        .load_i     (lane_used[o]),
+        .sum_i      (block_i.i_sum[o]),
+        .gain_i     (gain),
         .sample_o   (out_i[o]),
         .saturated_o(sat_i[o])
     );
 
     bby_align_gain u_gain_q (
         .clk_i      (clk_i),
-        .sum_i      (block_q.q_sum[o]),
-        .gain_i     (gain_q),
+        .load_i     (lane_free[o]),
+        .sum_i      (block_i.q_sum[o]),
+        .gain_i     (gain),
         .sample_o   (out_q[o]),
         .saturated_o(sat_q[o])
     );
   end
 
   // Block fields alongside the gain pipeline
-  logic [GAIN_LATENCY-1:0] pipe_valid_q;
-  stream_t [GAIN_LATENCY-1:0] pipe_stream_q;
-  ratio_t [GAIN_LATENCY-1:0] pipe_count_q;
-  logic [GAIN_LATENCY-1:0] pipe_tag_q;
+  logic [PIPE_DEPTH-2:0] pipe_valid_q;
+  stream_t [PIPE_DEPTH-2:0] pipe_stream_q;
+  ratio_t [PIPE_DEPTH-1:0] pipe_count_q;
+  logic [PIPE_DEPTH-1:0] pipe_tag_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pipe_valid_q <= '0;
     end else begin
-      pipe_valid_q <= {pipe_valid_q[GAIN_LATENCY-2:0], block_valid_q};
+      pipe_valid_q <= {pipe_valid_q[PIPE_DEPTH-3:0], block_valid_i};
+    end
+  end
+
+  // The last stage's stream is decoded a cycle early
+  logic [NUM_STREAMS-1:0] block_hit_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      block_hit_q <= '0;
+    end else begin
+      for (int s = 0; s < NUM_STREAMS; s++) begin
+        block_hit_q[s] <= pipe_valid_q[PIPE_DEPTH-2]
+            && (pipe_stream_q[PIPE_DEPTH-2] == stream_t'(s));
+      end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    pipe_stream_q <= {pipe_stream_q[GAIN_LATENCY-2:0], block_q.stream};
-    pipe_count_q  <= {pipe_count_q[GAIN_LATENCY-2:0], block_q.count};
-    pipe_tag_q    <= {pipe_tag_q[GAIN_LATENCY-2:0], block_q.start_of_frame};
+    pipe_stream_q <= {pipe_stream_q[PIPE_DEPTH-3:0], block_i.stream};
+    pipe_count_q  <= {pipe_count_q[PIPE_DEPTH-2:0], block_i.count};
+    pipe_tag_q    <= {pipe_tag_q[PIPE_DEPTH-2:0], block_i.start_of_frame};
   end
 
   // Skip notices delayed to the block they replace
@@ -126,33 +137,33 @@ module bby_align
 
   for (genvar s = 0; s < NUM_STREAMS; s++) begin : g_stream
     bby_align_stream u_stream (
-        .clk_i(clk_i),
-        .rst_ni(rst_ni),
-        .clear_i(pkt_in_reset_i),
-        .cfg_i(stream_cfg_i[s]),
-        .run_i(run_i[s]),
-        .run_ack_o(run_ack_o[s]),
-        .shadow_cfg_o(shadow_cfg_o[s]),
-        .src_run_o(src_run_o[s]),
-        .src_clear_o(src_clear_o[s]),
-        .fifo_flush_o(fifo_flush_o[s]),
-        .frame_start_i(frame_start_i),
-        .frame_i(frame_i),
-        .period_i(period_i),
-        .block_valid_i    (pipe_valid_q[GAIN_LATENCY-1] && (pipe_stream_q[GAIN_LATENCY-1] == stream_t'(s))),
-        .block_count_i(pipe_count_q[GAIN_LATENCY-1]),
-        .block_tag_i(pipe_tag_q[GAIN_LATENCY-1]),
-        .block_i_i(out_i),
-        .block_q_i(out_q),
+        .clk_i            (clk_i),
+        .rst_ni           (rst_ni),
+        .clear_i          (pkt_in_reset_i),
+        .cfg_i            (stream_cfg_i[s]),
+        .run_i            (run_i[s]),
+        .run_ack_o        (run_ack_o[s]),
+        .shadow_cfg_o     (shadow_cfg_o[s]),
+        .src_run_o        (src_run_o[s]),
+        .src_clear_o      (src_clear_o[s]),
+        .fifo_flush_o     (fifo_flush_o[s]),
+        .frame_start_i    (frame_start_i),
+        .frame_i          (frame_i),
+        .period_i         (period_i),
+        .block_valid_i    (block_hit_q[s]),
+        .block_count_i    (pipe_count_q[PIPE_DEPTH-1]),
+        .block_tag_i      (pipe_tag_q[PIPE_DEPTH-1]),
+        .block_i_i        (out_i),
+        .block_q_i        (out_q),
         .block_saturated_i(sat_i | sat_q),
-        .skip_i(skip_pipe_q[SKIP_DELAY-1][s]),
-        .skip_issue_i(skip_done_i[s]),
-        .skip_req_o(skip_req_o[s]),
-        .release_o(obuf_release_o[s]),
-        .valid_o(stream_valid[s]),
-        .i_o(duc_i_o[s]),
-        .q_o(duc_q_o[s]),
-        .event_o(event_o[s])
+        .skip_i           (skip_pipe_q[SKIP_DELAY-1][s]),
+        .skip_issue_i     (skip_done_i[s]),
+        .skip_req_o       (skip_req_o[s]),
+        .release_o        (obuf_release_o[s]),
+        .valid_o          (stream_valid[s]),
+        .i_o              (duc_i_o[s]),
+        .q_o              (duc_q_o[s]),
+        .event_o          (event_o[s])
     );
   end
 

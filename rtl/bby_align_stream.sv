@@ -1,11 +1,12 @@
-// Output buffer, cadence and alignment of one stream
+// Output buffer and alignment of one stream
 //
 // Finished samples wait in a buffer, and the sample K after every tagged one
-// is marked as output 0 of a frame. From each frame pulse we count
-// TA + D_ALIGN cycles to output 0 and strobe output k on cycle
-// ceil(k x M x cps / L). A frame whose first strobe finds no mark at the head
-// flushes to the next mark, and every zero sent in place of a missing sample
-// becomes debt, paid by dropping buffered samples or by resampler skips.
+// is marked as output 0 of a frame. A frame whose first strobe finds no mark
+// at the head flushes to the next mark, and every zero sent in place of a
+// missing sample becomes debt, paid by dropping buffered samples or by
+// resampler skips. Each strobe is decided from registered state alone: owed
+// samples are dropped in the cycle they become available, so a strobe only
+// reads the head entry, and the flush search runs a cycle ahead of its use.
 
 // The reset also disables the assertions, which lint takes for a synchronous use.
 // verilator lint_off SYNCASYNCNET
@@ -51,52 +52,53 @@ module bby_align_stream
 
   localparam int unsigned ADDR_W = $clog2(OBUF_DEPTH);
   localparam int unsigned PTR_W = ADDR_W + 1;
-  localparam int unsigned CADENCE_W = 8;
   // Debt saturates at 4,095 samples, and a longer loss realigns at the next frame
-  localparam int unsigned DEBT_W = 13;
-  localparam logic signed [DEBT_W-1:0] DEBT_MAX = {1'b0, {(DEBT_W - 1) {1'b1}}};
+  localparam int unsigned DEBT_W = 12;
+  localparam logic [DEBT_W-1:0] DEBT_MAX = '1;
+  localparam int unsigned PAY_W = PTR_W + 1;
   localparam int unsigned INFLIGHT_W = 8;
   localparam int unsigned OWED_W = 7;
   localparam int unsigned GAP_W = 6;
-  localparam int unsigned CLEAR_W = $clog2(CLEAR_CYCLES + 1);
-  localparam int unsigned START_W = TA_W + 1;
   localparam int unsigned RELEASE_MAX = (1 << RATIO_W) - 1;
-  // The strobe register adds one cycle, and the frame start comes one cycle
-  // after the pulse, so the countdown is loaded with TA + D_ALIGN - 3.
-  localparam int unsigned START_OFFSET = D_ALIGN - 3;
-
-  typedef enum logic [2:0] {
-    ST_IDLE,
-    ST_ARMED,
-    ST_RUN,
-    ST_MISSED,
-    ST_CLEAR
-  } state_e;
-
-  // Control state
-  state_e state_d, state_q;
-  logic [CLEAR_W-1:0] clear_count_d, clear_count_q;
-  stream_cfg_t shadow_d, shadow_q;
-  ratio_t interp_d, interp_q;
-  logic [CADENCE_W-1:0] cadence_d, cadence_q;
-  logic [START_W-1:0] start_load_d, start_load_q;
-  logic   active;
-  logic   capture;
-  logic   arm_missed;
-  frame_t arm_distance;
-
-  // Cadence state
-  logic counting_d, counting_q;
-  logic [START_W-1:0] countdown_d, countdown_q;
-  logic open_d, open_q;
-  logic last_d, last_q;
-  logic first_d, first_q;
-  period_t remain_d, remain_q;
-  logic [CADENCE_W-1:0] phase_d, phase_q;
-  logic window_start;
+  localparam int unsigned SEARCH_W = ADDR_W + 1;
+  // Control and cadence
+  stream_cfg_t shadow;
+  ratio_t interp;
+  ratio_t interp_next;
+  logic active;
+  logic capture;
+  logic arm_missed;
+  logic state_change;
   logic strobe;
+  logic window_start;
   logic early;
   logic late;
+
+  bby_align_cadence #(
+      .CLEAR_CYCLES(CLEAR_CYCLES)
+  ) u_cadence (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .clear_i       (clear_i),
+      .cfg_i         (cfg_i),
+      .run_i         (run_i),
+      .run_ack_o     (run_ack_o),
+      .shadow_cfg_o  (shadow),
+      .fifo_flush_o  (fifo_flush_o),
+      .active_o      (active),
+      .capture_o     (capture),
+      .arm_missed_o  (arm_missed),
+      .state_change_o(state_change),
+      .interp_o      (interp),
+      .interp_next_o (interp_next),
+      .frame_start_i (frame_start_i),
+      .frame_i       (frame_i),
+      .period_i      (period_i),
+      .strobe_o      (strobe),
+      .window_start_o(window_start),
+      .early_o       (early),
+      .late_o        (late)
+  );
 
   // Buffer state
   sample_t [OBUF_DEPTH-1:0] entry_i_q;
@@ -105,17 +107,36 @@ module bby_align_stream
   logic [OBUF_DEPTH-1:0] entry_sat_q;
   logic [OBUF_DEPTH-1:0][GAP_W-1:0] entry_gap_q;
   logic [GAP_W-1:0] gap_d, gap_q;
+  logic [GAP_W-1:0] gap_now;
   logic [GAP_W-1:0] head_zeros_d, head_zeros_q;
-  logic [GAP_W-1:0] head_zeros_now;
-  logic [GAP_W-1:0] skip_excess;
-  logic [GAP_W-1:0] gap_entry;
-  logic head_settled;
   logic [PTR_W-1:0] head_d, head_q;
   logic [PTR_W-1:0] head_last_q;
   logic [PTR_W-1:0] tail_d, tail_q;
-  logic [ PTR_W-1:0] fill;
-  logic [ PTR_W-1:0] fill_left;
+  logic [ADDR_W-1:0] tail_neg_q;
+  logic [ADDR_W-1:0] head_neg_q;
   logic [ADDR_W-1:0] read_index;
+  logic [PTR_W-1:0] fill;
+  logic [ADDR_W-1:0] head_index;
+  logic [PTR_W-1:0] written;
+
+  // Strobe decision
+  logic owing;
+  logic empty;
+  logic empty_d, empty_q;
+  logic restart;
+  logic debt_step;
+  logic gap_take;
+  logic gap_zero;
+  logic starve;
+  logic sent;
+
+  // Flush search, one cycle ahead of its use
+  logic found_d, found_q;
+  logic [PTR_W-1:0] found_ptr_d, found_ptr_q;
+  logic [PTR_W-1:0] found_fill_d, found_fill_q;
+  logic [PTR_W-1:0] found_pay_d, found_pay_q;
+  ratio_t mark_pay_q;
+  logic [PTR_W-1:0] search_end_q;
 
   // Marks, flush and debt
   logic mark_pending_d, mark_pending_q;
@@ -125,15 +146,27 @@ module bby_align_stream
   logic mark_in_block;
   logic mark_in_skip;
   logic flushing_d, flushing_q;
-  logic signed [DEBT_W-1:0] debt_d, debt_q;
-  logic signed [DEBT_W-1:0] debt_left;
-  logic signed [DEBT_W-1:0] skip_pay;
-  logic [PTR_W-1:0] debt_drop;
+  logic seeking;
+  logic settle;
+  logic skip_ends_flush;
+  logic [DEBT_W-1:0] debt_d, debt_q;
+  logic [DEBT_W-1:0] debt_now;
+  logic [PTR_W-1:0] base;
+  logic [PTR_W-1:0] restart_base;
+  logic [PTR_W-1:0] write_avail;
+  logic [RATIO_W-1:0] skip_pay;
+  logic [RATIO_W-1:0] mark_pay;
+  logic [RATIO_W-1:0] pay;
+  logic [PTR_W-1:0] skip_avail;
+  logic [PAY_W-1:0] skip_payable;
+  logic [1:0][DEBT_W-1:0] step_debt;
+  logic [1:0][GAP_W-1:0] step_excess;
+  logic [1:0][PTR_W-1:0] step_drop;
+  logic [PTR_W-1:0] drop;
+  logic [GAP_W-1:0] excess;
   logic [INFLIGHT_W-1:0] inflight_d, inflight_q;
   logic skip_req_d, skip_req_q;
   logic starved_d, starved_q;
-  logic found;
-  logic [ADDR_W-1:0] found_offset;
   logic write;
   logic skip;
 
@@ -145,130 +178,74 @@ module bby_align_stream
   sample_t q_d, q_q;
   radio_event_t event_d, event_q;
 
-  assign active = (state_q == ST_ARMED) || (state_q == ST_RUN);
-  assign capture = (state_q == ST_IDLE) && run_i && !clear_i;
-  assign arm_distance = cfg_i.arm_frame - frame_i;
-  assign arm_missed = (arm_distance == '0) || arm_distance[FRAME_W-1];
+  assign fill = tail_q - head_q;
+  assign head_index = head_q[ADDR_W-1:0];
+  // The sample read takes its index from a negated copy of the head, which
+  // keeps the wide read multiplexer off the head pointer
+  assign read_index = -head_neg_q;
+  // Blocks and skips still in flight after a stop need no gating, because
+  // every register they reach is cleared or ignored while inactive
+  assign write = block_valid_i;
+  assign skip = skip_i;
+  assign written = write ? PTR_W'(block_count_i) : '0;
 
-  // Stream control
+  // Index of the lowest set bit, found by halving
+  function automatic logic [SEARCH_W-1:0] lowest_set(logic [2*OBUF_DEPTH-1:0] bits);
+    logic [2*OBUF_DEPTH-1:0] any;
+    logic [2*OBUF_DEPTH-1:0][SEARCH_W-1:0] index;
+    any   = bits;
+    index = '0;
+    for (int level = 0; level < SEARCH_W; level++) begin
+      for (int node = 0; node < (OBUF_DEPTH >> level); node++) begin
+        index[node] = any[2*node] ? index[2*node] : (index[2*node+1] | SEARCH_W'(1 << level));
+        any[node]   = any[2*node] || any[2*node+1];
+      end
+    end
+    lowest_set = index[0];
+  endfunction
+
+  // First mark from the head. The result is used one cycle later, when the
+  // head may only have moved to the end of the searched entries or stayed,
+  // and the entries behind it have not changed. Marks at or above the head
+  // index come first, then those that wrapped below it. We search both the
+  // buffer within one lap and the wrapped buffer, and the wrap bits of the
+  // pointers only select at the end.
   always_comb begin
-    state_d       = state_q;
-    clear_count_d = clear_count_q;
-    shadow_d      = shadow_q;
-    interp_d      = interp_q;
-    cadence_d     = cadence_q;
-    start_load_d  = start_load_q;
+    logic [OBUF_DEPTH-1:0] from_head;
+    logic [OBUF_DEPTH-1:0] below_tail;
+    logic [OBUF_DEPTH-1:0] upper;
+    logic [OBUF_DEPTH-1:0] lower;
+    logic [SEARCH_W-1:0] lap_first;
+    logic [SEARCH_W-1:0] wrap_first;
+    logic [PTR_W-1:0] lap_ptr;
+    logic [PTR_W-1:0] wrap_ptr;
+    logic [PTR_W-1:0] fill_end;
+    logic [PTR_W-1:0] pay_end;
+    for (int e = 0; e < OBUF_DEPTH; e++) begin
+      from_head[e]  = ADDR_W'(e) >= head_index;
+      below_tail[e] = ADDR_W'(e) < tail_q[ADDR_W-1:0];
+    end
+    upper = entry_mark_q & from_head;
+    lower = entry_mark_q & below_tail;
+    lap_first = lowest_set({OBUF_DEPTH'(0), upper & below_tail});
+    wrap_first = lowest_set({lower, upper});
+    lap_ptr = {head_q[ADDR_W] ^ lap_first[ADDR_W], lap_first[ADDR_W-1:0]};
+    wrap_ptr = {head_q[ADDR_W] ^ wrap_first[ADDR_W], wrap_first[ADDR_W-1:0]};
+    fill_end = tail_q + written;
+    pay_end = tail_q + written + PTR_W'(interp_next);
 
-    unique case (state_q)
-      ST_IDLE: begin
-        if (capture) begin
-          shadow_d     = cfg_i;
-          interp_d     = cfg_i.interp;
-          cadence_d    = CADENCE_W'(cfg_i.decim) << rate_shift(cfg_i.rate);
-          start_load_d = START_W'(cfg_i.timing_advance) + START_W'(START_OFFSET);
-          state_d      = arm_missed ? ST_MISSED : ST_ARMED;
-        end
-      end
-      ST_ARMED: begin
-        if (frame_start_i && (frame_i == shadow_q.arm_frame)) begin
-          state_d = ST_RUN;
-        end
-      end
-      ST_CLEAR: begin
-        clear_count_d = clear_count_q - CLEAR_W'(1);
-        if (clear_count_q == '0) begin
-          state_d = ST_IDLE;
-        end
-      end
-      default: ;
-    endcase
-
-    if ((state_q != ST_IDLE) && (state_q != ST_CLEAR) && (!run_i || clear_i)) begin
-      state_d       = ST_CLEAR;
-      clear_count_d = CLEAR_W'(CLEAR_CYCLES - 1);
+    if (head_q[ADDR_W] != tail_q[ADDR_W]) begin
+      found_d      = ((upper | lower) != '0);
+      found_ptr_d  = wrap_ptr;
+      found_fill_d = fill_end - wrap_ptr;
+      found_pay_d  = pay_end - wrap_ptr;
+    end else begin
+      found_d      = ((upper & below_tail) != '0);
+      found_ptr_d  = lap_ptr;
+      found_fill_d = fill_end - lap_ptr;
+      found_pay_d  = pay_end - lap_ptr;
     end
   end
-
-  // Cadence
-  always_comb begin
-    counting_d   = counting_q;
-    countdown_d  = countdown_q;
-    open_d       = open_q;
-    remain_d     = remain_q;
-    phase_d      = phase_q;
-    first_d      = first_q;
-
-    window_start = counting_q && (countdown_q == '0);
-    strobe       = 1'b0;
-    early        = 1'b0;
-    late         = 1'b0;
-
-    if (counting_q) begin
-      countdown_d = countdown_q - START_W'(1);
-      if (window_start) begin
-        counting_d = 1'b0;
-      end
-    end
-    if (frame_start_i && ((state_q == ST_RUN) || (state_d == ST_RUN))) begin
-      counting_d  = 1'b1;
-      countdown_d = start_load_q;
-    end
-
-    if (window_start) begin
-      strobe   = 1'b1;
-      early    = !first_q && open_q;
-      late     = !first_q && !open_q && !last_q;
-      first_d  = 1'b0;
-      open_d   = (period_i > period_t'(1));
-      remain_d = period_i - period_t'(1);
-      phase_d  = '0;
-    end else if (open_q) begin
-      strobe   = (phase_q < CADENCE_W'(interp_q));
-      open_d   = (remain_q > period_t'(1));
-      remain_d = remain_q - period_t'(1);
-    end
-
-    // Next accumulator value, L added modulo M x cps
-    if (window_start || open_q) begin
-      if ((window_start ? '0 : phase_q) + CADENCE_W'(interp_q) >= cadence_q) begin
-        phase_d = (window_start ? '0 : phase_q) + CADENCE_W'(interp_q) - cadence_q;
-      end else begin
-        phase_d = (window_start ? '0 : phase_q) + CADENCE_W'(interp_q);
-      end
-    end
-
-    last_d = open_q && !window_start && (remain_q == period_t'(1));
-
-    if (state_q != ST_RUN) begin
-      strobe = 1'b0;
-    end
-    if (!active) begin
-      counting_d = 1'b0;
-      open_d     = 1'b0;
-      last_d     = 1'b0;
-      first_d    = 1'b1;
-    end
-  end
-
-  // First mark in the buffer, searched from the head over the filled entries
-  always_comb begin
-    logic [2*OBUF_DEPTH-1:0] doubled;
-    logic [  OBUF_DEPTH-1:0] rotated;
-    found = 1'b0;
-    found_offset = '0;
-    doubled = {entry_mark_q, entry_mark_q};
-    rotated = OBUF_DEPTH'(doubled >> head_q[ADDR_W-1:0]);
-    for (int e = OBUF_DEPTH - 1; e >= 0; e--) begin
-      if (rotated[e] && (PTR_W'(e) < fill)) begin
-        found = 1'b1;
-        found_offset = ADDR_W'(e);
-      end
-    end
-  end
-
-  assign fill  = tail_q - head_q;
-  assign write = block_valid_i && active;
-  assign skip  = skip_i && active;
 
   // Marks of the incoming block
   always_comb begin
@@ -276,10 +253,11 @@ module bby_align_stream
     distance_now = mark_distance_q;
     if (write && block_tag_i) begin
       pending_now  = 1'b1;
-      distance_now = (K_W + 1)'(shadow_q.delay_drop);
+      distance_now = (K_W + 1)'(shadow.delay_drop);
     end
     mark_in_block = write && pending_now && (distance_now < (K_W + 1)'(block_count_i));
-    mark_in_skip = skip && pending_now && (distance_now < (K_W + 1)'(interp_q));
+    // A skip never comes with a block, so its mark is the pending one
+    mark_in_skip = skip && mark_pending_q && (mark_distance_q < (K_W + 1)'(interp));
 
     mark_pending_d = pending_now;
     mark_distance_d = distance_now;
@@ -288,130 +266,232 @@ module bby_align_stream
     end else if (write && pending_now) begin
       mark_distance_d = distance_now - (K_W + 1)'(block_count_i);
     end else if (skip && pending_now) begin
-      mark_distance_d = distance_now - (K_W + 1)'(interp_q);
+      mark_distance_d = distance_now - (K_W + 1)'(interp);
     end
   end
 
-  // Buffer, flush, debt and strobe
+  // Strobe. A frame whose first strobe finds no mark at the head starts a
+  // flush, and zeros go out until the mark has been found and the debt paid.
+  assign owing = flushing_q || (debt_q != '0);
+  assign empty = empty_q;
+
   always_comb begin
-    head_d       = head_q;
-    tail_d       = tail_q;
-    flushing_d   = flushing_q;
-    starved_d    = starved_q && !skip_issue_i;
-    debt_d       = debt_q;
-    gap_d        = gap_q;
-    inflight_d   = inflight_q;
-    valid_d      = 1'b0;
-    i_d          = '0;
-    q_d          = '0;
-    event_d      = '0;
-    debt_drop    = '0;
-    skip_pay     = '0;
-    skip_excess  = '0;
-    head_settled = 1'b0;
+    restart   = 1'b0;
+    debt_step = 1'b0;
+    gap_take  = 1'b0;
+    gap_zero  = 1'b0;
+    starve    = 1'b0;
+    sent      = 1'b0;
+    valid_d   = 1'b0;
+    i_d       = '0;
+    q_d       = '0;
+    event_d   = '0;
 
-    if (write) begin
-      tail_d = tail_q + PTR_W'(block_count_i);
-    end
-
-    // Drop owed samples from the head, or look for the mark while flushing
-    if (flushing_q) begin
-      if (found) begin
-        head_d       = head_q + PTR_W'(found_offset);
-        flushing_d   = 1'b0;
-        head_settled = 1'b1;
-      end else begin
-        head_d = tail_q;
-      end
-    end else if (debt_q > 0) begin
-      debt_drop = (debt_q >= $signed(DEBT_W'(fill))) ? fill : PTR_W'(debt_q);
-      head_d    = head_q + debt_drop;
-    end
-    debt_left = debt_q - $signed(DEBT_W'(debt_drop));
-    fill_left = tail_q - head_d;
-    read_index = head_d[ADDR_W-1:0];
-    head_zeros_now = (head_d == head_q) ? head_zeros_q : '0;
-
-    // Strobe. A frame whose first strobe finds no mark at the head starts a
-    // flush, and zeros go out until the mark has been found and the debt paid.
     if (strobe) begin
       valid_d = 1'b1;
-      if (window_start && (flushing_q || (fill_left == '0) || !entry_mark_q[read_index]
-          || (debt_left != '0))) begin
-        flushing_d = 1'b1;
-        debt_left = DEBT_W'(1);
-        gap_d = '0;
-        event_d.last_guard = 1'b1;
-      end else if (flushing_q || (debt_left != '0)) begin
-        if (debt_left != DEBT_MAX) begin
-          debt_left = debt_left + 1;
-        end
-        event_d.last_guard = 1'b1;
-      end else if (fill_left == '0) begin
+      event_d.last_guard = 1'b1;
+      event_d.align_error = early || late;
+      // The head entry's mark decides only between a restart and a sent
+      // sample, which keeps it off the debt arithmetic
+      if (window_start) begin
+        restart = owing || empty || !entry_mark_q[head_index];
+        sent    = !restart;
+      end else if (owing) begin
+        debt_step = (debt_q != DEBT_MAX);
+      end else if (empty) begin
         if (gap_q != '0) begin
-          gap_d = gap_q - GAP_W'(1);
+          gap_take = 1'b1;
         end else begin
-          debt_left = debt_left + 1;
-          starved_d = 1'b1;
+          debt_step = 1'b1;
+          starve    = 1'b1;
         end
-        event_d.last_guard = 1'b1;
-      end else if (!window_start && (entry_gap_q[read_index] > head_zeros_now)) begin
-        head_zeros_now = head_zeros_now + GAP_W'(1);
-        event_d.last_guard = 1'b1;
+      end else if (entry_gap_q[head_index] > head_zeros_q) begin
+        gap_zero = 1'b1;
       end else begin
+        sent = 1'b1;
+      end
+      if (sent) begin
+        event_d.last_guard = 1'b0;
+        event_d.saturated = entry_sat_q[read_index];
         i_d = entry_i_q[read_index];
         q_d = entry_q_q[read_index];
-        event_d.saturated = entry_sat_q[read_index];
-        head_d = head_d + PTR_W'(1);
       end
-      event_d.align_error = early || late;
     end
+    event_d.arm_missed = capture && arm_missed;
+  end
 
-    // A pending gap goes with the first sample written after it
-    gap_entry = gap_d;
-    if (write) begin
-      gap_d = '0;
+  // Owed samples, with the strobe's own step, less a payment they cover. The
+  // payment only reaches the low bits, and the high bits take a copy stepped
+  // by their carry, which keeps a full-width ripple off the late skip.
+  function automatic logic [DEBT_W-1:0] owed_less(logic [DEBT_W-1:0] debt,
+                                                  logic [PAY_W-1:0] payment, logic step);
+    logic [PAY_W+1:0] low;
+    logic [DEBT_W-PAY_W-1:0] high;
+    low  = (PAY_W + 2)'(debt[PAY_W-1:0]) + (PAY_W + 2)'(step) - (PAY_W + 2)'(payment);
+    high = debt[DEBT_W-1:PAY_W];
+    if (low[PAY_W+1]) begin
+      high = high - (DEBT_W - PAY_W)'(1);
+    end else if (low[PAY_W]) begin
+      high = high + (DEBT_W - PAY_W)'(1);
     end
+    owed_less = {high, low[PAY_W-1:0]};
+  endfunction
 
-    // Skips of the resampler arrive in order with its blocks. A skipped block
-    // that held the mark ends a flush, and its samples from the mark on pay
-    // debt. Samples of a skip beyond the debt become a gap of zeros.
-    if (skip) begin
-      if (flushing_d && mark_in_skip) begin
-        flushing_d = 1'b0;
-        head_d     = tail_d;
-        skip_pay   = $signed(DEBT_W'(interp_q)) - $signed(DEBT_W'(distance_now));
-      end else if (!flushing_d) begin
-        skip_pay = $signed(DEBT_W'(interp_q));
-      end
-      if (debt_left >= skip_pay) begin
-        debt_left = debt_left - skip_pay;
-      end else begin
-        skip_excess = GAP_W'(skip_pay - debt_left);
-        debt_left   = '0;
-      end
-      gap_d = gap_d + skip_excess;
-    end
-    debt_d = debt_left;
+  // Whether the owed samples cover a payment. Payments stay below
+  // 2^(PAY_W - 1), so a short compare of the low bits decides.
+  function automatic logic covers(logic [DEBT_W-1:0] debt, logic [PAY_W-1:0] payment, logic step);
+    covers = (debt[DEBT_W-1:PAY_W-1] != '0)
+        || ((PAY_W'(debt[PAY_W-2:0]) + PAY_W'(step)) >= payment);
+  endfunction
 
-    if (head_d != head_q) begin
-      head_zeros_d = head_settled ? '1 : '0;
+  // Payment of the debt. Owed samples are dropped from the buffered entries
+  // first, and a skip pays what is left. Outside a flush, debt is only owed
+  // with an empty buffer, so only a written block can pay it. A flush that
+  // found its mark drops the debt from the mark on, in a cycle without a
+  // write to keep the write off this arithmetic. Skip samples past what is
+  // owed become a gap of zeros before the next block.
+  always_comb begin
+    mark_pay = mark_in_skip ? mark_pay_q : '0;
+    skip_pay = skip ? interp : '0;
+
+    // From registered state and the inputs alone. A written block pays from
+    // its first sample outside a flush. Otherwise the entries from a found
+    // mark pay first, then a skip.
+    if (!flushing_q) begin
+      base = head_q;
+      pay  = skip_pay;
+    end else if (found_q && !write) begin
+      base = found_ptr_q;
+      pay  = skip_pay;
     end else begin
-      head_zeros_d = head_zeros_now;
+      base = found_q ? head_q : search_end_q;
+      pay  = mark_pay;
+    end
+    write_avail = flushing_q ? '0 : PTR_W'(block_count_i);
+    skip_avail  = (flushing_q && found_q) ? found_fill_q : '0;
+    // Sums with the skip prepared a cycle ahead
+    if (!flushing_q) begin
+      skip_payable = PAY_W'(skip_pay);
+    end else if (found_q) begin
+      skip_payable = PAY_W'(skip ? found_pay_q : found_fill_q);
+    end else begin
+      skip_payable = PAY_W'(mark_pay);
     end
 
+    // Outcomes for a strobe that adds no debt and one that adds one
+    for (int step = 0; step < 2; step++) begin
+      logic write_covered;
+      logic buffer_covered;
+      logic skip_covered;
+      logic [PAY_W-1:0] owed_low;
+      write_covered  = covers(debt_q, PAY_W'(write_avail), 1'(step));
+      buffer_covered = covers(debt_q, PAY_W'(skip_avail), 1'(step));
+      skip_covered   = covers(debt_q, skip_payable, 1'(step));
+      owed_low       = PAY_W'(debt_q) + PAY_W'(step);
+
+      if (write) begin
+        step_debt[step] = write_covered ? owed_less(debt_q, PAY_W'(write_avail), 1'(step)) : '0;
+        step_drop[step] = write_covered ? write_avail : PTR_W'(owed_low);
+      end else begin
+        step_debt[step] = skip_covered ? owed_less(debt_q, skip_payable, 1'(step)) : '0;
+        step_drop[step] = buffer_covered ? skip_avail : PTR_W'(owed_low);
+      end
+
+      if (skip_covered) begin
+        step_excess[step] = '0;
+      end else if (buffer_covered) begin
+        step_excess[step] = GAP_W'(skip_payable - owed_low);
+      end else begin
+        step_excess[step] = GAP_W'(pay);
+      end
+    end
+
+    // A restart keeps the head, or in a flush moves it to the mark or the end
+    // of the search
+    if (!flushing_q) begin
+      restart_base = head_q;
+    end else if (found_q) begin
+      restart_base = found_ptr_q;
+    end else begin
+      restart_base = search_end_q;
+    end
+
+    // The strobe decision selects one
+    seeking = restart || (flushing_q && !(found_q && !write));
+    settle = flushing_q && found_q && !write && !restart;
+    skip_ends_flush = seeking && mark_in_skip;
+    drop = step_drop[debt_step];
+    if (restart) begin
+      debt_now = DEBT_W'(1);
+      gap_now  = '0;
+      debt_d   = (mark_pay > ratio_t'(1)) ? '0 : DEBT_W'(1) - DEBT_W'(mark_pay);
+      excess   = (mark_pay > ratio_t'(1)) ? GAP_W'(mark_pay) - GAP_W'(1) : '0;
+    end else begin
+      debt_now = debt_step ? debt_q + DEBT_W'(1) : debt_q;
+      gap_now  = gap_take ? gap_q - GAP_W'(1) : gap_q;
+      debt_d   = step_debt[debt_step];
+      excess   = step_excess[debt_step];
+    end
+
+    if (sent) begin
+      head_d = head_q + PTR_W'(1);
+    end else if (skip_ends_flush) begin
+      head_d = tail_q;
+    end else if (restart) begin
+      head_d = restart_base;
+    end else begin
+      head_d = base + drop;
+    end
+    tail_d = tail_q + written;
+
+    // Every head candidate is compared with the tail before the strobe
+    // decision picks one, which keeps the decision off the compare
+    if (sent) begin
+      empty_d = (tail_d == head_q + PTR_W'(1));
+    end else if (skip_ends_flush) begin
+      empty_d = (tail_d == tail_q);
+    end else if (restart) begin
+      empty_d = (tail_d == restart_base);
+    end else begin
+      empty_d = (tail_d == base + drop);
+    end
+    flushing_d = seeking && !skip_ends_flush;
+
+    // A pending gap goes with the first sample written after it. A gap is
+    // only pending with nothing owed and no flush, and then a skip adds all
+    // its samples to it.
+    if (restart || (gap_q == '0)) begin
+      gap_d = excess;
+    end else if (write) begin
+      gap_d = '0;
+    end else if (gap_take) begin
+      gap_d = (gap_q - GAP_W'(1)) + GAP_W'(skip_pay);
+    end else begin
+      gap_d = gap_q + GAP_W'(skip_pay);
+    end
+
+    // Zeros already sent for the head entry's gap
+    if (settle && (drop == '0)) begin
+      head_zeros_d = '1;
+    end else if (sent || flushing_q || skip_ends_flush || (!restart && (drop != '0))) begin
+      head_zeros_d = '0;
+    end else begin
+      head_zeros_d = gap_zero ? head_zeros_q + GAP_W'(1) : head_zeros_q;
+    end
+
+    starved_d  = (starved_q && !skip_issue_i) || starve;
+    inflight_d = inflight_q;
     if (skip_issue_i) begin
-      inflight_d = inflight_d + INFLIGHT_W'(interp_q);
+      inflight_d = inflight_d + INFLIGHT_W'(interp);
     end
     if (skip_i) begin
-      inflight_d = inflight_d - INFLIGHT_W'(interp_q);
+      inflight_d = inflight_d - INFLIGHT_W'(interp);
     end
 
     if (capture) begin
       flushing_d = !arm_missed;
       debt_d     = '0;
     end
-    event_d.arm_missed = capture && arm_missed;
 
     if (!active) begin
       head_d       = '0;
@@ -422,6 +502,7 @@ module bby_align_stream
       inflight_d   = '0;
       head_zeros_d = '0;
       starved_d    = 1'b0;
+      empty_d      = 1'b1;
     end
   end
 
@@ -434,15 +515,15 @@ module bby_align_stream
   always_comb begin
     logic signed [DEBT_W+1:0] uncovered;
     logic [INFLIGHT_W-1:0] inflight_now;
-    inflight_now = inflight_q + (skip_issue_i ? INFLIGHT_W'(interp_q) : '0);
-    uncovered = (DEBT_W + 2)'(debt_q) - $signed((DEBT_W + 2)'(fill)) -
+    inflight_now = inflight_q + (skip_issue_i ? INFLIGHT_W'(interp) : '0);
+    uncovered = $signed((DEBT_W + 2)'(debt_q)) - $signed((DEBT_W + 2)'(fill)) -
         $signed((DEBT_W + 2)'(inflight_now));
     if (flushing_q) begin
-      skip_req_d = (debt_q >= $signed(DEBT_W'(interp_q)));
+      skip_req_d = (debt_q >= DEBT_W'(interp));
     end else begin
       skip_req_d = (uncovered > 0) || starved_q;
     end
-    if (!active || (state_d != state_q)) begin
+    if (!active || state_change) begin
       skip_req_d = 1'b0;
     end
   end
@@ -464,25 +545,21 @@ module bby_align_stream
   // Registers
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q         <= ST_IDLE;
-      clear_count_q   <= '0;
-      shadow_q        <= '0;
-      interp_q        <= ratio_t'(1);
-      cadence_q       <= CADENCE_W'(4);
-      start_load_q    <= '0;
-      counting_q      <= 1'b0;
-      countdown_q     <= '0;
-      open_q          <= 1'b0;
-      last_q          <= 1'b0;
-      first_q         <= 1'b1;
-      remain_q        <= '0;
-      phase_q         <= '0;
       head_q          <= '0;
       head_last_q     <= '0;
       tail_q          <= '0;
+      tail_neg_q      <= '0;
+      head_neg_q      <= '0;
+      empty_q         <= 1'b1;
       mark_pending_q  <= 1'b0;
       mark_distance_q <= '0;
       flushing_q      <= 1'b0;
+      found_q         <= 1'b0;
+      found_ptr_q     <= '0;
+      found_fill_q    <= '0;
+      found_pay_q     <= '0;
+      mark_pay_q      <= '0;
+      search_end_q    <= '0;
       debt_q          <= '0;
       gap_q           <= '0;
       head_zeros_q    <= '0;
@@ -496,25 +573,21 @@ module bby_align_stream
       q_q             <= '0;
       event_q         <= '0;
     end else begin
-      state_q         <= state_d;
-      clear_count_q   <= clear_count_d;
-      shadow_q        <= shadow_d;
-      interp_q        <= interp_d;
-      cadence_q       <= cadence_d;
-      start_load_q    <= start_load_d;
-      counting_q      <= counting_d;
-      countdown_q     <= countdown_d;
-      open_q          <= open_d;
-      last_q          <= last_d;
-      first_q         <= first_d;
-      remain_q        <= remain_d;
-      phase_q         <= phase_d;
       head_q          <= head_d;
       head_last_q     <= head_q;
       tail_q          <= tail_d;
+      tail_neg_q      <= -tail_d[ADDR_W-1:0];
+      head_neg_q      <= -head_d[ADDR_W-1:0];
+      empty_q         <= empty_d;
       mark_pending_q  <= active ? mark_pending_d : 1'b0;
       mark_distance_q <= mark_distance_d;
       flushing_q      <= flushing_d;
+      found_q         <= found_d;
+      found_ptr_q     <= found_ptr_d;
+      found_fill_q    <= found_fill_d;
+      found_pay_q     <= found_pay_d;
+      mark_pay_q      <= interp_next - ratio_t'(mark_distance_d);
+      search_end_q    <= tail_q;
       debt_q          <= debt_d;
       gap_q           <= gap_d;
       head_zeros_q    <= head_zeros_d;
@@ -530,26 +603,26 @@ module bby_align_stream
     end
   end
 
-  // Buffer entries, data only
+  // Buffer entries, data only. The entry offset from the tail comes from a
+  // negated copy of the tail, which keeps the wide write decode off the tail
+  // pointer and cannot be merged with it.
   always_ff @(posedge clk_i) begin
     for (int e = 0; e < OBUF_DEPTH; e++) begin
       logic [ADDR_W-1:0] offset;
-      offset = ADDR_W'(e) - tail_q[ADDR_W-1:0];
+      offset = ADDR_W'(e) + tail_neg_q;
       if (write && (PTR_W'(offset) < PTR_W'(block_count_i))) begin
         entry_i_q[e]    <= block_i_i[offset[RATIO_W-2:0]];
         entry_q_q[e]    <= block_q_i[offset[RATIO_W-2:0]];
         entry_sat_q[e]  <= block_saturated_i[offset[RATIO_W-2:0]];
         entry_mark_q[e] <= mark_in_block && ((K_W + 1)'(offset) == distance_now);
-        entry_gap_q[e]  <= (offset == '0) ? gap_entry : '0;
+        entry_gap_q[e]  <= (offset == '0) ? gap_now : '0;
       end
     end
   end
 
-  assign run_ack_o    = (state_q != ST_IDLE);
-  assign shadow_cfg_o = shadow_q;
+  assign shadow_cfg_o = shadow;
   assign src_run_o    = active;
   assign src_clear_o  = !active;
-  assign fifo_flush_o = (state_q == ST_IDLE) || (state_q == ST_CLEAR);
   assign skip_req_o   = skip_req_q;
   assign release_o    = release_q;
   assign valid_o      = valid_q && !clear_i;
@@ -573,26 +646,70 @@ module bby_align_stream
   else $error("align_stream: block and skip on one cycle");
 
   a_no_strobe_unless_running :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_q |-> $past(state_q == ST_RUN))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_q |-> $past(active))
   else $error("align_stream: strobe outside a run");
 
   a_inflight_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni) skip_i && active |-> inflight_q != '0)
   else $error("align_stream: skip retired that was never issued");
 
-  a_ack_follows_run :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !run_i && (state_q == ST_IDLE) |-> !run_ack_o)
-  else $error("align_stream: acknowledge without run");
+  a_pointer_copies :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (tail_neg_q == -tail_q[ADDR_W-1:0]) && (head_neg_q == -head_q[ADDR_W-1:0])
+      && (empty_q == (tail_q == head_q)))
+  else $error("align_stream: negated pointer copy differs from its pointer");
+
+  // Debt, gap and flush invariants
+  a_debt_waits_on_empty :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !flushing_q && (debt_q != '0) |-> fill == '0)
+  else $error("align_stream: samples left in the buffer while debt is owed");
+
+  a_gap_without_debt :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (gap_q != '0) |-> (debt_q == '0) && !flushing_q)
+  else $error("align_stream: gap with debt or during a flush");
+
+  a_found_in_buffer :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      flushing_q && found_q |-> ((found_ptr_q - head_q) < fill)
+      && entry_mark_q[found_ptr_q[ADDR_W-1:0]] && (found_fill_q == tail_q - found_ptr_q))
+  else $error("align_stream: flush found a mark outside the buffer");
+
+  a_prepared_pay :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (!found_q || (found_pay_q == found_fill_q + PTR_W'(interp)))
+      && (!mark_pending_q || (mark_pay_q == interp - ratio_t'(mark_distance_q))))
+  else $error("align_stream: prepared skip payment out of step");
+
+  a_payment_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (skip_payable < PAY_W'(1 << (PAY_W - 1))) && (PAY_W'(write_avail) < PAY_W'(1 << (PAY_W - 1))))
+  else $error("align_stream: payment too large for the short compare");
+
+  a_search_end_reached :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      flushing_q && !found_q |-> (search_end_q - head_q) <= fill)
+  else $error("align_stream: flush would drop past the tail");
+
+  a_sent_owes_nothing :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) sent |-> debt_now == '0 && !seeking)
+  else $error("align_stream: sample sent while samples are owed");
 
   // Frame pulses, guards and saturation
   c_last_guard_zero :
   cover property (@(posedge clk_i) disable iff (!rst_ni) valid_q && event_q.last_guard);
-  c_early_pulse :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) window_start && early);
-  c_late_pulse :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) window_start && late);
   c_saturated_sample :
   cover property (@(posedge clk_i) disable iff (!rst_ni) valid_q && event_q.saturated);
+
+  // Flush endings and skips past the debt
+  c_found_mark_held :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      flushing_q && found_q && write && !restart);
+  c_found_mark_with_skip :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) settle && skip);
+  c_skip_past_debt :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) skip && !seeking && (excess != '0));
 `endif
 
 endmodule

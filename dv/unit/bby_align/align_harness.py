@@ -15,7 +15,6 @@ SAMPLE_W = 16
 RATIO_W = 4
 OBUF_DEPTH = 32
 D_ALIGN = 64
-SRC_LATENCY = 5
 CPS = {0: 4, 1: 8, 2: 16}
 CFG_FIELDS = ("rate", 2), ("packing", 2), ("interp", 4), ("decim", 4), ("coef_set", 3), \
     ("delay_drop", 6), ("early", 24), ("late", 24), ("ta", 24), ("arm", 16), ("gain", 18)
@@ -147,6 +146,7 @@ class AlignBench:
         self.release_total = {s: 0 for s in range(NUM_STREAMS)}
         self.driven = {}
         self.handles = {}
+        self.src_latency = None
 
     def drive(self, name, value):
         """Write an input only when it changes, handle writes dominate the run time."""
@@ -186,6 +186,7 @@ class AlignBench:
         self.driven = {"pkt_in_reset_i": 0, "frame_pulse_i": 0, "stream_cfg_i": 0, "run_i": 0,
                        "block_valid_i": 0, "block_i": 0, "skip_done_i": 0}
         self.cycle = self.read("cycle_o")
+        self.src_latency = self.read("src_latency_o")
 
     def add_stream(self, source):
         self.streams[source.index] = source
@@ -285,7 +286,7 @@ class AlignBench:
             self.round_robin = (grant + 1) % NUM_STREAMS
             i_sums, q_sums = src.block_sums(src.block)
             word = pack_block(grant, src.interp, src.tagged(src.block), i_sums, q_sums)
-            self.pipe.append((self.cycle + SRC_LATENCY, word))
+            self.pipe.append((self.cycle + self.src_latency, word))
             src.outstanding += src.interp
             src.block += 1
             src.granted += 1

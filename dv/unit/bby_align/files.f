@@ -2,6 +2,7 @@
 ../../../rtl/bby_sync_bit.sv
 ../../../rtl/bby_sync_reset.sv
 ../../../rtl/bby_timebase.sv
+../../../rtl/bby_align_cadence.sv
 ../../../rtl/bby_align_gain.sv
 ../../../rtl/bby_align_stream.sv
 ../../../rtl/bby_align.sv

@@ -25,8 +25,12 @@ module tb_align
     output logic    [           NUM_STREAMS*SAMPLE_W-1:0] duc_q_o,
     output logic    [       NUM_STREAMS*RADIO_EVENTS-1:0] event_o,
     output time_t                                         cycle_o,
-    output frame_t                                        frame_o
+    output frame_t                                        frame_o,
+    output logic    [                                7:0] src_latency_o
 );
+
+  // The resampler stand-in holds each block this long after its grant
+  assign src_latency_o = 8'(SRC_LATENCY);
 
   logic frame_start;
   period_t period;
