@@ -6,7 +6,8 @@
 // passed, with at most one decide per stream in flight. Releases and zero runs
 // go to unpack as run commands and discarded chains go back to the cell
 // manager. Clearing ENABLE walks the stream through draining, flushing and the
-// radio stop before it shows stopped again.
+// radio stop before it shows stopped again. Configuration, enables, epoch and
+// radio time are registered where they enter.
 
 // verilator lint_off SYNCASYNCNET
 // The reset also disables the assertions, which looks synchronous to lint.
@@ -50,6 +51,10 @@ module bby_playout
   localparam int unsigned RETURN_PTR_W = $clog2(RETURN_DEPTH);
   localparam int unsigned RETURN_COUNT_W = RETURN_PTR_W + 1;
   localparam int unsigned RUN_W = $clog2(ZERO_RUN_MAX) + 1;
+  localparam int unsigned GATE_OFFSET_W = TA_W + 2;
+  localparam int unsigned LOW_W = TIME_W / 2;
+  localparam int unsigned HIGH_W = TIME_W - LOW_W;
+  localparam int unsigned INDEX_HALF_W = INDEX_W / 2;
 
   typedef enum logic [2:0] {
     STATE_STOPPED    = 3'd0,
@@ -66,17 +71,18 @@ module bby_playout
     logic [INDEX_W-1:0] remaining;
   } gate_side_t;
 
-  function automatic logic [STREAM_W:0] round_robin(logic [NUM_STREAMS-1:0] request, stream_t last);
-    logic    [STREAM_W:0] result;
-    stream_t              candidate;
-    result = '0;
-    for (int step = NUM_STREAMS; step >= 1; step--) begin
-      candidate = stream_t'(last + stream_t'(step));
-      if (request[candidate]) begin
-        result = {1'b1, candidate};
-      end
-    end
-    return result;
+  typedef logic signed [GATE_OFFSET_W-1:0] gate_offset_t;
+
+  // Index sum as two 12-bit halves with the high half picked by the low
+  // carry. A 24-bit ripple carry takes most of a cycle at the slow corner.
+  function automatic index_t add_select(index_t a, index_t b, logic carry_in);
+    logic [INDEX_HALF_W:0] low;
+    logic [INDEX_W-INDEX_HALF_W-1:0] high;
+    logic [INDEX_W-INDEX_HALF_W-1:0] high_carry;
+    low = {1'b0, a[INDEX_HALF_W-1:0]} + {1'b0, b[INDEX_HALF_W-1:0]} + (INDEX_HALF_W + 1)'(carry_in);
+    high = a[INDEX_W-1:INDEX_HALF_W] + b[INDEX_W-1:INDEX_HALF_W];
+    high_carry = a[INDEX_W-1:INDEX_HALF_W] + b[INDEX_W-1:INDEX_HALF_W] + 1'b1;
+    return {low[INDEX_HALF_W] ? high_carry : high, low[INDEX_HALF_W-1:0]};
   endfunction
 
   stream_state_e [NUM_STREAMS-1:0] state_d, state_q;
@@ -86,12 +92,57 @@ module bby_playout
   logic [NUM_STREAMS-1:0] pending_d, pending_q;
   logic [NUM_STREAMS-1:0] pending_stopping_d, pending_stopping_q;
   logic [NUM_STREAMS-1:0][RUN_W-1:0] pending_count_d, pending_count_q;
-  index_t [NUM_STREAMS-1:0] frame_length;
-  logic   [NUM_STREAMS-1:0] flush_done;
+  logic [NUM_STREAMS-1:0] flush_done;
 
-  // Samples per frame
-  for (genvar s = 0; s < NUM_STREAMS; s++) begin : g_frame_length
-    assign frame_length[s] = index_t'(epoch_i.period >> rate_shift(stream_cfg_i[s].rate));
+  // Border registers
+  rate_e [NUM_STREAMS-1:0] rate_q;
+  frame_t [NUM_STREAMS-1:0] arm_frame_q;
+  logic [NUM_STREAMS-1:0][TA_W-1:0] timing_advance_q;
+  logic [NUM_STREAMS-1:0][LIMIT_W-1:0] late_limit_q;
+  logic [NUM_STREAMS-1:0] enable_q;
+  epoch_t epoch_q;
+  time_t time_now_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rate_q           <= {NUM_STREAMS{RATE_122M88}};
+      arm_frame_q      <= '0;
+      timing_advance_q <= '0;
+      late_limit_q     <= '0;
+      enable_q         <= '0;
+      epoch_q          <= '0;
+      time_now_q       <= '0;
+    end else begin
+      for (int s = 0; s < NUM_STREAMS; s++) begin
+        rate_q[s]           <= stream_cfg_i[s].rate;
+        arm_frame_q[s]      <= stream_cfg_i[s].arm_frame;
+        timing_advance_q[s] <= stream_cfg_i[s].timing_advance;
+        late_limit_q[s]     <= stream_cfg_i[s].late_limit;
+      end
+      enable_q   <= stream_enable_i;
+      epoch_q    <= epoch_i;
+      time_now_q <= time_now_i;
+    end
+  end
+
+  // Gate offset and samples per frame of each stream
+  //
+  // The gate of a position is its air time plus TA - late limit + G, and we
+  // hand that whole offset to the air-time pipeline.
+  gate_offset_t [NUM_STREAMS-1:0] gate_offset_q;
+  index_t [NUM_STREAMS-1:0] frame_length_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gate_offset_q  <= '0;
+      frame_length_q <= '0;
+    end else begin
+      for (int s = 0; s < NUM_STREAMS; s++) begin
+        gate_offset_q[s] <= GATE_OFFSET_W'(timing_advance_q[s]) - GATE_OFFSET_W'(late_limit_q[s])
+            + GATE_OFFSET_W'(ZERO_FILL_GUARD);
+        frame_length_q[s] <= index_t'(epoch_i.period >> rate_shift(rate_q[s]));
+      end
+    end
   end
 
   // Return queue
@@ -126,6 +177,20 @@ module bby_playout
   assign issue_stream = issue_pick[STREAM_W-1:0];
   assign issue_flush  = issue_fire && state_q[issue_stream] == STATE_FLUSHING;
 
+  // A flush decide skips the gate and waits one cycle to be queued
+  logic flush_q;
+  stream_t flush_stream_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flush_q        <= 1'b0;
+      flush_stream_q <= '0;
+    end else begin
+      flush_q        <= issue_flush;
+      flush_stream_q <= issue_stream;
+    end
+  end
+
   logic gate_issue_q;
   stream_t gate_stream_q;
   frame_t gate_frame_q;
@@ -149,107 +214,128 @@ module bby_playout
     end
   end
 
-  // Gate: air time
-  rate_e gate_rate;
-  gate_side_t side_in;
-  gate_side_t [AIRTIME_LATENCY-1:0] side_q;
-  time_t [AIRTIME_LATENCY-1:0] offset_q;
-  logic air_valid;
-  time_t air_time;
-
-  assign gate_rate = stream_cfg_i[gate_stream_q].rate;
-  assign side_in.stream = gate_stream_q;
-  assign side_in.rate = gate_rate;
-  assign side_in.remaining = frame_length[gate_stream_q] - gate_index_q;
-
-  bby_airtime u_airtime (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .valid_i         (gate_issue_q),
-      .frame_i         (gate_frame_q),
-      .index_i         (gate_index_q),
-      .rate_i          (gate_rate),
-      .timing_advance_i(stream_cfg_i[gate_stream_q].timing_advance),
-      .epoch_i         (epoch_i),
-      .valid_o         (air_valid),
-      .air_time_o      (air_time)
-  );
+  // Samples left in the cursor's frame, a cycle behind the cursor. A stream
+  // is issued no earlier than the cycle its cursor moves, so the gate stage
+  // one cycle later already sees the new value.
+  index_t [NUM_STREAMS-1:0] remaining_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      side_q   <= '0;
-      offset_q <= '0;
+      remaining_q <= '0;
     end else begin
-      side_q <= {side_q[AIRTIME_LATENCY-2:0], side_in};
-      offset_q <= {
-        offset_q[AIRTIME_LATENCY-2:0],
-        time_t'(ZERO_FILL_GUARD) - time_t'(stream_cfg_i[gate_stream_q].late_limit)
-      };
-    end
-  end
-
-  // Gate: threshold
-  logic threshold_valid_q;
-  gate_side_t threshold_side_q;
-  time_t threshold_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      threshold_valid_q <= 1'b0;
-      threshold_side_q  <= '0;
-      threshold_q       <= '0;
-    end else begin
-      threshold_valid_q <= air_valid;
-      if (air_valid) begin
-        threshold_side_q <= side_q[AIRTIME_LATENCY-1];
-        threshold_q      <= air_time + offset_q[AIRTIME_LATENCY-1];
+      for (int s = 0; s < NUM_STREAMS; s++) begin
+        remaining_q[s] <= add_select(frame_length_q[s], ~cursor_index_q[s], 1'b1);
       end
     end
   end
 
-  // Gate: distance to now
-  logic distance_valid_q;
-  gate_side_t distance_side_q;
-  time_t distance_q;
+  // Gate: air time shifted to the gate
+  gate_side_t side_in;
+  gate_side_t [AIRTIME_LATENCY-1:0] side_q;
+  logic air_valid;
+  time_t gate_time;
+
+  assign side_in.stream = gate_stream_q;
+  assign side_in.rate = rate_q[gate_stream_q];
+  assign side_in.remaining = remaining_q[gate_stream_q];
+
+  bby_airtime #(
+      .OFFSET_W(GATE_OFFSET_W)
+  ) u_airtime (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .valid_i   (gate_issue_q),
+      .frame_i   (gate_frame_q),
+      .index_i   (gate_index_q),
+      .rate_i    (rate_q[gate_stream_q]),
+      .offset_i  (gate_offset_q[gate_stream_q]),
+      .epoch_i   (epoch_q),
+      .valid_o   (air_valid),
+      .air_time_o(gate_time)
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      distance_valid_q <= 1'b0;
-      distance_side_q  <= '0;
-      distance_q       <= '0;
+      side_q <= '0;
     end else begin
-      distance_valid_q <= threshold_valid_q;
-      if (threshold_valid_q) begin
-        distance_side_q <= threshold_side_q;
-        distance_q      <= time_now_i - threshold_q;
+      side_q <= {side_q[AIRTIME_LATENCY-2:0], side_in};
+    end
+  end
+
+  // Gate: distance to now, low half first
+  logic distance_low_valid_q;
+  gate_side_t distance_low_side_q;
+  logic [LOW_W:0] distance_low_q;
+  logic [HIGH_W-1:0] now_high_q;
+  logic [HIGH_W-1:0] gate_high_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      distance_low_valid_q <= 1'b0;
+      distance_low_side_q  <= '0;
+      distance_low_q       <= '0;
+      now_high_q           <= '0;
+      gate_high_q          <= '0;
+    end else begin
+      distance_low_valid_q <= air_valid;
+      if (air_valid) begin
+        distance_low_side_q <= side_q[AIRTIME_LATENCY-1];
+        distance_low_q      <= {1'b0, time_now_q[LOW_W-1:0]} - {1'b0, gate_time[LOW_W-1:0]};
+        now_high_q          <= time_now_q[TIME_W-1:LOW_W];
+        gate_high_q         <= gate_time[TIME_W-1:LOW_W];
+      end
+    end
+  end
+
+  // Gate: high half, and the run that time allows from the low half
+  logic distance_valid_q;
+  stream_t distance_stream_q;
+  logic [HIGH_W-1:0] distance_high_q;
+  logic [RUN_W-1:0] run_low_q;
+  logic [RUN_W-1:0] remaining_clip_q;
+  logic [LOW_W-1:0] samples_low;
+
+  assign samples_low = distance_low_q[LOW_W-1:0] >> rate_shift(distance_low_side_q.rate);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      distance_valid_q  <= 1'b0;
+      distance_stream_q <= '0;
+      distance_high_q   <= '0;
+      run_low_q         <= '0;
+      remaining_clip_q  <= '0;
+    end else begin
+      distance_valid_q <= distance_low_valid_q;
+      if (distance_low_valid_q) begin
+        distance_stream_q <= distance_low_side_q.stream;
+        distance_high_q   <= now_high_q - gate_high_q - HIGH_W'(distance_low_q[LOW_W]);
+        if (samples_low >= LOW_W'(ZERO_RUN_MAX - 1)) begin
+          run_low_q <= RUN_W'(ZERO_RUN_MAX);
+        end else begin
+          run_low_q <= RUN_W'(samples_low) + RUN_W'(1);
+        end
+        if (distance_low_side_q.remaining > INDEX_W'(ZERO_RUN_MAX)) begin
+          remaining_clip_q <= RUN_W'(ZERO_RUN_MAX);
+        end else begin
+          remaining_clip_q <= RUN_W'(distance_low_side_q.remaining);
+        end
       end
     end
   end
 
   // Gate: ready count
-  time_t distance_samples;
   logic gate_open;
   logic gate_reject;
   logic [RUN_W-1:0] run_by_time;
   logic [RUN_W-1:0] ready_count;
 
-  assign distance_samples = distance_q >> rate_shift(distance_side_q.rate);
-  assign gate_open = !distance_q[TIME_W-1];
+  assign gate_open = !distance_high_q[HIGH_W-1];
   assign gate_reject = distance_valid_q && !(gate_open &&
-      state_q[distance_side_q.stream] == STATE_RUNNING);
+      state_q[distance_stream_q] == STATE_RUNNING);
 
-  always_comb begin
-    if (distance_samples >= time_t'(ZERO_RUN_MAX) - time_t'(1)) begin
-      run_by_time = RUN_W'(ZERO_RUN_MAX);
-    end else begin
-      run_by_time = RUN_W'(distance_samples) + RUN_W'(1);
-    end
-    if (distance_side_q.remaining < INDEX_W'(run_by_time)) begin
-      ready_count = RUN_W'(distance_side_q.remaining);
-    end else begin
-      ready_count = run_by_time;
-    end
-  end
+  // A distance of 2^20 cycles or more is past any run's limit
+  assign run_by_time = distance_high_q != '0 ? RUN_W'(ZERO_RUN_MAX) : run_low_q;
+  assign ready_count = remaining_clip_q < run_by_time ? remaining_clip_q : run_by_time;
 
   // Decide request
   logic [STREAM_W:0] send_pick;
@@ -260,7 +346,9 @@ module bby_playout
   decide_req_t dec_q;
 
   assign send_pick   = round_robin(pending_q, send_last_q);
-  assign send_load   = send_pick[STREAM_W] && (!dec_valid_q || dec_ready_i);
+  // The request register is loaded only when empty, which keeps reorder's
+  // ready out of its enables at the cost of one idle cycle per decide.
+  assign send_load   = send_pick[STREAM_W] && !dec_valid_q;
   assign send_stream = send_pick[STREAM_W-1:0];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -293,14 +381,28 @@ module bby_playout
   decide_rsp_t response_q;
   // verilator lint_on UNUSEDSIGNAL
 
+  index_t response_cursor_q;
+  index_t response_count_q;
+  index_t response_remaining_q;
+  frame_t response_next_frame_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      response_valid_q <= 1'b0;
-      response_q       <= '0;
+      response_valid_q      <= 1'b0;
+      response_q            <= '0;
+      response_cursor_q     <= '0;
+      response_count_q      <= '0;
+      response_remaining_q  <= '0;
+      response_next_frame_q <= '0;
     end else begin
       response_valid_q <= dec_rsp_valid_i;
       if (dec_rsp_valid_i) begin
         response_q <= dec_rsp_i;
+        response_cursor_q <= cursor_index_q[dec_rsp_i.stream];
+        response_count_q <= dec_rsp_i.outcome == DECIDE_RELEASE ? index_t'(dec_rsp_i.body.count) :
+            dec_rsp_i.zero_count;
+        response_remaining_q <= remaining_q[dec_rsp_i.stream];
+        response_next_frame_q <= cursor_frame_q[dec_rsp_i.stream] + frame_t'(1);
       end
     end
   end
@@ -316,19 +418,17 @@ module bby_playout
   logic push_zero;
   logic push_return;
   logic advance;
-  index_t advance_count;
   logic start_of_frame;
 
   assign response_stream = response_q.stream;
   assign response_running = state_q[response_stream] == STATE_RUNNING;
   assign response_flushing = state_q[response_stream] == STATE_FLUSHING;
-  assign start_of_frame = cursor_index_q[response_stream] == '0;
+  assign start_of_frame = response_cursor_q == '0;
   assign push_data = response_valid_q && response_running && response_q.outcome == DECIDE_RELEASE;
   assign push_zero = response_valid_q && response_running && response_q.outcome == DECIDE_ZERO;
   assign push_return = response_valid_q && (response_q.outcome == DECIDE_DISCARD ||
       (response_q.outcome == DECIDE_RELEASE && !response_running));
   assign advance = push_data || push_zero;
-  assign advance_count = push_data ? index_t'(response_q.body.count) : response_q.zero_count;
 
   always_comb begin
     flush_done = '0;
@@ -347,6 +447,8 @@ module bby_playout
   stream_t done_stream_q;
   logic advance_valid_q;
   index_t advance_index_q;
+  logic advance_wrap_q;
+  frame_t advance_frame_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -360,6 +462,8 @@ module bby_playout
       done_stream_q   <= '0;
       advance_valid_q <= 1'b0;
       advance_index_q <= '0;
+      advance_wrap_q  <= 1'b0;
+      advance_frame_q <= '0;
     end else begin
       cmd_valid_q     <= push_data || push_zero;
       zero_valid_q    <= push_zero;
@@ -375,7 +479,11 @@ module bby_playout
         cmd_q.packing        <= response_q.body.packing;
         cmd_q.chain          <= push_zero ? '0 : response_q.body.chain;
         zero_count_q         <= response_q.zero_count;
-        advance_index_q      <= cursor_index_q[response_stream] + advance_count;
+        advance_index_q      <= add_select(response_cursor_q, response_count_q, 1'b0);
+        // A run never passes the frame end, so it reaches it exactly when it
+        // covers all samples left
+        advance_wrap_q       <= response_count_q == response_remaining_q;
+        advance_frame_q      <= response_next_frame_q;
       end
     end
   end
@@ -446,19 +554,19 @@ module bby_playout
     if (issue_fire) begin
       busy_d[issue_stream] = 1'b1;
     end
-    if (issue_flush) begin
-      pending_d[issue_stream]          = 1'b1;
-      pending_stopping_d[issue_stream] = 1'b1;
-      pending_count_d[issue_stream]    = RUN_W'(1);
+    if (flush_q) begin
+      pending_d[flush_stream_q]          = 1'b1;
+      pending_stopping_d[flush_stream_q] = 1'b1;
+      pending_count_d[flush_stream_q]    = RUN_W'(1);
     end
 
     if (distance_valid_q) begin
       if (gate_reject) begin
-        busy_d[distance_side_q.stream] = 1'b0;
+        busy_d[distance_stream_q] = 1'b0;
       end else begin
-        pending_d[distance_side_q.stream]          = 1'b1;
-        pending_stopping_d[distance_side_q.stream] = 1'b0;
-        pending_count_d[distance_side_q.stream]    = ready_count;
+        pending_d[distance_stream_q]          = 1'b1;
+        pending_stopping_d[distance_stream_q] = 1'b0;
+        pending_count_d[distance_stream_q]    = ready_count;
       end
     end
 
@@ -467,8 +575,8 @@ module bby_playout
     end
 
     if (advance_valid_q) begin
-      if (advance_index_q >= frame_length[done_stream_q]) begin
-        cursor_frame_d[done_stream_q] = cursor_frame_q[done_stream_q] + frame_t'(1);
+      if (advance_wrap_q) begin
+        cursor_frame_d[done_stream_q] = advance_frame_q;
         cursor_index_d[done_stream_q] = '0;
       end else begin
         cursor_index_d[done_stream_q] = advance_index_q;
@@ -481,14 +589,14 @@ module bby_playout
     for (int s = 0; s < NUM_STREAMS; s++) begin
       unique case (state_q[s])
         STATE_STOPPED: begin
-          if (stream_enable_i[s]) begin
+          if (enable_q[s]) begin
             state_d[s]        = STATE_RUNNING;
-            cursor_frame_d[s] = stream_cfg_i[s].arm_frame;
+            cursor_frame_d[s] = arm_frame_q[s];
             cursor_index_d[s] = '0;
           end
         end
         STATE_RUNNING: begin
-          if (!stream_enable_i[s]) begin
+          if (!enable_q[s]) begin
             state_d[s] = STATE_DRAINING;
           end
         end
@@ -535,12 +643,28 @@ module bby_playout
   end
 
   // Stream control outputs
+  //
+  // The radio side's run level falls as the stop starts, while the FIFO still
+  // holds samples for every strobe until the clear arrives. It crosses to the
+  // radio clock, so it comes straight from a register.
+  logic [NUM_STREAMS-1:0] radio_run_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      radio_run_q <= '0;
+    end else begin
+      for (int s = 0; s < NUM_STREAMS; s++) begin
+        radio_run_q[s] <= state_d[s] == STATE_RUNNING;
+      end
+    end
+  end
+
+  assign radio_run_o = radio_run_q;
+
   always_comb begin
     for (int s = 0; s < NUM_STREAMS; s++) begin
       stream_active_o[s] = state_q[s] == STATE_RUNNING;
       stream_stopped_o[s] = state_q[s] == STATE_STOPPED;
-      radio_run_o[s]      = state_q[s] == STATE_RUNNING || state_q[s] == STATE_DRAINING ||
-          state_q[s] == STATE_FLUSHING;
       unpack_drop_o[s]    = state_q[s] == STATE_DRAINING || state_q[s] == STATE_FLUSHING ||
           state_q[s] == STATE_RADIO_STOP;
     end
@@ -573,14 +697,20 @@ module bby_playout
     a_stopped_quiet :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         stream_stopped_o[s] |-> !busy_q[s] && !radio_run_o[s] && !unpack_drop_o[s]);
+    a_run_with_state :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        radio_run_o[s] == (state_q[s] == STATE_RUNNING));
     a_cursor_in_frame :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        state_q[s] == STATE_RUNNING |-> cursor_index_q[s] < frame_length[s]);
+        state_q[s] == STATE_RUNNING |-> cursor_index_q[s] < frame_length_q[s]);
   end
 
   a_advance_in_frame :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      advance_valid_q |-> advance_index_q <= frame_length[done_stream_q]);
+      advance_valid_q |-> advance_index_q <= frame_length_q[done_stream_q]);
+  a_advance_wrap :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      advance_valid_q |-> advance_wrap_q == (advance_index_q >= frame_length_q[done_stream_q]));
   a_return_no_overflow :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       return_push |-> return_count_q < RETURN_COUNT_W'(RETURN_DEPTH) || return_pop);
@@ -605,6 +735,83 @@ module bby_playout
       {dec_valid_o, cmd_valid_o, ret_valid_o, zero_valid_o, discard_valid_o}
   ));
 
+  // Decision time
+  //
+  // The interface specification bounds each decision of a stream that is not
+  // held back by max(gate + 64, previous decision + 56) radio cycles. We check
+  // it in packet cycles from the response of the previous decision, or from
+  // the last poll that still found the gate closed. That poll sees radio time
+  // at most nine cycles late, so it came no later than nine radio cycles after
+  // the gate. 56 packet cycles plus six for the counters are 51 radio cycles.
+  // Reorder waits beyond its own timing (a request held more than three
+  // cycles, an answer later than seven) are added, since they are reorder's
+  // to bound.
+  localparam int unsigned NEXT_DECISION_CYCLES = 56;
+  localparam int unsigned GATE_DECISION_CYCLES = 56;
+  localparam int unsigned DEC_HOLD_NOMINAL = 3;
+  localparam int unsigned DEC_ANSWER_NOMINAL = 7;
+
+  int unsigned cycle_q;
+  int unsigned dec_hold_q;
+  int unsigned answer_age_q[NUM_STREAMS];
+  int unsigned extra_q[NUM_STREAMS];
+  int unsigned last_decision_q[NUM_STREAMS];
+  int unsigned last_closed_q[NUM_STREAMS];
+  logic [NUM_STREAMS-1:0] closed_seen_q;
+  logic [NUM_STREAMS-1:0] held_q;
+  logic decision;
+
+  assign decision = response_valid_q && response_running && response_q.outcome != DECIDE_NONE;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cycle_q         <= 0;
+      dec_hold_q      <= 0;
+      answer_age_q    <= '{default: 0};
+      extra_q         <= '{default: 0};
+      last_decision_q <= '{default: 0};
+      last_closed_q   <= '{default: 0};
+      closed_seen_q   <= '0;
+      held_q          <= '0;
+    end else begin
+      cycle_q <= cycle_q + 1;
+      dec_hold_q <= (dec_valid_o && !dec_ready_i) ? dec_hold_q + 1 : 0;
+      for (int s = 0; s < NUM_STREAMS; s++) begin
+        if (outstanding_q[s] != '0 || (dec_valid_o && dec_ready_i && dec_o.stream == stream_t'(s)))
+        begin
+          answer_age_q[s] <= answer_age_q[s] + 1;
+        end else begin
+          answer_age_q[s] <= 0;
+        end
+        if (state_q[s] == STATE_STOPPED || (decision && response_stream == stream_t'(s))) begin
+          extra_q[s]         <= 0;
+          last_decision_q[s] <= cycle_q;
+          closed_seen_q[s]   <= 1'b0;
+          held_q[s]          <= 1'b0;
+        end else begin
+          extra_q[s] <= extra_q[s] + int'(dec_valid_o && !dec_ready_i
+              && dec_hold_q >= DEC_HOLD_NOMINAL) + int'(answer_age_q[s] > DEC_ANSWER_NOMINAL);
+          if (distance_valid_q && gate_reject && distance_stream_q == stream_t'(s)) begin
+            last_closed_q[s] <= cycle_q - 2;
+            closed_seen_q[s] <= 1'b1;
+          end
+          if (state_q[s] == STATE_RUNNING && !busy_q[s] && (!cmd_room_i[s] ||
+              return_reserved_q >= RETURN_COUNT_W'(RETURN_DEPTH))) begin
+            held_q[s] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  a_decided_in_time :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      decision && !held_q[response_stream] |->
+      cycle_q - last_decision_q[response_stream]
+          <= NEXT_DECISION_CYCLES + extra_q[response_stream]
+      || (closed_seen_q[response_stream] && cycle_q - last_closed_q[response_stream]
+          <= GATE_DECISION_CYCLES + extra_q[response_stream]));
+
   // Decide outcomes and the stop sequence
   c_release :
   cover property (@(posedge clk_i) disable iff (!rst_ni) push_data);
@@ -615,6 +822,9 @@ module bby_playout
   c_discard :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
     push_return && response_q.outcome == DECIDE_DISCARD);
+  c_decided_by_gate :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    decision && !held_q[response_stream] && closed_seen_q[response_stream]);
 
   for (genvar s = 0; s < NUM_STREAMS; s++) begin : g_cover
     c_stop_sequence :

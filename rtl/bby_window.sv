@@ -35,6 +35,8 @@ module bby_window
   localparam int unsigned QUEUE_COUNT_W = QUEUE_PTR_W + 1;
   localparam int unsigned BUSY_W = 4;
   localparam int unsigned END_W = INDEX_W + 1;
+  localparam int unsigned LOW_W = TIME_W / 2;
+  localparam int unsigned HIGH_W = TIME_W - LOW_W;
 
   // Descriptor with the facts gathered while its air time is computed
   typedef struct packed {
@@ -45,6 +47,8 @@ module bby_window
     period_t            period;
     time_t              early_bound;
     time_t              late_bound;
+    logic               early_carry;
+    logic               late_carry;
     logic [END_W-1:0]   sample_end;
     logic [INDEX_W-1:0] samples_in_frame;
     logic               misplaced;
@@ -134,27 +138,36 @@ module bby_window
   time_t air_time;
 
   bby_airtime u_airtime (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .valid_i         (t0_valid_q),
-      .frame_i         (t0_desc_q.body.frame),
-      .index_i         (t0_desc_q.body.index),
-      .rate_i          (t0_rate_q),
-      .timing_advance_i(t0_timing_advance_q),
-      .epoch_i         (epoch_i),
-      .valid_o         (air_valid),
-      .air_time_o      (air_time)
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .valid_i   (t0_valid_q),
+      .frame_i   (t0_desc_q.body.frame),
+      .index_i   (t0_desc_q.body.index),
+      .rate_i    (t0_rate_q),
+      .offset_i  ($signed({2'b00, t0_timing_advance_q})),
+      .epoch_i   (epoch_i),
+      .valid_o   (air_valid),
+      .air_time_o(air_time)
   );
 
   // Side pipeline beside the air time unit
-  side_t side_q [AIRTIME_LATENCY:1];
+  side_t side_q[AIRTIME_LATENCY:1];
   side_t side_1;
   side_t side_2;
 
+  // Bounds are added in two halves, low half first
+  logic [LOW_W:0] early_low;
+  logic [LOW_W:0] late_low;
+
+  assign early_low = {1'b0, side_q[1].desc.arrival[LOW_W-1:0]} + {1'b0, side_q[1].early_limit[LOW_W-1:0]};
+  assign late_low = {1'b0, side_q[1].desc.arrival[LOW_W-1:0]} + {1'b0, side_q[1].late_limit[LOW_W-1:0]};
+
   always_comb begin
     side_1 = side_q[1];
-    side_1.early_bound = side_q[1].desc.arrival + time_t'(side_q[1].early_limit);
-    side_1.late_bound = side_q[1].desc.arrival + time_t'(side_q[1].late_limit);
+    side_1.early_bound = {side_q[1].desc.arrival[TIME_W-1:LOW_W], early_low[LOW_W-1:0]};
+    side_1.late_bound = {side_q[1].desc.arrival[TIME_W-1:LOW_W], late_low[LOW_W-1:0]};
+    side_1.early_carry = early_low[LOW_W];
+    side_1.late_carry = late_low[LOW_W];
     side_1.sample_end = END_W'(side_q[1].desc.body.index) + END_W'(side_q[1].desc.body.count);
     side_1.samples_in_frame = INDEX_W'(side_q[1].period >> rate_shift(side_q[1].rate));
   end
@@ -162,6 +175,10 @@ module bby_window
   always_comb begin
     side_2 = side_q[2];
     side_2.misplaced = side_q[2].sample_end > END_W'(side_q[2].samples_in_frame);
+    side_2.early_bound[TIME_W-1:LOW_W] = side_q[2].early_bound[TIME_W-1:LOW_W]
+        + HIGH_W'(side_q[2].early_limit[LIMIT_W-1:LOW_W]) + HIGH_W'(side_q[2].early_carry);
+    side_2.late_bound[TIME_W-1:LOW_W] = side_q[2].late_bound[TIME_W-1:LOW_W]
+        + HIGH_W'(side_q[2].late_limit[LIMIT_W-1:LOW_W]) + HIGH_W'(side_q[2].late_carry);
   end
 
   always_ff @(posedge clk_i) begin
@@ -173,7 +190,42 @@ module bby_window
     end
   end
 
-  // Lead against both limits, as signs of the air time minus each bound
+  // Lead against both limits, as signs of the air time minus each bound.
+  // The subtractions are split in two halves to keep the carry chains short.
+  logic margin_valid_q;
+  stream_t margin_stream_q;
+  seq_t margin_seq_q;
+  msg_body_t margin_body_q;
+  logic margin_misplaced_q;
+  logic [HIGH_W-1:0] air_high_q;
+  logic [HIGH_W-1:0] early_bound_high_q;
+  logic [HIGH_W-1:0] late_bound_high_q;
+  logic [LOW_W:0] early_low_q;
+  logic [LOW_W:0] late_low_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      margin_valid_q <= 1'b0;
+    end else begin
+      margin_valid_q <= air_valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (air_valid) begin
+      margin_stream_q <= side_q[AIRTIME_LATENCY].desc.stream;
+      margin_seq_q <= side_q[AIRTIME_LATENCY].desc.seq;
+      margin_body_q <= side_q[AIRTIME_LATENCY].desc.body;
+      margin_misplaced_q <= side_q[AIRTIME_LATENCY].misplaced;
+      air_high_q <= air_time[TIME_W-1:LOW_W];
+      early_bound_high_q <= side_q[AIRTIME_LATENCY].early_bound[TIME_W-1:LOW_W];
+      late_bound_high_q <= side_q[AIRTIME_LATENCY].late_bound[TIME_W-1:LOW_W];
+      early_low_q <= {1'b0, air_time[LOW_W-1:0]}
+                   - {1'b0, side_q[AIRTIME_LATENCY].early_bound[LOW_W-1:0]};
+      late_low_q <= {1'b0, air_time[LOW_W-1:0]}
+                  - {1'b0, side_q[AIRTIME_LATENCY].late_bound[LOW_W-1:0]};
+    end
+  end
+
   stream_t lead_stream_q;
   seq_t lead_seq_q;
   msg_body_t lead_body_q;
@@ -186,18 +238,22 @@ module bby_window
     if (!rst_ni) begin
       lead_valid_q <= 1'b0;
     end else begin
-      lead_valid_q <= air_valid;
+      lead_valid_q <= margin_valid_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (air_valid) begin
-      lead_stream_q    <= side_q[AIRTIME_LATENCY].desc.stream;
-      lead_seq_q       <= side_q[AIRTIME_LATENCY].desc.seq;
-      lead_body_q      <= side_q[AIRTIME_LATENCY].desc.body;
-      lead_misplaced_q <= side_q[AIRTIME_LATENCY].misplaced;
-      early_margin_q   <= air_time - side_q[AIRTIME_LATENCY].early_bound;
-      late_margin_q    <= air_time - side_q[AIRTIME_LATENCY].late_bound;
+    if (margin_valid_q) begin
+      lead_stream_q <= margin_stream_q;
+      lead_seq_q <= margin_seq_q;
+      lead_body_q <= margin_body_q;
+      lead_misplaced_q <= margin_misplaced_q;
+      early_margin_q <= {
+        air_high_q - early_bound_high_q - HIGH_W'(early_low_q[LOW_W]), early_low_q[LOW_W-1:0]
+      };
+      late_margin_q <= {
+        air_high_q - late_bound_high_q - HIGH_W'(late_low_q[LOW_W]), late_low_q[LOW_W-1:0]
+      };
     end
   end
 
@@ -263,15 +319,29 @@ module bby_window
   end
 
   // Inserts, with room kept for every response
+  //
+  // An accepted insert leaves the queue a cycle later, so reorder's ready
+  // never reaches the queue pointers. Inserts go at most every other cycle.
+  // The pending count takes an insert in that later cycle as well, which is
+  // safe because no insert can be offered while it lags.
   logic [QUEUE_COUNT_W-1:0] pending_q;
   logic ins_fire;
+  logic insert_sent_q;
 
-  assign ins_valid_o = (queue_count_q != '0) && queue_head.on_time
+  assign ins_valid_o = (queue_count_q != '0) && queue_head.on_time && !insert_sent_q
                      && (pending_q < QUEUE_COUNT_W'(QUEUE_DEPTH));
   assign ins_o.stream = queue_head.stream;
   assign ins_o.seq = queue_head.seq;
   assign ins_o.body = queue_head.body;
   assign ins_fire = ins_valid_o && ins_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      insert_sent_q <= 1'b0;
+    end else begin
+      insert_sent_q <= ins_fire;
+    end
+  end
 
   // Insert responses
   insert_rsp_t response_q[QUEUE_DEPTH];
@@ -298,7 +368,7 @@ module bby_window
       end
       response_count_q <= response_count_q + QUEUE_COUNT_W'(ins_rsp_valid_i)
                         - QUEUE_COUNT_W'(response_pop);
-      pending_q <= pending_q + QUEUE_COUNT_W'(ins_fire) - QUEUE_COUNT_W'(response_pop);
+      pending_q <= pending_q + QUEUE_COUNT_W'(insert_sent_q) - QUEUE_COUNT_W'(response_pop);
     end
   end
 
@@ -343,7 +413,7 @@ module bby_window
 
   assign emit = (response_ready || timed_ready) && (ret_free || !emit_return);
   assign response_pop = emit && response_ready;
-  assign queue_pop = ins_fire || (emit && !response_ready);
+  assign queue_pop = insert_sent_q || (emit && !response_ready);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -422,6 +492,10 @@ module bby_window
   a_response_expected :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     ins_rsp_valid_i |-> pending_q > response_count_q);
+
+  a_one_pop :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !(insert_sent_q && emit && !response_ready));
 
   a_response_queue_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -15,6 +15,12 @@ RUN_DATA = 0
 RUN_ZERO = 1
 GATE_LAG_CYCLES = 16
 WATCHDOG_CYCLES = 3000
+# Decision time bounds of the interface specification (Playout, Decision time)
+DECISION_GATE_BOUND = 64
+DECISION_NEXT_BOUND = 56
+# A response driven now shows at playout's outputs two packet cycles later,
+# less than two radio cycles
+DECISION_OUTPUT_DELAY = 2
 
 
 class StreamPlan:
@@ -40,6 +46,7 @@ class StreamPlan:
         self.saw_none = False
         self.stopped_cycles = 0
         self.filled = 0
+        self.last_decision = None
 
     def plan_frame(self, cells):
         """Messages for the next frame: gaps, overlaps and late arrivals on the way."""
@@ -88,6 +95,7 @@ class Bench:
         self.period = period
         self.ratio = ratio
         self.time = start_time
+        self.time_exact = float(start_time)
         self.time_history = []
         self.epoch0 = start_time - 10
         self.frame0 = start_frame
@@ -95,6 +103,7 @@ class Bench:
         self.plans = [None] * NUM_STREAMS
         self.enable = [0] * NUM_STREAMS
         self.enable_driven = [0] * NUM_STREAMS
+        self.enable_seen = [0] * NUM_STREAMS
         self.cfg_words = [STREAM_CFG.pack(rate=0, gain=0x20000)] * NUM_STREAMS
         self.responses = []
         self.expected_cmds = []
@@ -111,6 +120,9 @@ class Bench:
         self.last_progress = 0
         self.dec_ready_rate = 0.8
         self.ret_ready_rate = 0.7
+        self.rsp_latency = None
+        self.check_decision_time = False
+        self.decision_checks = 0
         self.decides = 0
         self.releases = 0
         self.discards = 0
@@ -137,6 +149,7 @@ class Bench:
                           drop_rate, late_rate)
         for _ in range(2):
             plan.plan_frame(self.cells)
+        plan.last_decision = self.time
         self.plans[stream] = plan
         self.cfg_words[stream] = STREAM_CFG.pack(rate=rate, packing=plan.packing, late=late,
                                                  ta=ta, arm=arm, gain=0x20000)
@@ -155,6 +168,8 @@ class Bench:
             cfg = (cfg << STREAM_CFG.width) | self.cfg_words[stream]
         self.dut.stream_cfg_i.value = cfg
         self.dut.stream_enable_i.value = sum(bit << s for s, bit in enumerate(self.enable))
+        # Enables pass a border register before playout acts on them
+        self.enable_seen = self.enable_driven
         self.enable_driven = list(self.enable)
         frame, epoch = self.frame_now()
         self.dut.epoch_i.value = EPOCH.pack(frame=frame, epoch=epoch & TIME_MASK,
@@ -273,7 +288,8 @@ class Bench:
         self.time_history.append(self.time)
         if len(self.time_history) > 4096:
             self.time_history = self.time_history[-2048:]
-        self.time = int(self.time + self.ratio)
+        self.time_exact += self.ratio
+        self.time = int(self.time_exact)
         self.drive_static()
 
     def accept_decide(self, request):
@@ -312,7 +328,7 @@ class Bench:
         body = message.body() if message is not None else 0
         word = DECIDE_RSP.pack(stream=stream, outcome=outcome, zero_count=zero_count, body=body,
                                empty=int(not plan.reorder.messages))
-        latency = self.rng.randrange(2, 12)
+        latency = self.rsp_latency if self.rsp_latency is not None else self.rng.randrange(2, 12)
         due = max(self.cycle + latency, self.responses[-1][0] if self.responses else 0)
         self.responses.append((due, stream, word))
 
@@ -320,12 +336,15 @@ class Bench:
         """Expected playout outputs from one response, as the contract gives them."""
         plan = self.plans[stream]
         plan.outstanding = 0
-        running = plan.running and self.enable[stream]
+        # Playout judges the response against the enable registered a cycle ago
+        running = plan.running and self.enable_driven[stream]
         outcome = response["outcome"]
         body = BODY.unpack(response["body"])
         frame, index = plan.cursor
         sof = int(index == 0)
         advance = 0
+        if self.check_decision_time and running and outcome != DECIDE_NONE:
+            self.check_decision(stream, plan.timing.gate(frame, index))
         if outcome == DECIDE_RELEASE and running:
             self.expected_cmds.append((stream, RUN_DATA, sof, body["count"], body["packing"],
                                        body["chain"]))
@@ -354,6 +373,17 @@ class Bench:
             plan.cursor = (frame, index)
         self.last_progress = self.cycle
 
+    def check_decision(self, stream, gate):
+        """A stream that nothing holds back decides within the specification's bound."""
+        plan = self.plans[stream]
+        decided = self.time + DECISION_OUTPUT_DELAY
+        self.check(decided >= gate, f"stream {stream} decided at {decided}, before its gate {gate}")
+        bound = max(gate + DECISION_GATE_BOUND, plan.last_decision + DECISION_NEXT_BOUND)
+        self.check(decided <= bound, f"stream {stream} decided at {decided}, gate {gate}, "
+                   f"previous decision {plan.last_decision}")
+        plan.last_decision = decided
+        self.decision_checks += 1
+
     def observe_command(self, stream, command):
         self.check(self.expected_cmds, f"unexpected run command for stream {stream}")
         expected = self.expected_cmds.pop(0)
@@ -370,18 +400,17 @@ class Bench:
             if plan is None:
                 self.check(is_stopped, f"stream {stream} not stopped")
                 continue
-            if plan.running and not self.enable_driven[stream]:
+            if plan.running and not self.enable_seen[stream]:
                 plan.running = False
                 plan.stopping = True
-            elif (not plan.running and not plan.stopping and self.enable_driven[stream] and
+            elif (not plan.running and not plan.stopping and self.enable_seen[stream] and
                   not is_stopped):
                 plan.running = True
             self.check((active >> stream & 1) == int(plan.running),
                        f"stream {stream} active flag")
             if plan.stopping:
                 self.check(drop >> stream & 1 or is_stopped, f"stream {stream} drop released early")
-                if radio_run >> stream & 1 == 0 and not is_stopped:
-                    self.check(plan.saw_none, f"stream {stream} radio_run fell before DECIDE_NONE")
+                self.check(radio_run >> stream & 1 == 0, f"stream {stream} radio_run held in the stop")
                 if is_stopped:
                     self.check(plan.saw_none and self.radio_ack[stream] == 0 and
                                not self.unpack_queue[stream] and not plan.reorder.messages,
@@ -486,6 +515,27 @@ async def eight_streams_random(dut):
 
 
 @cocotb.test()
+async def decision_time(dut):
+    """Eight streams that unpack, reorder and the cell manager never hold back, at the real clock ratio."""
+    bench = await start(dut, 66, period=4096, ratio=491.52 / 600)
+    bench.dec_ready_rate = 1.0
+    bench.ret_ready_rate = 1.0
+    bench.rsp_latency = 7
+    bench.check_decision_time = True
+    for stream in range(NUM_STREAMS):
+        bench.unpack_rate[stream] = 1.0
+        bench.enable_stream(stream, bench.rng.randrange(3), late=bench.rng.randrange(2048, 6000),
+                            ta=bench.rng.randrange(0, 3000))
+    await run_cycles(bench, 30000)
+    check_no_lag(bench)
+    dut._log.info("%d decisions checked against the bound, %d releases, %d zero runs, %d discards",
+                  bench.decision_checks, bench.releases, bench.zero_runs, bench.discards)
+    bench.check(bench.decision_checks > 1000 and bench.releases > 100 and bench.zero_runs > 100,
+                "too few decisions to mean anything")
+    await drain(bench)
+
+
+@cocotb.test()
 async def wraps(dut):
     """Frame number and 40-bit time both wrap while streams run."""
     start_time = (1 << 40) - 8_000
@@ -563,7 +613,8 @@ async def arbitration_order(dut):
         await run_cycles(bench, 300)
         served.clear()
         bench.dec_ready_rate = 1.0
-        await run_cycles(bench, 12)
+        # Eight held decides leave at most one every two cycles
+        await run_cycles(bench, 20)
 
         # A stream that starts waiting late is served on the next round, so
         # the sweep ends where the order wraps past the first one served
