@@ -5,7 +5,7 @@ BUILD ?= $(ROOT)/build/formal
 PYTHON ?= python3
 SEED ?= 1
 
-PROOFS := cellmgr_free cdc_fifo reorder
+PROOFS := cellmgr_free cdc_fifo reorder csr_counter
 TASKS := prove cover
 RUNS := $(foreach proof,$(PROOFS),$(foreach task,$(TASKS),$(proof)_$(task)))
 
@@ -38,6 +38,9 @@ sim:
 	cd $(ROOT) && $(PYTHON) dv/run_test.py --top bby_reorder_formal \
 	  --filelist formal/sim/reorder.f --module test_reorder_formal \
 	  --pythonpath formal/sim --build $(BUILD)/sim/reorder --seed $(SEED)
+	cd $(ROOT) && $(PYTHON) dv/run_test.py --top bby_csr_counters_formal \
+	  --filelist formal/sim/csr_counter.f --module test_csr_counter_formal \
+	  --pythonpath formal/sim --build $(BUILD)/sim/csr_counter --seed $(SEED)
 
 clean:
 	rm -rf $(BUILD)

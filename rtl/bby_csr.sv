@@ -73,6 +73,7 @@ module bby_csr
   localparam int unsigned STREAM_COUNTERS = 12;
   localparam int unsigned IRQ_W = 6;
   localparam int unsigned HIGH_WORD_W = COUNTER_W - 32;
+  localparam int unsigned TOD_HIGH_W = TOD_SEC_W - 32;
 
   // Global register word index
   localparam int unsigned REG_ID = 0;
@@ -88,14 +89,6 @@ module bby_csr
   localparam int unsigned REG_IRQ_STATUS = 10;
   localparam int unsigned REG_IRQ_ENABLE = 11;
   localparam int unsigned REG_STREAM_STOPPED = 12;
-
-  // Interrupt bits
-  localparam int unsigned IRQ_RADIO_RESET = 0;
-  localparam int unsigned IRQ_ALIGN_ERROR = 1;
-  localparam int unsigned IRQ_ARM_MISSED = 2;
-  localparam int unsigned IRQ_NO_CELL = 3;
-  localparam int unsigned IRQ_SATURATION = 4;
-  localparam int unsigned IRQ_LAST_GUARD = 5;
 
   typedef enum logic [2:0] {
     REGION_NONE,
@@ -174,16 +167,15 @@ module bby_csr
   period_t period_q;
   frame_t frame_load_q;
   eaxc_entry_t [NUM_PORTS-1:0][EAXC_TABLE_ENTRIES-1:0] eaxc_q;
-  logic [IRQ_W-1:0] irq_status_q;
-  logic [IRQ_W-1:0] irq_enable_q;
+  logic [IRQ_W-1:0] irq_status;
+  logic [IRQ_W-1:0] irq_enable;
   logic period_request_q;
   logic load_request_q;
   logic update_sent_q;
   logic high_water_clear_q;
-  logic irq_q;
-  logic [HIGH_WORD_W-1:0] latch_q;
-  logic [12:0] latch_tag_q;
-  logic latch_valid_q;
+  logic [TOD_HIGH_W-1:0] tod_high_q;
+  logic [TOD_NSEC_W-1:0] tod_nsec_q;
+  logic tod_high_valid_q;
   logic update_active;
 
   // Stream control
@@ -271,9 +263,14 @@ module bby_csr
   end
 
   // Decode and first read selection
+  logic [TOD_HIGH_W-1:0] tod_high_word;
+  logic [TOD_NSEC_W-1:0] tod_nsec_word;
   logic [31:0] global_word;
   logic [31:0] global_word_q;
   eaxc_entry_t eaxc_pick_q;
+
+  assign tod_high_word = tod_high_valid_q ? tod_high_q : tod_sec_i[TOD_SEC_W-1:32];
+  assign tod_nsec_word = tod_high_valid_q ? tod_nsec_q : tod_nsec_i;
 
   always_comb begin
     case (global_index)
@@ -282,13 +279,13 @@ module bby_csr
       4'(REG_FRAME_LOAD):     global_word = 32'(frame_load_q);
       4'(REG_FRAME_NOW):      global_word = 32'(epoch_i.frame);
       4'(REG_TOD_SEC_LO):     global_word = tod_sec_i[31:0];
-      4'(REG_TOD_SEC_HI):     global_word = 32'(tod_sec_i[TOD_SEC_W-1:32]);
-      4'(REG_TOD_NSEC):       global_word = tod_nsec_i;
+      4'(REG_TOD_SEC_HI):     global_word = 32'(tod_high_word);
+      4'(REG_TOD_NSEC):       global_word = 32'(tod_nsec_word);
       4'(REG_STATUS):         global_word = {30'b0, update_active, busy};
       4'(REG_FREE_CELLS):     global_word = 32'(free_count_i);
       4'(REG_HIGH_WATER):     global_word = 32'(high_water_i);
-      4'(REG_IRQ_STATUS):     global_word = 32'(irq_status_q);
-      4'(REG_IRQ_ENABLE):     global_word = 32'(irq_enable_q);
+      4'(REG_IRQ_STATUS):     global_word = 32'(irq_status);
+      4'(REG_IRQ_ENABLE):     global_word = 32'(irq_enable);
       4'(REG_STREAM_STOPPED): global_word = 32'(stopped);
       default:                global_word = '0;
     endcase
@@ -303,6 +300,23 @@ module bby_csr
       region_q      <= decode_region(addr_q);
       global_word_q <= global_word;
       eaxc_pick_q   <= eaxc_q[eaxc_port][eaxc_index];
+    end
+  end
+
+  // ToD latch, taken in the cycle that samples the low word
+  logic tod_low_read;
+
+  assign tod_low_read = (state_q == APB_DECODE) && !write_q && (addr_q == 16'(4 * REG_TOD_SEC_LO));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tod_high_q       <= '0;
+      tod_nsec_q       <= '0;
+      tod_high_valid_q <= 1'b0;
+    end else if (tod_low_read) begin
+      tod_high_q       <= tod_sec_i[TOD_SEC_W-1:32];
+      tod_nsec_q       <= tod_nsec_i;
+      tod_high_valid_q <= 1'b1;
     end
   end
 
@@ -350,7 +364,8 @@ module bby_csr
   logic write_global;
   logic read_counter_low;
   logic counter_region;
-  logic [COUNTER_W-1:0] counter_value;
+  logic [31:0] counter_low_word;
+  logic [HIGH_WORD_W-1:0] counter_high_word;
   logic [COEF_W-1:0] coef_word;
   logic [TAP_W-1:0] taps_word;
   logic [31:0] read_word;
@@ -368,13 +383,7 @@ module bby_csr
       REGION_TAPS:   read_word = 32'(taps_word);
       REGION_STREAM: read_word = stream_word;
       REGION_STREAM_COUNT, REGION_PORT_COUNT: begin
-        if (!counter_high) begin
-          read_word = counter_value[31:0];
-        end else if (latch_valid_q && (latch_tag_q == addr_q[15:3])) begin
-          read_word = 32'(latch_q);
-        end else begin
-          read_word = 32'(counter_value[COUNTER_W-1:32]);
-        end
+        read_word = counter_high ? 32'(counter_high_word) : counter_low_word;
       end
       default:       read_word = region_word_q;
     endcase
@@ -396,34 +405,17 @@ module bby_csr
     end
   end
 
-  // Counter latch
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      latch_q       <= '0;
-      latch_tag_q   <= '0;
-      latch_valid_q <= 1'b0;
-    end else if (read_counter_low) begin
-      latch_q       <= counter_value[COUNTER_W-1:32];
-      latch_tag_q   <= addr_q[15:3];
-      latch_valid_q <= 1'b1;
-    end
-  end
-
   // Global registers
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       period_q     <= PERIOD_RESET;
       frame_load_q <= '0;
-      irq_enable_q <= '0;
     end else if (write_global) begin
       if (global_index == 4'(REG_FRAME_PERIOD)) begin
         period_q <= wdata_q[PERIOD_W-1:0];
       end
       if (global_index == 4'(REG_FRAME_LOAD)) begin
         frame_load_q <= wdata_q[FRAME_W-1:0];
-      end
-      if (global_index == 4'(REG_IRQ_ENABLE)) begin
-        irq_enable_q <= wdata_q[IRQ_W-1:0];
       end
     end
   end
@@ -462,63 +454,25 @@ module bby_csr
     end
   end
 
-  // Interrupt events from the cell buffer and the radio side
-  logic saturation_event_q;
-  logic last_guard_event_q;
-  logic no_cell_event_q;
-  logic saturation_any;
-  logic last_guard_any;
-  logic no_cell_any;
-
-  always_comb begin
-    saturation_any = 1'b0;
-    last_guard_any = 1'b0;
-    no_cell_any = 1'b0;
-    for (int s = 0; s < NUM_STREAMS; s++) begin
-      saturation_any |= radio_event_i[s].saturated;
-      last_guard_any |= radio_event_i[s].last_guard;
-    end
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      no_cell_any |= rx_outcome_valid_i[p] && (rx_outcome_i[p] == RX_NO_CELL);
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      saturation_event_q <= 1'b0;
-      last_guard_event_q <= 1'b0;
-      no_cell_event_q    <= 1'b0;
-    end else begin
-      saturation_event_q <= saturation_any;
-      last_guard_event_q <= last_guard_any;
-      no_cell_event_q    <= no_cell_any;
-    end
-  end
-
-  // Interrupt status, an event wins over a clear in the same cycle
-  logic [IRQ_W-1:0] irq_set;
-  logic [IRQ_W-1:0] irq_clear;
-
-  always_comb begin
-    irq_set = '0;
-    irq_set[IRQ_RADIO_RESET] = radio_reset_event;
-    irq_set[IRQ_ALIGN_ERROR] = align_error_event;
-    irq_set[IRQ_ARM_MISSED] = arm_missed_event;
-    irq_set[IRQ_NO_CELL] = no_cell_event_q;
-    irq_set[IRQ_SATURATION] = saturation_event_q;
-    irq_set[IRQ_LAST_GUARD] = last_guard_event_q;
-    irq_clear = (write_global && (global_index == 4'(REG_IRQ_STATUS))) ? wdata_q[IRQ_W-1:0] : '0;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      irq_status_q <= '0;
-      irq_q        <= 1'b0;
-    end else begin
-      irq_status_q <= (irq_status_q & ~irq_clear) | irq_set;
-      irq_q        <= |(irq_status_q & irq_enable_q);
-    end
-  end
+  // Interrupts
+  bby_csr_irq #(
+      .IRQ_W(IRQ_W)
+  ) u_irq (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .radio_reset_i     (radio_reset_event),
+      .align_error_i     (align_error_event),
+      .arm_missed_i      (arm_missed_event),
+      .radio_event_i     (radio_event_i),
+      .rx_outcome_valid_i(rx_outcome_valid_i),
+      .rx_outcome_i      (rx_outcome_i),
+      .status_write_i    (write_global && (global_index == 4'(REG_IRQ_STATUS))),
+      .enable_write_i    (write_global && (global_index == 4'(REG_IRQ_ENABLE))),
+      .data_i            (wdata_q[IRQ_W-1:0]),
+      .status_o          (irq_status),
+      .enable_o          (irq_enable),
+      .irq_o             (irq_o)
+  );
 
   // High-water restart
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -566,7 +520,9 @@ module bby_csr
       .read_port_i       (addr_q[11]),
       .read_group_i      (addr_q[11] ? stream_t'(addr_q[6]) : addr_q[10:8]),
       .read_index_i      (addr_q[11] ? {1'b0, addr_q[5:3]} : addr_q[6:3]),
-      .read_value_o      (counter_value)
+      .read_latch_i      (read_counter_low),
+      .read_low_o        (counter_low_word),
+      .read_high_o       (counter_high_word)
   );
 
   // Outputs
@@ -584,7 +540,6 @@ module bby_csr
   assign period_value_o     = period_q;
   assign frame_load_value_o = frame_load_q;
   assign high_water_clear_o = high_water_clear_q;
-  assign irq_o              = irq_q;
 
   // verilog_format: off
 `ifndef SYNTHESIS
@@ -608,19 +563,19 @@ module bby_csr
   a_request_known : assert property (@(posedge clk_i) disable iff (!rst_ni)
       !$isunknown(psel_i) && (psel_i -> !$isunknown({penable_i, pwrite_i, paddr_i})));
 
-  // Counter latch
+  // Counter and ToD latches
   logic read_counter_high;
 
   assign read_counter_high = !write_q && counter_region && counter_high;
 
-  a_latch_taken : assert property (@(posedge clk_i) disable iff (!rst_ni)
-      read_counter_low |=> latch_valid_q && (latch_q == $past(counter_value[COUNTER_W-1:32]))
-      && (latch_tag_q == $past(addr_q[15:3])));
   a_latch_returned : assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (state_q == APB_RESPOND) && read_counter_high && !error_q && latch_valid_q
-      && (latch_tag_q == addr_q[15:3]) |=> prdata_o == 32'($past(latch_q)));
-  a_latch_held : assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !read_counter_low |=> $stable(latch_q) && $stable(latch_tag_q));
+      (state_q == APB_RESPOND) && read_counter_high && !error_q
+      |=> prdata_o == 32'($past(counter_high_word)));
+  a_tod_latch_taken : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      tod_low_read |=> tod_high_valid_q && tod_high_q == $past(tod_sec_i[TOD_SEC_W-1:32])
+      && tod_nsec_q == $past(tod_nsec_i));
+  a_tod_latch_held : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !tod_low_read |=> $stable(tod_high_q) && $stable(tod_nsec_q) && $stable(tod_high_valid_q));
 
   // Enable checks settle between a commit and the next check
   localparam int unsigned ENABLE_CHECK_LATENCY = 3;
@@ -639,15 +594,17 @@ module bby_csr
   a_check_settled : assert property (@(posedge clk_i) disable iff (!rst_ni)
       state_q == APB_CHECK |-> since_commit >= ENABLE_CHECK_LATENCY);
 
-  // Events are never lost to a clearing write
-  a_irq_event_kept : assert property (@(posedge clk_i) disable iff (!rst_ni)
-      irq_set != '0 |=> (irq_status_q & $past(irq_set)) == $past(irq_set));
-
   // Time base handover, dropped by the crossing while the radio side is in reset
   a_update_taken : assert property (@(posedge clk_i) disable iff (!rst_ni)
       (period_update_o || frame_load_update_o) && !radio_in_reset_i |=> timebase_update_busy_i);
   a_update_value_held : assert property (@(posedge clk_i) disable iff (!rst_ni)
       update_active |=> $stable(period_q) && $stable(frame_load_q));
+
+  // A latched high word that the live ToD has moved past
+  c_tod_high_latched :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    state_q == APB_DECODE && !write_q && addr_q == 16'(4 * REG_TOD_SEC_HI) && tod_high_valid_q
+    && tod_high_q != tod_sec_i[TOD_SEC_W-1:32]);
 
   // Refused writes
   c_write_refused :

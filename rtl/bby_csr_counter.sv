@@ -17,13 +17,27 @@ module bby_csr_counter
 );
 
   localparam int unsigned HALF_W = COUNTER_W / 2;
+  localparam int unsigned QUARTER_W = HALF_W / 2;
 
   logic [HALF_W-1:0] low_q;
   logic [HALF_W-1:0] high_q;
   logic carry_q;
   logic [HALF_W:0] low_sum;
 
-  assign low_sum = {1'b0, low_q} + (HALF_W + 1)'(amount_i);
+  // The lower half is added as two quarters with a carry select between
+  // them, because synthesis builds the sum as one ripple chain that does not
+  // fit the packet clock.
+  logic [HALF_W-1:0] amount;
+  logic [QUARTER_W:0] lower_sum;
+  logic [QUARTER_W:0] upper_sum;
+  logic [QUARTER_W:0] upper_sum_carry;
+
+  assign amount = HALF_W'(amount_i);
+  assign lower_sum = {1'b0, low_q[QUARTER_W-1:0]} + {1'b0, amount[QUARTER_W-1:0]};
+  assign upper_sum = {1'b0, low_q[HALF_W-1:QUARTER_W]} + {1'b0, amount[HALF_W-1:QUARTER_W]};
+  assign upper_sum_carry = {1'b0, low_q[HALF_W-1:QUARTER_W]}
+      + {1'b0, amount[HALF_W-1:QUARTER_W]} + (QUARTER_W + 1)'(1);
+  assign low_sum = {lower_sum[QUARTER_W] ? upper_sum_carry : upper_sum, lower_sum[QUARTER_W-1:0]};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -1,37 +1,43 @@
-// Stream and port event counters with a two-stage read port
+// Stream and port event counters with a two-stage read port and the high-word latch
 //
 // Events are registered once and then added to their counters, so a count
 // shows up two cycles after its event. A read selects within each group in
 // the first stage and across groups in the second, where the pending carry of
-// the chosen counter is applied. Nothing here can be written.
+// the chosen counter is applied. A latch request stores the high word of the
+// value on the read port, which later reads of the same counter return in
+// place of the live high word. Nothing here can be written.
 module bby_csr_counters
   import bby_pkg::*;
 #(
     parameter int unsigned STREAM_COUNTERS = 12,
-    parameter int unsigned INDEX_SEL_W = 4
+    parameter int unsigned INDEX_SEL_W = 4,
+    parameter int unsigned WORD_W = 32
 ) (
-    input  logic                             clk_i,
-    input  logic                             rst_ni,
+    input  logic                                  clk_i,
+    input  logic                                  rst_ni,
     // Events
-    input  logic                             class_valid_i,
-    input  stream_t                          class_stream_i,
-    input  arrival_class_e                   class_i,
-    input  logic                             zero_valid_i,
-    input  stream_t                          zero_stream_i,
-    input  logic           [    INDEX_W-1:0] zero_count_i,
-    input  logic                             discard_valid_i,
-    input  stream_t                          discard_stream_i,
-    input  radio_event_t   [NUM_STREAMS-1:0] radio_event_i,
-    input  logic           [  NUM_PORTS-1:0] rx_outcome_valid_i,
-    input  rx_outcome_e    [  NUM_PORTS-1:0] rx_outcome_i,
-    // Read port, value two cycles after the select
-    input  logic                             read_port_i,
-    input  logic           [   STREAM_W-1:0] read_group_i,
-    input  logic           [INDEX_SEL_W-1:0] read_index_i,
-    output logic           [  COUNTER_W-1:0] read_value_o
+    input  logic                                  class_valid_i,
+    input  stream_t                               class_stream_i,
+    input  arrival_class_e                        class_i,
+    input  logic                                  zero_valid_i,
+    input  stream_t                               zero_stream_i,
+    input  logic           [         INDEX_W-1:0] zero_count_i,
+    input  logic                                  discard_valid_i,
+    input  stream_t                               discard_stream_i,
+    input  radio_event_t   [     NUM_STREAMS-1:0] radio_event_i,
+    input  logic           [       NUM_PORTS-1:0] rx_outcome_valid_i,
+    input  rx_outcome_e    [       NUM_PORTS-1:0] rx_outcome_i,
+    // Read port, words two cycles after the select
+    input  logic                                  read_port_i,
+    input  logic           [        STREAM_W-1:0] read_group_i,
+    input  logic           [     INDEX_SEL_W-1:0] read_index_i,
+    input  logic                                  read_latch_i,
+    output logic           [          WORD_W-1:0] read_low_o,
+    output logic           [COUNTER_W-WORD_W-1:0] read_high_o
 );
 
   localparam int unsigned HALF_W = COUNTER_W / 2;
+  localparam int unsigned HIGH_W = COUNTER_W - WORD_W;
   localparam int unsigned COUNT_ZERO = ARRIVAL_CLASSES;
   localparam int unsigned COUNT_DISCARD = ARRIVAL_CLASSES + 1;
   localparam int unsigned COUNT_LAST_GUARD = ARRIVAL_CLASSES + 2;
@@ -44,13 +50,13 @@ module bby_csr_counters
     logic [HALF_W-1:0] low;
   } split_count_t;
 
-  // Event register
+  // Event register. Zero runs are sorted by stream here, so each sample
+  // counter adds from a register of its own.
   logic class_valid_q;
   stream_t class_stream_q;
   arrival_class_e class_q;
-  logic zero_valid_q;
-  stream_t zero_stream_q;
-  logic [INDEX_W-1:0] zero_count_q;
+  logic [NUM_STREAMS-1:0] zero_add_q;
+  logic [NUM_STREAMS-1:0][INDEX_W-1:0] zero_count_q;
   logic discard_valid_q;
   stream_t discard_stream_q;
   radio_event_t [NUM_STREAMS-1:0] radio_event_q;
@@ -62,8 +68,7 @@ module bby_csr_counters
       class_valid_q    <= 1'b0;
       class_stream_q   <= '0;
       class_q          <= CLASS_ON_TIME;
-      zero_valid_q     <= 1'b0;
-      zero_stream_q    <= '0;
+      zero_add_q       <= '0;
       zero_count_q     <= '0;
       discard_valid_q  <= 1'b0;
       discard_stream_q <= '0;
@@ -71,12 +76,15 @@ module bby_csr_counters
       rx_valid_q       <= '0;
       rx_outcome_q     <= {NUM_PORTS{RX_ACCEPTED}};
     end else begin
-      class_valid_q    <= class_valid_i;
-      class_stream_q   <= class_stream_i;
-      class_q          <= class_i;
-      zero_valid_q     <= zero_valid_i;
-      zero_stream_q    <= zero_stream_i;
-      zero_count_q     <= zero_count_i;
+      class_valid_q  <= class_valid_i;
+      class_stream_q <= class_stream_i;
+      class_q        <= class_i;
+      for (int s = 0; s < NUM_STREAMS; s++) begin
+        zero_add_q[s] <= zero_valid_i && (zero_stream_i == stream_t'(s));
+        if (zero_valid_i && (zero_stream_i == stream_t'(s))) begin
+          zero_count_q[s] <= zero_count_i;
+        end
+      end
       discard_valid_q  <= discard_valid_i;
       discard_stream_q <= discard_stream_i;
       radio_event_q    <= radio_event_i;
@@ -95,7 +103,7 @@ module bby_csr_counters
         stream_add[s][c] = class_valid_q && (class_stream_q == stream_t'(s))
             && (class_q == arrival_class_e'(c));
       end
-      stream_add[s][COUNT_ZERO]        = zero_valid_q && (zero_stream_q == stream_t'(s));
+      stream_add[s][COUNT_ZERO]        = zero_add_q[s];
       stream_add[s][COUNT_DISCARD]     = discard_valid_q && (discard_stream_q == stream_t'(s));
       stream_add[s][COUNT_LAST_GUARD]  = radio_event_q[s].last_guard;
       stream_add[s][COUNT_SATURATED]   = radio_event_q[s].saturated;
@@ -112,7 +120,7 @@ module bby_csr_counters
             .clk_i   (clk_i),
             .rst_ni  (rst_ni),
             .add_i   (stream_add[s][c]),
-            .amount_i(zero_count_q),
+            .amount_i(zero_count_q[s]),
             .low_o   (stream_count[s][c].low),
             .high_o  (stream_count[s][c].high),
             .carry_o (stream_count[s][c].carry)
@@ -211,7 +219,31 @@ module bby_csr_counters
     end
   end
 
-  assign read_value_o = read_value_q;
+  // High-word latch, tagged with the select of the counter it belongs to
+  localparam int unsigned TAG_W = 1 + STREAM_W + INDEX_SEL_W;
+
+  logic [TAG_W-1:0] read_tag;
+  logic [HIGH_W-1:0] latch_q;
+  logic [TAG_W-1:0] latch_tag_q;
+  logic latch_valid_q;
+
+  assign read_tag = {read_port_i, read_group_i, read_index_i};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      latch_q       <= '0;
+      latch_tag_q   <= '0;
+      latch_valid_q <= 1'b0;
+    end else if (read_latch_i) begin
+      latch_q       <= read_value_q[COUNTER_W-1:WORD_W];
+      latch_tag_q   <= read_tag;
+      latch_valid_q <= 1'b1;
+    end
+  end
+
+  assign read_low_o = read_value_q[WORD_W-1:0];
+  assign read_high_o = (latch_valid_q && (latch_tag_q == read_tag)) ? latch_q :
+      read_value_q[COUNTER_W-1:WORD_W];
 
   // verilog_format: off
 `ifndef SYNTHESIS
@@ -228,6 +260,19 @@ module bby_csr_counters
       !$isunknown(discard_valid_i) && (discard_valid_i -> !$isunknown(discard_stream_i)));
   a_radio_event_known : assert property (@(posedge clk_i) disable iff (!rst_ni)
       !$isunknown(radio_event_i));
+
+  // A latch takes the value of the counter that has been selected since the read began
+  a_latch_select_held : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      read_latch_i |-> $stable(read_tag) && read_tag == $past(read_tag, 2));
+  a_latch_taken : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      read_latch_i |=> latch_valid_q && latch_q == $past(read_value_q[COUNTER_W-1:WORD_W])
+      && latch_tag_q == $past(read_tag));
+  a_latch_held : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !read_latch_i |=> $stable(latch_q) && $stable(latch_tag_q) && $stable(latch_valid_q));
+
+  // A latched high word that the live count has moved past
+  c_counter_high_latched : cover property (@(posedge clk_i) disable iff (!rst_ni)
+      latch_valid_q && latch_tag_q == read_tag && latch_q != read_value_q[COUNTER_W-1:WORD_W]);
 `endif
   // verilog_format: on
 

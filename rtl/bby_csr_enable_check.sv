@@ -4,7 +4,9 @@
 // frame and the block-rate budget would all allow an enable now. The flags
 // trail their inputs by at most three cycles. Divisibility of the period by
 // 3, 5 and 7 uses digit sums in base 4, 16 and 8, each of which is 1 modulo
-// its divisor, so no divider is needed.
+// its divisor, so no divider is needed. The late limit must leave room for
+// the delay drop, L x (late - LATE_MIN) >= K x M x cps, and we cap the excess
+// over LATE_MIN at the largest right side, which keeps the product small.
 module bby_csr_enable_check
   import bby_pkg::*;
 (
@@ -22,6 +24,14 @@ module bby_csr_enable_check
   localparam int unsigned RATE_BUDGET = 13440;
   localparam int unsigned WEIGHT_W = 12;
   localparam int unsigned SUM_W = WEIGHT_W + $clog2(NUM_STREAMS) + 1;
+  localparam int unsigned PAIRS = NUM_STREAMS / 2;
+
+  // Delay drop room, K x M x cps at most 63 x 8 x 16
+  localparam int unsigned CPS_SHIFT_MAX = 4;
+  localparam int unsigned NEED_MAX = ((1 << K_W) - 1) * RATIO_MAX * (1 << CPS_SHIFT_MAX);
+  localparam int unsigned NEED_W = $clog2(NEED_MAX + 1);
+  localparam int unsigned EXCESS_W = NEED_W;
+  localparam int unsigned COVER_W = EXCESS_W + RATIO_W;
 
   // Coprime pairs, bit (L - 1) * 8 + (M - 1)
   function automatic logic [RATIO_MAX*RATIO_MAX-1:0] coprime_table();
@@ -119,37 +129,90 @@ module bby_csr_enable_check
     return (folded == 4'd0) || (folded == 4'd7);
   endfunction
 
-  // Stage 1: period residues, weights, running set, frame
+  // Stage 1: period residues, weights, running pair sums, frame, delay drop
+  // terms, advance
+  period_t period_now_q;
   logic period_div3_q;
   logic period_div5_q;
   logic period_div7_q;
-  logic [NUM_STREAMS-1:0][WEIGHT_W-1:0] weight_q;
-  logic [NUM_STREAMS-1:0] running_q;
+  logic [NUM_STREAMS-1:0][WEIGHT_W-1:0] weight_d, weight_q;
+  logic [PAIRS-1:0][SUM_W-1:0] pair_sum_d, pair_sum_q;
   frame_t frame_now_q;
+  logic [NUM_STREAMS-1:0][COVER_W-1:0] cover_low_d, cover_low_q;
+  logic [NUM_STREAMS-1:0][COVER_W-1:0] cover_high_d, cover_high_q;
+  logic [NUM_STREAMS-1:0][NEED_W-1:0] need_d, need_q;
+  logic [NUM_STREAMS-1:0][PERIOD_W:0] advance_d, advance_q;
+
+  // The running rate sum starts here as pairs, because all eight weights
+  // together do not fit one cycle.
+  always_comb begin
+    for (int s = 0; s < NUM_STREAMS; s++) begin
+      weight_d[s] = block_weight(stream_cfg_i[s].rate, stream_cfg_i[s].decim);
+    end
+    for (int p = 0; p < PAIRS; p++) begin
+      pair_sum_d[p] = (running_i[2*p] ? SUM_W'(weight_d[2*p]) : '0)
+          + (running_i[2*p+1] ? SUM_W'(weight_d[2*p+1]) : '0);
+    end
+  end
+
+  // L x excess is split into two shift-and-add halves here and summed in
+  // stage 2, because the whole product does not fit one cycle after synthesis.
+  always_comb begin
+    for (int s = 0; s < NUM_STREAMS; s++) begin
+      logic [LIMIT_W-1:0] late;
+      logic [EXCESS_W-1:0] low_excess;
+      logic [COVER_W-1:0] excess;
+      ratio_t interp;
+      late = stream_cfg_i[s].late_limit;
+      interp = stream_cfg_i[s].interp;
+      low_excess = late[EXCESS_W-1:0] - EXCESS_W'(LATE_MIN);
+      if (late < LIMIT_W'(LATE_MIN)) begin
+        excess = '0;
+      end else if (late > LIMIT_W'(LATE_MIN + NEED_MAX)) begin
+        excess = COVER_W'(NEED_MAX);
+      end else begin
+        excess = COVER_W'(low_excess);
+      end
+      cover_low_d[s] = (excess & {COVER_W{interp[0]}}) + ((excess << 1) & {COVER_W{interp[1]}});
+      cover_high_d[s] = ((excess << 2) & {COVER_W{interp[2]}})
+          + ((excess << 3) & {COVER_W{interp[3]}});
+      need_d[s] = NEED_W'((NEED_W'(stream_cfg_i[s].delay_drop) * NEED_W'(stream_cfg_i[s].decim))
+          << rate_shift(stream_cfg_i[s].rate));
+      advance_d[s] = (PERIOD_W + 1)'(stream_cfg_i[s].timing_advance) + (PERIOD_W + 1)'(D_ALIGN);
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      period_now_q  <= '0;
       period_div3_q <= 1'b0;
       period_div5_q <= 1'b0;
       period_div7_q <= 1'b0;
       weight_q      <= '0;
-      running_q     <= '0;
+      pair_sum_q    <= '0;
       frame_now_q   <= '0;
+      cover_low_q   <= '0;
+      cover_high_q  <= '0;
+      need_q        <= '0;
+      advance_q     <= '0;
     end else begin
+      period_now_q  <= period_i;
       period_div3_q <= divisible_by_3(period_i);
       period_div5_q <= divisible_by_5(period_i);
       period_div7_q <= divisible_by_7(period_i);
-      for (int s = 0; s < NUM_STREAMS; s++) begin
-        weight_q[s] <= block_weight(stream_cfg_i[s].rate, stream_cfg_i[s].decim);
-      end
-      running_q   <= running_i;
-      frame_now_q <= frame_now_i;
+      weight_q      <= weight_d;
+      pair_sum_q    <= pair_sum_d;
+      frame_now_q   <= frame_now_i;
+      cover_low_q   <= cover_low_d;
+      cover_high_q  <= cover_high_d;
+      need_q        <= need_d;
+      advance_q     <= advance_d;
     end
   end
 
-  // Stage 2: configuration, arm frame, running rate sum
+  // Stage 2: configuration, arm frame distance, running rate sum
   logic [NUM_STREAMS-1:0] static_ok_d, static_ok_q;
-  logic [NUM_STREAMS-1:0] arm_ok_d, arm_ok_q;
+  frame_t [NUM_STREAMS-1:0] ahead_d, ahead_q;
   logic [SUM_W-1:0] running_sum_d, running_sum_q;
 
   always_comb begin
@@ -160,7 +223,6 @@ module bby_csr_enable_check
       logic [TAP_W-1:0] taps;
       logic [7:0] low_mask;
       logic odd_ok;
-      logic [FRAME_W-1:0] ahead;
       logic ratio_ok;
       logic codes_ok;
       logic taps_ok;
@@ -186,55 +248,73 @@ module bby_csr_enable_check
         4'd7: odd_ok = period_div7_q;
         default: odd_ok = 1'b1;
       endcase
-      period_ok = ((period_i[7:0] & low_mask) == '0) && odd_ok;
+      period_ok = ((period_now_q[7:0] & low_mask) == '0) && odd_ok;
 
       limits_ok = (cfg.late_limit >= LIMIT_W'(LATE_MIN)) && (cfg.early_limit > cfg.late_limit);
-      advance_ok = ((PERIOD_W + 1)'(cfg.timing_advance) + (PERIOD_W + 1)'(D_ALIGN))
-          < (PERIOD_W + 1)'(period_i);
+      advance_ok = advance_q[s] < (PERIOD_W + 1)'(period_now_q);
 
       static_ok_d[s] = ratio_ok && codes_ok && taps_ok && output_rate_ok && period_ok
           && limits_ok && advance_ok;
 
-      ahead = cfg.arm_frame - frame_now_q;
-      arm_ok_d[s] = !ahead[FRAME_W-1] && (ahead >= frame_t'(ARM_LEAD_FRAMES));
+      ahead_d[s] = cfg.arm_frame - frame_now_q;
     end
   end
 
   always_comb begin
     running_sum_d = '0;
-    for (int s = 0; s < NUM_STREAMS; s++) begin
-      if (running_q[s]) begin
-        running_sum_d = running_sum_d + SUM_W'(weight_q[s]);
-      end
+    for (int p = 0; p < PAIRS; p++) begin
+      running_sum_d = running_sum_d + pair_sum_q[p];
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       static_ok_q   <= '0;
-      arm_ok_q      <= '0;
+      ahead_q       <= '0;
       running_sum_q <= '0;
     end else begin
       static_ok_q   <= static_ok_d;
-      arm_ok_q      <= arm_ok_d;
+      ahead_q       <= ahead_d;
       running_sum_q <= running_sum_d;
     end
   end
 
-  // Stage 3: budget left for each stream
+  // Stage 2: room the late limit leaves, scaled by L
+  logic [NUM_STREAMS-1:0][COVER_W-1:0] cover_q;
+  logic [NUM_STREAMS-1:0][ NEED_W-1:0] need_late_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cover_q     <= '0;
+      need_late_q <= '0;
+    end else begin
+      for (int s = 0; s < NUM_STREAMS; s++) begin
+        cover_q[s] <= cover_low_q[s] + cover_high_q[s];
+      end
+      need_late_q <= need_q;
+    end
+  end
+
+  // Stage 3: budget left for each stream, delay drop room, arm frame
   logic [NUM_STREAMS-1:0] rate_ok_q;
+  logic [NUM_STREAMS-1:0] drop_ok_q;
+  logic [NUM_STREAMS-1:0] arm_ok_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rate_ok_q <= '0;
+      drop_ok_q <= '0;
+      arm_ok_q  <= '0;
     end else begin
       for (int s = 0; s < NUM_STREAMS; s++) begin
         rate_ok_q[s] <= (running_sum_q + SUM_W'(weight_q[s])) <= SUM_W'(RATE_BUDGET);
+        drop_ok_q[s] <= cover_q[s] >= COVER_W'(need_late_q[s]);
+        arm_ok_q[s]  <= !ahead_q[s][FRAME_W-1] && (ahead_q[s] >= frame_t'(ARM_LEAD_FRAMES));
       end
     end
   end
 
-  assign enable_ok_o = static_ok_q & arm_ok_q & rate_ok_q;
+  assign enable_ok_o = static_ok_q & arm_ok_q & rate_ok_q & drop_ok_q;
 
   // verilog_format: off
 `ifndef SYNTHESIS

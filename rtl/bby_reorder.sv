@@ -62,6 +62,22 @@ module bby_reorder
   assign ins_ready_o  = take_insert;
   assign dec_ready_o  = take_decide;
 
+  // State of both requested streams. No operation of an admitted stream is in
+  // flight, so its state cannot change before stage 1 uses the copy.
+  seq_t ins_head;
+  seq_t dec_head;
+  logic ins_anchored;
+  logic dec_anchored;
+  map_t ins_map;
+  map_t dec_map;
+
+  assign ins_head     = head_q[ins_i.stream];
+  assign dec_head     = head_q[dec_i.stream];
+  assign ins_anchored = anchored_q[ins_i.stream];
+  assign dec_anchored = anchored_q[dec_i.stream];
+  assign ins_map      = occupancy_q[ins_i.stream];
+  assign dec_map      = occupancy_q[dec_i.stream];
+
   // Stage 1: request
   logic      s1_valid_q;
   logic      s1_decide_q;
@@ -69,6 +85,12 @@ module bby_reorder
   seq_t      s1_seq_q;
   msg_body_t s1_body_q;
   cursor_t   s1_dec_q;
+  seq_t      s1_ins_head_q;
+  logic      s1_ins_anchored_q;
+  map_t      s1_ins_map_q;
+  seq_t      s1_dec_head_q;
+  logic      s1_dec_anchored_q;
+  map_t      s1_dec_map_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -79,50 +101,47 @@ module bby_reorder
     end else begin
       s1_valid_q  <= take_insert || take_decide;
       s1_decide_q <= take_decide;
-      if (take_insert) begin
-        s1_stream_q <= ins_i.stream;
-      end else if (take_decide) begin
-        s1_stream_q <= dec_i.stream;
-      end
+      s1_stream_q <= take_decide ? dec_i.stream : ins_i.stream;
       if (take_insert || take_decide) begin
         decide_turn_q <= take_insert;
       end
     end
   end
 
+  // Both requests and their streams' state are copied every cycle, and stage 1
+  // uses the side that was admitted. Enables would put the admission choice,
+  // with its lock lookups, in front of every one of these flops.
   always_ff @(posedge clk_i) begin
-    if (take_insert) begin
-      s1_seq_q  <= ins_i.seq;
-      s1_body_q <= ins_i.body;
-    end
-    if (take_decide) begin
-      s1_dec_q.frame       <= dec_i.frame;
-      s1_dec_q.index       <= dec_i.index;
-      s1_dec_q.ready_count <= dec_i.ready_count;
-      s1_dec_q.stopping    <= dec_i.stopping;
-    end
+    s1_seq_q             <= ins_i.seq;
+    s1_body_q            <= ins_i.body;
+    s1_ins_head_q        <= ins_head;
+    s1_ins_anchored_q    <= ins_anchored;
+    s1_ins_map_q         <= ins_map;
+    s1_dec_q.frame       <= dec_i.frame;
+    s1_dec_q.index       <= dec_i.index;
+    s1_dec_q.ready_count <= dec_i.ready_count;
+    s1_dec_q.stopping    <= dec_i.stopping;
+    s1_dec_head_q        <= dec_head;
+    s1_dec_anchored_q    <= dec_anchored;
+    s1_dec_map_q         <= dec_map;
   end
 
-  // Stage 1: state of the stream, insert verdict, map rotated to the head
-  seq_t s1_head;
-  logic s1_anchored;
-  map_t s1_map;
+  // Stage 1: insert verdict, map rotated to the head
   seq_t s1_offset;
   logic s1_in_window;
   logic s1_occupied;
+  logic s1_anchored;
   verdict_e s1_verdict;
   map_t s1_rotated;
 
-  assign s1_head      = head_q[s1_stream_q];
-  assign s1_anchored  = anchored_q[s1_stream_q];
-  assign s1_map       = occupancy_q[s1_stream_q];
-  assign s1_offset    = s1_seq_q - s1_head;
+  assign s1_offset    = s1_seq_q - s1_ins_head_q;
   assign s1_in_window = (s1_offset < OFFSET_W'(WINDOW_SLOTS));
-  assign s1_occupied  = s1_map[s1_seq_q[SLOT_W-1:0]];
-  assign s1_rotated   = map_t'({s1_map, s1_map} >> s1_head[SLOT_W-1:0]);
+  assign s1_occupied  = s1_ins_map_q[s1_seq_q[SLOT_W-1:0]];
+  assign s1_anchored  = s1_decide_q ? s1_dec_anchored_q : s1_ins_anchored_q;
+  assign s1_rotated   = map_t'({s1_dec_map_q, s1_dec_map_q} >> s1_dec_head_q[SLOT_W-1:0]);
 
   always_comb begin
-    if (!s1_anchored) begin
+    if (!s1_ins_anchored_q) begin
       s1_verdict = VERDICT_INSERTED;
     end else if (!s1_in_window) begin
       s1_verdict = VERDICT_OUTSIDE;
@@ -164,7 +183,7 @@ module bby_reorder
       s2_dec_q      <= s1_dec_q;
       s2_verdict_q  <= s1_verdict;
       s2_anchored_q <= s1_anchored;
-      s2_head_q     <= s1_head;
+      s2_head_q     <= s1_dec_head_q;
       s2_rotated_q  <= s1_rotated;
     end
   end
@@ -321,13 +340,18 @@ module bby_reorder
   end
 
   // Stage 5: body against the cursor
+  msg_body_t s5_read_body;
   msg_body_t s5_body;
   logic [FRAME_W-1:0] s5_frame_distance;
   index_t s5_gap;
 
-  assign s5_body = s5_found_q ? msg_body_t'(ram_rdata[BODY_W-1:0]) : '0;
-  assign s5_frame_distance = s5_body.frame - s5_dec_q.frame;
-  assign s5_gap = s5_body.index - s5_dec_q.index;
+  // The comparisons take the read word even when nothing was read, which
+  // keeps the found select out of the subtractions. The outcome ignores
+  // them for a decide that found nothing.
+  assign s5_read_body = msg_body_t'(ram_rdata[BODY_W-1:0]);
+  assign s5_body = s5_found_q ? s5_read_body : '0;
+  assign s5_frame_distance = s5_read_body.frame - s5_dec_q.frame;
+  assign s5_gap = s5_read_body.index - s5_dec_q.index;
 
   logic      s6_valid_q;
   stream_t   s6_stream_q;
@@ -365,8 +389,8 @@ module bby_reorder
       s6_body_q         <= s5_body;
       s6_same_frame_q   <= (s5_frame_distance == '0);
       s6_frame_before_q <= s5_frame_distance[FRAME_W-1];
-      s6_index_equal_q  <= (s5_body.index == s5_dec_q.index);
-      s6_index_before_q <= (s5_body.index < s5_dec_q.index);
+      s6_index_equal_q  <= (s5_read_body.index == s5_dec_q.index);
+      s6_index_before_q <= (s5_read_body.index < s5_dec_q.index);
       s6_gap_q          <= s5_gap;
     end
   end
@@ -512,6 +536,19 @@ module bby_reorder
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       anchored_q[s] == (occupancy_q[s] != '0));
   end
+
+  // The copy taken at admission is still the stream's state
+  a_ins_state_copy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    s1_valid_q && !s1_decide_q |-> s1_ins_head_q == head_q[s1_stream_q]
+                   && s1_ins_anchored_q == anchored_q[s1_stream_q]
+                   && s1_ins_map_q == occupancy_q[s1_stream_q]);
+
+  a_dec_state_copy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    s1_valid_q && s1_decide_q |-> s1_dec_head_q == head_q[s1_stream_q]
+                   && s1_dec_anchored_q == anchored_q[s1_stream_q]
+                   && s1_dec_map_q == occupancy_q[s1_stream_q]);
 
   // Handshakes
   a_ins_held :

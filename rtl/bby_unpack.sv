@@ -54,6 +54,7 @@ module bby_unpack
   localparam int unsigned BFP9_CHUNK = 9;
   localparam int unsigned BFP12_CHUNK = 12;
   localparam int unsigned PLAIN_CHUNK = 16;
+  localparam int unsigned EXPONENT_W = 4;
 
   typedef struct packed {
     stream_t stream;
@@ -78,34 +79,25 @@ module bby_unpack
     endcase
   endfunction
 
-  function automatic logic [STREAM_W:0] round_robin(logic [NUM_STREAMS-1:0] request, stream_t last);
-    logic    [STREAM_W:0] result;
-    stream_t              candidate;
-    result = '0;
-    for (int step = NUM_STREAMS; step >= 1; step--) begin
-      candidate = stream_t'(last + stream_t'(step));
-      if (request[candidate]) begin
-        result = {1'b1, candidate};
-      end
-    end
-    return result;
-  endfunction
-
   // Command queues
   run_cmd_t [NUM_STREAMS-1:0] head_cmd;
+  run_kind_e [NUM_STREAMS-1:0] head_kind;
+  packing_e [NUM_STREAMS-1:0] head_packing;
   logic [NUM_STREAMS-1:0] queue_filled;
   logic [NUM_STREAMS-1:0] queue_pop;
 
   bby_unpack_queue u_queue (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .push_i       (cmd_valid_i),
-      .push_stream_i(cmd_stream_i),
-      .push_cmd_i   (cmd_i),
-      .pop_i        (queue_pop),
-      .head_o       (head_cmd),
-      .filled_o     (queue_filled),
-      .room_o       (cmd_room_o)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .push_i        (cmd_valid_i),
+      .push_stream_i (cmd_stream_i),
+      .push_cmd_i    (cmd_i),
+      .pop_i         (queue_pop),
+      .head_o        (head_cmd),
+      .head_kind_o   (head_kind),
+      .head_packing_o(head_packing),
+      .filled_o      (queue_filled),
+      .room_o        (cmd_room_o)
   );
 
   // Stream context
@@ -144,22 +136,33 @@ module bby_unpack
   // write, so FIFO writes never wait. Busy holds from the pick until the step's
   // last word is on the write port, so the next pick of the stream already
   // sees that word in fifo_free_i.
+  //
+  // The pick is registered, and the step is queued and its read issued in
+  // the next cycle. The picked stream is busy by then, so its queue head and
+  // context cannot change in between. No read is picked in the cycle after a
+  // pick, so the request register is sure to be free when the read issues.
   logic [NUM_STREAMS-1:0] pick_request;
   logic [STREAM_W:0] pick;
   logic pick_fire;
   stream_t pick_stream;
-  logic pick_read;
   stream_t pick_last_q;
+  logic pick_valid_q;
+  stream_t pick_stream_q;
+  logic pick_read;
+  logic steps_full;
+
+  assign steps_full = step_count_q == STEP_COUNT_W'(STEP_DEPTH) ||
+      (pick_valid_q && step_count_q == STEP_COUNT_W'(STEP_DEPTH - 1));
 
   always_comb begin
     logic fifo_room;
     logic read_ready;
     for (int s = 0; s < NUM_STREAMS; s++) begin
-      fifo_room = fifo_free_i[s] >= step_words(head_cmd[s].kind, head_cmd[s].packing);
-      read_ready = head_cmd[s].kind == RUN_ZERO || read_room;
+      fifo_room = fifo_free_i[s] >= step_words(head_kind[s], head_packing[s]);
+      read_ready = head_kind[s] == RUN_ZERO || (read_room && !pick_valid_q);
       pick_request[s] = queue_filled[s] && !busy_q[s] && !drop_i[s] && fifo_room && read_ready;
     end
-    if (step_count_q == STEP_COUNT_W'(STEP_DEPTH)) begin
+    if (steps_full) begin
       pick_request = '0;
     end
   end
@@ -167,23 +170,31 @@ module bby_unpack
   assign pick        = round_robin(pick_request, pick_last_q);
   assign pick_fire   = pick[STREAM_W];
   assign pick_stream = pick[STREAM_W-1:0];
-  assign pick_read   = head_cmd[pick_stream].kind == RUN_DATA;
-  assign step_push   = pick_fire;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pick_last_q <= '0;
-    end else if (pick_fire) begin
-      pick_last_q <= pick_stream;
+      pick_last_q   <= '0;
+      pick_valid_q  <= 1'b0;
+      pick_stream_q <= '0;
+    end else begin
+      pick_valid_q <= pick_fire;
+      if (pick_fire) begin
+        pick_last_q   <= pick_stream;
+        pick_stream_q <= pick_stream;
+      end
     end
   end
+
+  // Step queue entry and read of the registered pick
+  assign pick_read = head_kind[pick_stream_q] == RUN_DATA;
+  assign step_push = pick_valid_q;
 
   bby_unpack_read u_read (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .issue_i(pick_fire && pick_read),
-      .issue_cell_i  (started_q[pick_stream] ? cell_q[pick_stream] :
-                      head_cmd[pick_stream].chain.head),
+      .issue_i(pick_valid_q && pick_read),
+      .issue_cell_i  (started_q[pick_stream_q] ? cell_q[pick_stream_q] :
+                      head_cmd[pick_stream_q].chain.head),
       .issue_room_o(read_room),
       .rd_req_valid_o(rd_req_valid_o),
       .rd_req_cell_o(rd_req_cell_o),
@@ -203,7 +214,7 @@ module bby_unpack
       step_count_q <= '0;
     end else begin
       if (step_push) begin
-        step_q[step_tail_q] <= '{stream: pick_stream, read: pick_read};
+        step_q[step_tail_q] <= '{stream: pick_stream_q, read: pick_read};
         step_tail_q <= step_tail_q + STEP_PTR_W'(1);
       end
       if (step_pop) begin
@@ -330,6 +341,7 @@ module bby_unpack
   logic [OFFSET_W-1:0] carry_shift_q;
   logic [OFFSET_W-1:0] run_offset_q;
   logic [OFFSET_W-1:0] run_exponent_q;
+  logic [EXPONENT_W-1:0] exponent_q;
   logic [1:0] run_sub_q;
   logic first_chunk_q;
   logic [2:0] chunk_samples;
@@ -356,6 +368,7 @@ module bby_unpack
       carry_shift_q      <= '0;
       run_offset_q       <= '0;
       run_exponent_q     <= '0;
+      exponent_q         <= '0;
       run_sub_q          <= '0;
       first_chunk_q      <= 1'b0;
     end else begin
@@ -376,6 +389,7 @@ module bby_unpack
         carry_shift_q  <= groups_bytes;
         run_offset_q   <= engine_bfp ? OFFSET_W'(1) : '0;
         run_exponent_q <= '0;
+        exponent_q     <= window_d[EXPONENT_W-1:0];
         run_sub_q      <= '0;
         first_chunk_q  <= 1'b1;
         if (engine_bfp && engine_left_q != count_t'(step_samples)) begin
@@ -389,6 +403,7 @@ module bby_unpack
         if (engine_bfp && run_sub_q == 2'd2) begin
           run_sub_q      <= '0;
           run_exponent_q <= run_exponent_q + group_bytes;
+          exponent_q     <= EXPONENT_W'(window_q >> ((run_exponent_q + group_bytes) * 8));
           run_offset_q   <= run_offset_q + chunk_bytes + OFFSET_W'(1);
         end else begin
           run_sub_q    <= run_sub_q + 2'd1;
@@ -398,50 +413,42 @@ module bby_unpack
     end
   end
 
-  // Chunk decode
-  logic chunk_valid_q;
-  stream_t chunk_stream_q;
-  logic [2:0] chunk_count_q;
-  logic chunk_zero_q;
-  logic chunk_sof_q;
-  logic chunk_last_q;
-  sample_t [LANES-1:0] chunk_i;
-  sample_t [LANES-1:0] chunk_q;
+  // Chunk decode, two stages, with the chunk's tags alongside
+  logic decoded_valid;
+  stream_t decoded_stream;
+  logic [2:0] decoded_count;
+  logic decoded_zero;
+  logic decoded_sof;
+  logic decoded_last;
+  sample_t [LANES-1:0] decoded_i;
+  sample_t [LANES-1:0] decoded_q;
 
   bby_unpack_decode #(
       .WINDOW_BYTES(WINDOW_BYTES),
-      .OFFSET_W    (OFFSET_W)
+      .OFFSET_W    (OFFSET_W),
+      .EXPONENT_W  (EXPONENT_W)
   ) u_decode (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
-      .valid_i          (run_advance && !engine_zero_q),
-      .window_i         (window_q),
-      .packing_i        (engine_packing_q),
-      .offset_i         (run_offset_q),
-      .exponent_offset_i(run_exponent_q),
-      .i_sample_o       (chunk_i),
-      .q_sample_o       (chunk_q)
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .valid_i   (run_advance),
+      .stream_i  (engine_stream_q),
+      .count_i   (chunk_samples),
+      .zero_i    (engine_zero_q),
+      .sof_i     (first_chunk_q && engine_sof_q),
+      .last_i    (last_chunk),
+      .window_i  (window_q),
+      .packing_i (engine_packing_q),
+      .offset_i  (run_offset_q),
+      .exponent_i(exponent_q),
+      .valid_o   (decoded_valid),
+      .stream_o  (decoded_stream),
+      .count_o   (decoded_count),
+      .zero_o    (decoded_zero),
+      .sof_o     (decoded_sof),
+      .last_o    (decoded_last),
+      .i_sample_o(decoded_i),
+      .q_sample_o(decoded_q)
   );
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      chunk_valid_q  <= 1'b0;
-      chunk_stream_q <= '0;
-      chunk_count_q  <= '0;
-      chunk_zero_q   <= 1'b0;
-      chunk_sof_q    <= 1'b0;
-      chunk_last_q   <= 1'b0;
-    end else begin
-      chunk_valid_q <= run_advance;
-      if (run_advance) begin
-        chunk_stream_q <= engine_stream_q;
-        chunk_count_q  <= chunk_samples;
-        chunk_zero_q   <= engine_zero_q;
-        chunk_sof_q    <= first_chunk_q && engine_sof_q;
-        chunk_last_q   <= last_chunk;
-      end
-    end
-  end
 
   // Merge with the residual into FIFO words
   logic step_done;
@@ -450,14 +457,14 @@ module bby_unpack
   bby_unpack_merge u_merge (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
-      .chunk_valid_i     (chunk_valid_q),
-      .chunk_stream_i    (chunk_stream_q),
-      .chunk_count_i     (chunk_count_q),
-      .chunk_zero_i      (chunk_zero_q),
-      .chunk_sof_i       (chunk_sof_q),
-      .chunk_last_i      (chunk_last_q),
-      .chunk_i_sample_i  (chunk_i),
-      .chunk_q_sample_i  (chunk_q),
+      .chunk_valid_i     (decoded_valid),
+      .chunk_stream_i    (decoded_stream),
+      .chunk_count_i     (decoded_count),
+      .chunk_zero_i      (decoded_zero),
+      .chunk_sof_i       (decoded_sof),
+      .chunk_last_i      (decoded_last),
+      .chunk_i_sample_i  (decoded_i),
+      .chunk_q_sample_i  (decoded_q),
       .drop_i            (drop_i),
       .clear_i           (clear),
       .residual_empty_o  (residual_empty),
@@ -637,6 +644,13 @@ module bby_unpack
 
   a_chain_once :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !chain_unknown_q);
+
+  // The exponent register holds the first byte of the group being decoded
+  a_exponent_of_group :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    engine_state_q == ENGINE_RUN && engine_bfp |->
+    run_exponent_q < run_offset_q
+    && exponent_q == EXPONENT_W'(window_q >> (run_exponent_q * 8)));
 
   // Carries, residuals and frame tags
   c_group_straddles_cell :

@@ -1,4 +1,5 @@
-// Four samples of one packing from a byte window, registered
+// Four samples of one packing from a byte window, in two register stages,
+// with the chunk's tags carried alongside
 
 // verilator lint_off SYNCASYNCNET
 // The reset also disables the assertions, which looks synchronous to lint.
@@ -6,15 +7,27 @@ module bby_unpack_decode
   import bby_pkg::*;
 #(
     parameter int unsigned WINDOW_BYTES = 100,
-    parameter int unsigned OFFSET_W = 7
+    parameter int unsigned OFFSET_W = 7,
+    parameter int unsigned EXPONENT_W = 4
 ) (
     input  logic                          clk_i,
     input  logic                          rst_ni,
     input  logic                          valid_i,
+    input  stream_t                       stream_i,
+    input  logic     [               2:0] count_i,
+    input  logic                          zero_i,
+    input  logic                          sof_i,
+    input  logic                          last_i,
     input  logic     [WINDOW_BYTES*8-1:0] window_i,
     input  packing_e                      packing_i,
     input  logic     [      OFFSET_W-1:0] offset_i,
-    input  logic     [      OFFSET_W-1:0] exponent_offset_i,
+    input  logic     [    EXPONENT_W-1:0] exponent_i,
+    output logic                          valid_o,
+    output stream_t                       stream_o,
+    output logic     [               2:0] count_o,
+    output logic                          zero_o,
+    output logic                          sof_o,
+    output logic                          last_o,
     output sample_t  [         LANES-1:0] i_sample_o,
     output sample_t  [         LANES-1:0] q_sample_o
 );
@@ -25,14 +38,11 @@ module bby_unpack_decode
   localparam int unsigned MANTISSAS = 2 * LANES;
   localparam int unsigned BFP9_W = 9;
   localparam int unsigned BFP12_W = 12;
-  localparam int unsigned SHIFT_W = 4;
 
   logic [CHUNK_BYTES-1:0][7:0] chunk;
   logic [CHUNK_W-1:0] bits;
-  logic [SHIFT_W-1:0] exponent;
 
   assign chunk = CHUNK_W'(window_i >> (offset_i * 8));
-  assign exponent = SHIFT_W'(window_i >> (exponent_offset_i * 8));
 
   // Byte 0 of the chunk goes first on the wire, so it becomes the top byte
   always_comb begin
@@ -41,16 +51,63 @@ module bby_unpack_decode
     end
   end
 
-  // Mantissas in the order I0, Q0, I1, Q1 and so on
+  // Stage 1: the chunk, its shift, its packing and its tags. Each lane gets
+  // its own one-hot copy of the packing, because a single pair of flops
+  // driving all 128 sample bits does not fit the cycle.
+  logic valid_q;
+  stream_t stream_q;
+  logic [2:0] count_q;
+  logic zero_q;
+  logic sof_q;
+  logic last_q;
+  logic [CHUNK_W-1:0] bits_q;
+  logic [EXPONENT_W-1:0] exponent_q;
+  logic [LANES-1:0] lane_plain_q;
+  logic [LANES-1:0] lane_bfp9_q;
+  logic [LANES-1:0] lane_bfp12_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q      <= 1'b0;
+      stream_q     <= '0;
+      count_q      <= '0;
+      zero_q       <= 1'b0;
+      sof_q        <= 1'b0;
+      last_q       <= 1'b0;
+      bits_q       <= '0;
+      exponent_q   <= '0;
+      lane_plain_q <= '1;
+      lane_bfp9_q  <= '0;
+      lane_bfp12_q <= '0;
+    end else begin
+      valid_q <= valid_i;
+      if (valid_i) begin
+        stream_q <= stream_i;
+        count_q  <= count_i;
+        zero_q   <= zero_i;
+        sof_q    <= sof_i;
+        last_q   <= last_i;
+      end
+      if (valid_i && !zero_i) begin
+        bits_q       <= bits;
+        exponent_q   <= exponent_i;
+        lane_plain_q <= {LANES{!(packing_i inside {PACK_BFP9, PACK_BFP12})}};
+        lane_bfp9_q  <= {LANES{packing_i == PACK_BFP9}};
+        lane_bfp12_q <= {LANES{packing_i == PACK_BFP12}};
+      end
+    end
+  end
+
+  // Stage 2: mantissas in the order I0, Q0, I1, Q1 and so on
   sample_t [MANTISSAS-1:0] plain;
   sample_t [MANTISSAS-1:0] bfp9;
   sample_t [MANTISSAS-1:0] bfp12;
 
   always_comb begin
     for (int m = 0; m < MANTISSAS; m++) begin
-      plain[m] = bits[CHUNK_W-1-SAMPLE_W*m-:SAMPLE_W];
-      bfp9[m]  = sample_t'($signed(bits[CHUNK_W-1-BFP9_W*m-:BFP9_W])) <<< exponent;
-      bfp12[m] = sample_t'($signed(bits[CHUNK_W-1-BFP12_W*m-:BFP12_W])) <<< exponent;
+      plain[m] = bits_q[CHUNK_W-1-SAMPLE_W*m-:SAMPLE_W];
+      bfp9[m]  = sample_t'($signed(bits_q[CHUNK_W-1-BFP9_W*m-:BFP9_W])) <<< exponent_q;
+      bfp12[m] = sample_t'($signed(bits_q[CHUNK_W-1-BFP12_W*m-:BFP12_W])) <<< exponent_q;
     end
   end
 
@@ -59,43 +116,67 @@ module bby_unpack_decode
 
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
-      unique case (packing_i)
-        PACK_BFP9: begin
-          i_sample_d[lane] = bfp9[2*lane];
-          q_sample_d[lane] = bfp9[2*lane+1];
-        end
-        PACK_BFP12: begin
-          i_sample_d[lane] = bfp12[2*lane];
-          q_sample_d[lane] = bfp12[2*lane+1];
-        end
-        default: begin
-          i_sample_d[lane] = plain[2*lane];
-          q_sample_d[lane] = plain[2*lane+1];
-        end
-      endcase
+      i_sample_d[lane] = (plain[2*lane] & {SAMPLE_W{lane_plain_q[lane]}})
+          | (bfp9[2*lane] & {SAMPLE_W{lane_bfp9_q[lane]}})
+          | (bfp12[2*lane] & {SAMPLE_W{lane_bfp12_q[lane]}});
+      q_sample_d[lane] = (plain[2*lane+1] & {SAMPLE_W{lane_plain_q[lane]}})
+          | (bfp9[2*lane+1] & {SAMPLE_W{lane_bfp9_q[lane]}})
+          | (bfp12[2*lane+1] & {SAMPLE_W{lane_bfp12_q[lane]}});
     end
   end
+
+  // Stage 2: samples and tags
+  logic out_valid_q;
+  stream_t out_stream_q;
+  logic [2:0] out_count_q;
+  logic out_zero_q;
+  logic out_sof_q;
+  logic out_last_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      i_sample_q <= '0;
-      q_sample_q <= '0;
-    end else if (valid_i) begin
-      i_sample_q <= i_sample_d;
-      q_sample_q <= q_sample_d;
+      out_valid_q  <= 1'b0;
+      out_stream_q <= '0;
+      out_count_q  <= '0;
+      out_zero_q   <= 1'b0;
+      out_sof_q    <= 1'b0;
+      out_last_q   <= 1'b0;
+      i_sample_q   <= '0;
+      q_sample_q   <= '0;
+    end else begin
+      out_valid_q <= valid_q;
+      if (valid_q) begin
+        out_stream_q <= stream_q;
+        out_count_q  <= count_q;
+        out_zero_q   <= zero_q;
+        out_sof_q    <= sof_q;
+        out_last_q   <= last_q;
+      end
+      if (valid_q && !zero_q) begin
+        i_sample_q <= i_sample_d;
+        q_sample_q <= q_sample_d;
+      end
     end
   end
 
+  assign valid_o    = out_valid_q;
+  assign stream_o   = out_stream_q;
+  assign count_o    = out_count_q;
+  assign zero_o     = out_zero_q;
+  assign sof_o      = out_sof_q;
+  assign last_o     = out_last_q;
   assign i_sample_o = i_sample_q;
   assign q_sample_o = q_sample_q;
 
 `ifndef SYNTHESIS
   a_offset_in_window :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      valid_i |-> offset_i < OFFSET_W'(WINDOW_BYTES) &&
-      (packing_i == PACK_16BIT || exponent_offset_i < offset_i));
+      valid_i && !zero_i |-> offset_i < OFFSET_W'(WINDOW_BYTES));
   a_packing_known :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_i |-> packing_i != 2'd3);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_i && !zero_i |-> packing_i != 2'd3);
+  a_count_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      valid_i |-> count_i != '0 && count_i <= 3'(LANES));
 `endif
 
 endmodule

@@ -1,19 +1,22 @@
-// Two run commands per stream, in order
+// Two run commands per stream, in order, with a registered copy of the head's
+// kind and packing for the scheduler
 
 // verilator lint_off SYNCASYNCNET
 // The reset also disables the assertions, which looks synchronous to lint.
 module bby_unpack_queue
   import bby_pkg::*;
 (
-    input  logic                       clk_i,
-    input  logic                       rst_ni,
-    input  logic                       push_i,
-    input  stream_t                    push_stream_i,
-    input  run_cmd_t                   push_cmd_i,
-    input  logic     [NUM_STREAMS-1:0] pop_i,
-    output run_cmd_t [NUM_STREAMS-1:0] head_o,
-    output logic     [NUM_STREAMS-1:0] filled_o,
-    output logic     [NUM_STREAMS-1:0] room_o
+    input  logic                        clk_i,
+    input  logic                        rst_ni,
+    input  logic                        push_i,
+    input  stream_t                     push_stream_i,
+    input  run_cmd_t                    push_cmd_i,
+    input  logic      [NUM_STREAMS-1:0] pop_i,
+    output run_cmd_t  [NUM_STREAMS-1:0] head_o,
+    output run_kind_e [NUM_STREAMS-1:0] head_kind_o,
+    output packing_e  [NUM_STREAMS-1:0] head_packing_o,
+    output logic      [NUM_STREAMS-1:0] filled_o,
+    output logic      [NUM_STREAMS-1:0] room_o
 );
   // verilator lint_on SYNCASYNCNET
 
@@ -22,6 +25,8 @@ module bby_unpack_queue
 
   run_cmd_t [NUM_STREAMS-1:0][DEPTH-1:0] entry_q;
   logic [NUM_STREAMS-1:0] head_q;
+  run_kind_e [NUM_STREAMS-1:0] head_kind_q;
+  packing_e [NUM_STREAMS-1:0] head_packing_q;
   logic [NUM_STREAMS-1:0][ENTRY_COUNT_W-1:0] count_q;
   logic [NUM_STREAMS-1:0] push;
 
@@ -32,9 +37,11 @@ module bby_unpack_queue
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      entry_q <= '0;
-      head_q  <= '0;
-      count_q <= '0;
+      entry_q        <= '0;
+      head_q         <= '0;
+      head_kind_q    <= {NUM_STREAMS{RUN_DATA}};
+      head_packing_q <= {NUM_STREAMS{PACK_16BIT}};
+      count_q        <= '0;
     end else begin
       for (int s = 0; s < NUM_STREAMS; s++) begin
         if (push[s]) begin
@@ -43,15 +50,28 @@ module bby_unpack_queue
         if (pop_i[s]) begin
           head_q[s] <= !head_q[s];
         end
+        // A full queue takes no push, so the pop only enables the copy and
+        // never selects its data.
+        if (pop_i[s] || (push[s] && count_q[s] == '0)) begin
+          if (count_q[s] == ENTRY_COUNT_W'(DEPTH)) begin
+            head_kind_q[s]    <= entry_q[s][!head_q[s]].kind;
+            head_packing_q[s] <= entry_q[s][!head_q[s]].packing;
+          end else begin
+            head_kind_q[s]    <= push_cmd_i.kind;
+            head_packing_q[s] <= push_cmd_i.packing;
+          end
+        end
         count_q[s] <= count_q[s] + ENTRY_COUNT_W'(push[s]) - ENTRY_COUNT_W'(pop_i[s]);
       end
     end
   end
 
   for (genvar s = 0; s < NUM_STREAMS; s++) begin : g_stream
-    assign head_o[s]   = entry_q[s][head_q[s]];
-    assign filled_o[s] = count_q[s] != '0;
-    assign room_o[s]   = count_q[s] < ENTRY_COUNT_W'(DEPTH);
+    assign head_o[s]         = entry_q[s][head_q[s]];
+    assign head_kind_o[s]    = head_kind_q[s];
+    assign head_packing_o[s] = head_packing_q[s];
+    assign filled_o[s]       = count_q[s] != '0;
+    assign room_o[s]         = count_q[s] < ENTRY_COUNT_W'(DEPTH);
   end
 
 `ifndef SYNTHESIS
@@ -60,6 +80,9 @@ module bby_unpack_queue
     assert property (@(posedge clk_i) disable iff (!rst_ni) push[s] |-> room_o[s]);
     a_pop_filled :
     assert property (@(posedge clk_i) disable iff (!rst_ni) pop_i[s] |-> filled_o[s]);
+    a_head_copy :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      filled_o[s] |-> head_kind_q[s] == head_o[s].kind && head_packing_q[s] == head_o[s].packing);
   end
 
   a_push_count :

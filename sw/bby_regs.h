@@ -11,6 +11,7 @@
 #define BBY_FRAME_PERIOD   0x0004u
 #define BBY_FRAME_LOAD     0x0008u
 #define BBY_FRAME_NOW      0x000Cu
+/* ToD: read TOD_SEC_LO first, it latches the high word and the nanoseconds */
 #define BBY_TOD_SEC_LO     0x0010u
 #define BBY_TOD_SEC_HI     0x0014u
 #define BBY_TOD_NSEC       0x0018u

@@ -166,6 +166,8 @@ class CsrModel:
         self.stream_count = [[0] * STREAM_COUNTERS for _ in range(NUM_STREAMS)]
         self.port_count = [[0] * PORT_COUNTERS for _ in range(NUM_PORTS)]
         self.latch = None
+        self.tod_high = None
+        self.tod_nsec = None
 
     # Stream state
 
@@ -211,6 +213,8 @@ class CsrModel:
                 broken.append("block_rate")
             if self.period % (cps * cfg.decim) != 0:
                 broken.append("period")
+            if cfg.late_limit * cfg.interp < LATE_MIN * cfg.interp + cfg.delay_drop * cfg.decim * cps:
+                broken.append("drop_room")
         if cfg.late_limit < LATE_MIN or cfg.early_limit <= cfg.late_limit:
             broken.append("limits")
         if cfg.timing_advance + D_ALIGN >= self.period:
@@ -337,7 +341,15 @@ class CsrModel:
             return True, 0
         kind = where[0]
         if kind == "global":
-            return False, self.global_word(where[1])
+            word = self.global_word(where[1])
+            if where[1] == TOD_SEC_LO:
+                self.tod_high = self.env.tod_sec >> 32
+                self.tod_nsec = self.env.tod_nsec
+            if where[1] == TOD_SEC_HI and self.tod_high is not None:
+                word = self.tod_high
+            if where[1] == TOD_NSEC and self.tod_high is not None:
+                word = self.tod_nsec
+            return False, word
         if kind == "eaxc":
             return False, self.eaxc[where[1]][where[2]]
         if kind == "taps":

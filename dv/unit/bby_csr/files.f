@@ -2,6 +2,7 @@
 ../../../rtl/bby_csr_counter.sv
 ../../../rtl/bby_csr_counters.sv
 ../../../rtl/bby_csr_enable_check.sv
+../../../rtl/bby_csr_irq.sv
 ../../../rtl/bby_csr_coef.sv
 ../../../rtl/bby_csr_streams.sv
 ../../../rtl/bby_csr.sv

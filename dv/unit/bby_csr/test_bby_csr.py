@@ -348,9 +348,11 @@ class Bench:
     def valid_config(self, stream, rate=0, interp=1, decim=1, coef_set=0):
         cps = m.CYCLES_PER_SAMPLE[rate]
         period = self.model.period
-        late = self.rng.randint(m.LATE_MIN, 100_000)
+        delay_drop = self.rng.randrange(64)
+        room = -(-delay_drop * decim * cps // max(interp, 1))
+        late = self.rng.randint(m.LATE_MIN + room, 100_000)
         return StreamConfig(rate=rate, packing=self.rng.randrange(3), interp=interp, decim=decim,
-                            coef_set=coef_set, delay_drop=self.rng.randrange(64),
+                            coef_set=coef_set, delay_drop=delay_drop,
                             early_limit=late + self.rng.randint(1, 100_000), late_limit=late,
                             timing_advance=self.rng.randrange(min(period - m.D_ALIGN, 1 << 24)),
                             arm_frame=(self.env.frame_now + self.rng.randint(2, 32767)) & 0xFFFF,
@@ -602,6 +604,7 @@ async def test_enable_checks(dut):
 
     base = bench.valid_config(stream, rate=1, interp=3, decim=4)
     base.timing_advance = 1000
+    base.delay_drop = 0
     cases = []
 
     def case(expect_error, taps=24, period=None, frame_now=None, **changes):
@@ -628,6 +631,18 @@ async def test_enable_checks(dut):
     case(False, late_limit=m.LATE_MIN, early_limit=m.LATE_MIN + 1)
     case(True, late_limit=4000, early_limit=4000)
     case(True, late_limit=4000, early_limit=3999)
+    # Room for the delay drop: L x (late - LATE_MIN) against K x M x cps
+    for interp, decim, rate, drop in ((3, 4, 1, 9), (1, 8, 2, 63), (7, 2, 0, 21), (5, 8, 2, 40)):
+        need = drop * decim * m.CYCLES_PER_SAMPLE[rate]
+        assert need % interp == 0
+        late = m.LATE_MIN + need // interp
+        for offset, bad in ((0, False), (-1, True), (1, False)):
+            case(bad, interp=interp, decim=decim, rate=rate, delay_drop=drop,
+                 late_limit=late + offset, early_limit=late + 5000, period=128 * 8 * 105)
+    case(True, interp=1, decim=1, rate=0, delay_drop=1, late_limit=m.LATE_MIN,
+         early_limit=m.LATE_MIN + 1, period=128 * 8 * 105)
+    case(False, interp=1, decim=1, rate=0, delay_drop=0, late_limit=m.LATE_MIN,
+         early_limit=m.LATE_MIN + 1, period=128 * 8 * 105)
     case(False, timing_advance=61440 * 8 - m.D_ALIGN - 1, period=61440 * 8)
     case(True, timing_advance=61440 * 8 - m.D_ALIGN, period=61440 * 8)
     case(True, timing_advance=0xFFFFFF, period=61440 * 8)
@@ -1036,6 +1051,49 @@ async def test_timebase_and_cells(dut):
     await bench.write(m.HIGH_WATER, 0, strb=0x3)
     await bench.cycles(3)
     assert bench.high_water_pulses == pulses
+
+
+@cocotb.test()
+async def test_tod_pair_across_pulse(dut):
+    """A frame pulse between the two ToD seconds reads leaves the pair consistent."""
+    bench = await new_bench(dut)
+    rng = bench.rng
+    env = bench.env
+
+    async def pulse(seconds):
+        env.tod_sec = seconds
+        env.tod_nsec = rng.getrandbits(30)
+        bench.drive_environment()
+        await bench.cycles(2)
+
+    # Before any low read the high word is live
+    await pulse(0x0000_FFFF_FFFF)
+    assert await bench.read(m.TOD_SEC_HI) == 0x0000
+
+    # The pulse carries the seconds into the high word between the two reads
+    before = 0x0000_FFFF_FFFF
+    low = await bench.read(m.TOD_SEC_LO)
+    await pulse(before + 1)
+    high = await bench.read(m.TOD_SEC_HI)
+    assert (high << 32 | low) == before, f"pair 0x{high:04x}_{low:08x} straddles the pulse"
+    await bench.read(m.TOD_NSEC)
+    assert await bench.read(m.TOD_SEC_HI) == 0x0000, "latch not held"
+    low = await bench.read(m.TOD_SEC_LO)
+    high = await bench.read(m.TOD_SEC_HI)
+    assert (high << 32 | low) == before + 1
+
+    # Random times, a pulse after every low read, counter reads in between
+    for _ in range(12):
+        seconds = rng.getrandbits(48)
+        await pulse(seconds)
+        nanoseconds = env.tod_nsec
+        low = await bench.read(m.TOD_SEC_LO)
+        await pulse(rng.getrandbits(48))
+        if rng.random() < 0.5:
+            await bench.read(m.stream_counter_addr(rng.randrange(8), rng.randrange(12)))
+        high = await bench.read(m.TOD_SEC_HI)
+        assert (high << 32 | low) == seconds, f"pair 0x{high:04x}_{low:08x}, time 0x{seconds:012x}"
+        assert await bench.read(m.TOD_NSEC) == nanoseconds, "nanoseconds not from the latched capture"
 
 
 @cocotb.test()
