@@ -1,9 +1,8 @@
 // Cell manager: owns the 8,192 cells of the shared buffer and their links.
 // Cells live in two bank groups (cell c is row c >> 1 of group c[0]) and links
-// in one single-port link RAM. Each cycle the link RAM serves an unpack link
-// read if one is waiting, otherwise a link write, a free-list pop or a splice
-// in round-robin order. Free cells reach each port through a prefetch queue
-// and come back as chains.
+// in one single-port link RAM. Unpack link reads and the rest (link writes
+// first, then free-list pops and splices) take turns at the link RAM. Free
+// cells reach each port through a prefetch queue and come back as chains.
 module bby_cellmgr
   import bby_pkg::*;
 #(
@@ -25,7 +24,7 @@ module bby_cellmgr
     output logic                              rd_req_ready_o,
     output logic                              rd_rsp_valid_o,
     output cell_read_rsp_t                    rd_rsp_o,
-    // Chain returns
+    // Chain returns, the parsers first
     input  logic           [RETURN_PORTS-1:0] ret_valid_i,
     input  chain_t         [RETURN_PORTS-1:0] ret_chain_i,
     output logic           [RETURN_PORTS-1:0] ret_ready_o,
@@ -35,16 +34,15 @@ module bby_cellmgr
     input  logic                              high_water_clear_i
 );
 
-  // Link RAM load at full rate, in accesses per cycle:
-  //   link writes   two ports, one cell every 8 cycles each   0.25
-  //   pops          one per allocated cell                     0.25
-  //   unpack reads  one cell every 4 cycles                    0.25
-  //   splices       one per returned chain                     under 0.02
-  // The total is about 0.77. A burst of unpack reads at one every two cycles
-  // takes the port first and the link write and prefetch queues absorb it.
-  localparam int unsigned ACCESS_LATENCY = RAM_READ_LATENCY + 1;
+  // A frame of c cells costs the link RAM c pops, c - 1 link writes, one
+  // splice and at most c reads. At one beat per cycle on both ports the worst
+  // frames have two cells in 14 beats, for 2 x 6 / 14 = 0.86 accesses per
+  // cycle. Link writes come at most one in 6 cycles per port, so a queue of
+  // two never fills.
+  localparam int unsigned LINK_LATENCY = RAM_READ_LATENCY + 1;
+  localparam int unsigned BANK_LATENCY = RAM_READ_LATENCY + 2;
   localparam int unsigned PREFETCH_DEPTH = 4;
-  localparam int unsigned LINK_QUEUE_DEPTH = 4;
+  localparam int unsigned LINK_QUEUE_DEPTH = 2;
   localparam int unsigned READ_SLOTS = 4;
   localparam int unsigned LINK_LEVEL_W = $clog2(LINK_QUEUE_DEPTH + 1);
 
@@ -60,12 +58,16 @@ module bby_cellmgr
   } link_write_t;
 
   // Bank groups
+  // Each port's write is registered whole every cycle, so the groups steer a
+  // granted write into their banks from flops one cycle after the grant.
   logic [BANK_GROUPS-1:0][NUM_PORTS-1:0] group_write_valid;
   logic [BANK_GROUPS-1:0][NUM_PORTS-1:0] group_write_grant;
   logic [BANK_GROUPS-1:0] read_bank_request;
   logic [BANK_GROUPS-1:0] read_bank_grant;
   logic [BANK_ADDR_W-1:0] read_bank_row;
   logic [BANK_GROUPS-1:0][CELL_DATA_W-1:0] bank_rdata;
+  logic [NUM_PORTS-1:0][BANK_ADDR_W-1:0] port_row_q;
+  logic [NUM_PORTS-1:0][CELL_DATA_W-1:0] port_data_q;
   logic [NUM_PORTS-1:0] link_queue_full;
 
   always_comb begin
@@ -80,16 +82,24 @@ module bby_cellmgr
     end
   end
 
+  always_ff @(posedge clk_i) begin
+    for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+      port_row_q[port]  <= wr_i[port].cell_id[CELL_W-1:1];
+      port_data_q[port] <= wr_i[port].data;
+    end
+  end
+
   for (genvar group = 0; group < BANK_GROUPS; group++) begin : g_group
     bby_cellmgr_group u_group (
         .clk_i        (clk_i),
         .rst_ni       (rst_ni),
         .write_valid_i(group_write_valid[group]),
-        .write_i      (wr_i),
         .write_grant_o(group_write_grant[group]),
         .read_valid_i (read_bank_request[group]),
         .read_row_i   (read_bank_row),
         .read_grant_o (read_bank_grant[group]),
+        .port_row_i   (port_row_q),
+        .port_data_i  (port_data_q),
         .read_data_o  (bank_rdata[group])
     );
   end
@@ -101,37 +111,55 @@ module bby_cellmgr
   logic [NUM_PORTS-1:0][LINK_LEVEL_W-1:0] link_queue_level;
   link_write_t [NUM_PORTS-1:0] link_queue_head;
   logic [NUM_PORTS-1:0][LINK_LEVEL_W-1:0] link_owed;
+  cell_t read_link_cell;
+  logic [NUM_PORTS-1:0] link_lookup_hit;
+  cell_t [NUM_PORTS-1:0] link_lookup_next;
 
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_link_queue
-    link_write_t link_write;
-
-    assign link_write.id = wr_i[port].cell_id;
-    assign link_write.next = wr_i[port].next;
     assign link_queue_push[port] = wr_valid_i[port] && wr_ready_o[port] && wr_i[port].has_next;
 
-    bby_cellmgr_fifo #(
-        .WIDTH($bits(link_write_t)),
+    bby_cellmgr_link #(
         .DEPTH(LINK_QUEUE_DEPTH)
     ) u_queue (
-        .clk_i      (clk_i),
-        .rst_ni     (rst_ni),
-        .push_i     (link_queue_push[port]),
-        .push_data_i(link_write),
-        .pop_i      (link_queue_pop[port]),
-        .head_o     (link_queue_head[port]),
-        .empty_o    (link_queue_empty[port]),
-        .full_o     (link_queue_full[port]),
-        .level_o    (link_queue_level[port])
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .push_i       (link_queue_push[port]),
+        .push_id_i    (wr_i[port].cell_id),
+        .push_next_i  (wr_i[port].next),
+        .pop_i        (link_queue_pop[port]),
+        .head_id_o    (link_queue_head[port].id),
+        .head_next_o  (link_queue_head[port].next),
+        .empty_o      (link_queue_empty[port]),
+        .full_o       (link_queue_full[port]),
+        .level_o      (link_queue_level[port]),
+        .lookup_id_i  (read_link_cell),
+        .lookup_hit_o (link_lookup_hit[port]),
+        .lookup_next_o(link_lookup_next[port])
     );
   end
 
-  // Splices and unpack reads wait for the link writes queued before them. They
-  // take this count, which includes the writes of the current cycle, and count
-  // it down as the queues drain.
+  // A returned chain is spliced only after the link writes queued before it,
+  // so a pop never reads a link that is still queued. It takes this count,
+  // which includes the writes of the current cycle, and counts it down as the
+  // queues drain.
   always_comb begin
     for (int unsigned port = 0; port < NUM_PORTS; port++) begin
       link_owed[port] = link_queue_level[port] + LINK_LEVEL_W'(link_queue_push[port]) -
           LINK_LEVEL_W'(link_queue_pop[port]);
+    end
+  end
+
+  // Queued link of the cell that a read looks up, from either port
+  logic  link_forward_hit;
+  cell_t link_forward_next;
+
+  always_comb begin
+    link_forward_hit  = |link_lookup_hit;
+    link_forward_next = '0;
+    for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+      if (link_lookup_hit[port]) begin
+        link_forward_next = link_lookup_next[port];
+      end
     end
   end
 
@@ -148,8 +176,9 @@ module bby_cellmgr
 
   bby_cellmgr_free #(
       .RETURN_PORTS  (RETURN_PORTS),
+      .URGENT_SOURCES(NUM_PORTS),
       .PREFETCH_DEPTH(PREFETCH_DEPTH),
-      .LINK_LATENCY  (ACCESS_LATENCY),
+      .LINK_LATENCY  (LINK_LATENCY),
       .LINK_LEVEL_W  (LINK_LEVEL_W)
   ) u_free (
       .clk_i             (clk_i),
@@ -176,14 +205,13 @@ module bby_cellmgr
   );
 
   // Unpack reads
-  logic  read_link_request;
-  cell_t read_link_cell;
+  logic read_link_request;
+  logic read_turn_q;
 
   bby_cellmgr_read #(
       .SLOTS       (READ_SLOTS),
-      .LINK_LATENCY(ACCESS_LATENCY),
-      .BANK_LATENCY(ACCESS_LATENCY),
-      .LINK_LEVEL_W(LINK_LEVEL_W)
+      .LINK_LATENCY(LINK_LATENCY),
+      .BANK_LATENCY(BANK_LATENCY)
   ) u_read (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
@@ -192,11 +220,12 @@ module bby_cellmgr
       .rd_req_ready_o(rd_req_ready_o),
       .rd_rsp_valid_o(rd_rsp_valid_o),
       .rd_rsp_o      (rd_rsp_o),
-      .link_owed_i   (link_owed),
-      .link_done_i   (link_queue_pop),
       .link_request_o(read_link_request),
       .link_cell_o   (read_link_cell),
       .link_grant_i  (read_link_grant),
+      .link_sure_i   (read_turn_q),
+      .forward_hit_i (link_forward_hit),
+      .forward_next_i(link_forward_next),
       .link_rdata_i  (link_rdata),
       .bank_request_o(read_bank_request),
       .bank_row_o    (read_bank_row),
@@ -205,18 +234,34 @@ module bby_cellmgr
   );
 
   // Link port arbiter
-  // Unpack reads go first to keep their latency within 16 cycles. They take
-  // one access per cell read, at most one in four cycles at the specified rate.
-  assign read_link_grant = read_link_request;
+  // Unpack reads and the other requesters take turns at first place, so each
+  // side gets the port at least every other cycle whatever the other asks.
+  // Reads never wait for queued link writes, because they take a queued link
+  // from its queue. Among the others, link writes go ahead of pops and
+  // splices because the ports cannot wait.
+  logic link_write_waiting;
+  logic maintenance_request;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_turn_q <= 1'b0;
+    end else begin
+      read_turn_q <= !read_turn_q;
+    end
+  end
+
+  assign link_write_waiting = !(&link_queue_empty);
+  assign maintenance_request = link_write_waiting || pop_request || splice_request;
+  assign read_link_grant = read_link_request && (read_turn_q || !maintenance_request);
 
   always_comb begin
     link_request = '0;
-    if (!read_link_request) begin
+    if (!read_link_grant) begin
       for (int unsigned port = 0; port < NUM_PORTS; port++) begin
         link_request[LINK_WRITE0+port] = !link_queue_empty[port];
       end
-      link_request[LINK_POP] = pop_request;
-      link_request[LINK_SPLICE] = splice_request;
+      link_request[LINK_POP] = pop_request && !link_write_waiting;
+      link_request[LINK_SPLICE] = splice_request && !link_write_waiting;
     end
   end
 
@@ -330,6 +375,10 @@ module bby_cellmgr
       end
     end
   end
+
+  // A read that takes its link from a link-write queue
+  c_read_forwarded :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) read_link_grant && link_forward_hit);
 
   a_link_one_access :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0({read_link_grant, link_grant}));

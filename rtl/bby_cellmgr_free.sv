@@ -7,6 +7,7 @@ module bby_cellmgr_free
   import bby_pkg::*;
 #(
     parameter int unsigned RETURN_PORTS   = 5,
+    parameter int unsigned URGENT_SOURCES = 2,
     parameter int unsigned PREFETCH_DEPTH = 4,
     parameter int unsigned LINK_LATENCY   = 3,
     parameter int unsigned LINK_LEVEL_W   = 3
@@ -45,19 +46,40 @@ module bby_cellmgr_free
   typedef logic [CELL_COUNT_W-1:0] cell_count_t;
 
   // Return arbiter
+  // The first sources are the parsers, whose dropped chains cannot wait for
+  // long. Once one of them has waited a cycle, the others are held back until
+  // it is taken. The wait is taken from a register, so the other sources'
+  // ready does not depend on the parsers' valid.
   logic hold_valid_q;
   chain_t hold_chain_q;
   logic [NUM_PORTS-1:0][LINK_LEVEL_W-1:0] hold_owed_q;
+  logic [RETURN_PORTS-1:0] return_request;
   logic [RETURN_PORTS-1:0] return_grant;
   logic return_accept;
   chain_t returned_chain;
+  logic urgent_waiting_q;
+
+  always_comb begin
+    return_request = ret_valid_i & {RETURN_PORTS{!hold_valid_q}};
+    if (urgent_waiting_q) begin
+      return_request[RETURN_PORTS-1:URGENT_SOURCES] = '0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      urgent_waiting_q <= 1'b0;
+    end else begin
+      urgent_waiting_q <= |(ret_valid_i[URGENT_SOURCES-1:0] & ~return_grant[URGENT_SOURCES-1:0]);
+    end
+  end
 
   bby_cellmgr_rr #(
       .REQUESTERS(RETURN_PORTS)
   ) u_return_arbiter (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
-      .request_i(ret_valid_i & {RETURN_PORTS{!hold_valid_q}}),
+      .request_i(return_request),
       .grant_o  (return_grant)
   );
 
@@ -114,11 +136,32 @@ module bby_cellmgr_free
   cell_count_t fresh_q, fresh_d;
   cell_t [LISTS-1:0] head_q, head_d;
   cell_t [LISTS-1:0] tail_q, tail_d;
-  cell_count_t [LISTS-1:0] count_q, count_d;
+  cell_count_t [LISTS-1:0] count_q;
+  cell_count_t [LISTS-1:0] count_now;
+  logic [LISTS-1:0] popped_q;
+  logic [LISTS-1:0] spliced_q;
+  logic [CHAIN_LEN_W-1:0] spliced_length_q;
   logic [LISTS-1:0] pending_q, pending_d;
+  logic [LISTS-1:0] empty_q, empty_d;
+  logic [LISTS-1:0] single_q, single_d;
   logic fresh_left;
 
   assign fresh_left = fresh_q != cell_count_t'(CELL_COUNT);
+
+  // Lengths compared two cycles early, which keeps the comparison off the
+  // link arbiter's path. A stale choice only costs balance between the lists.
+  logic pop_prefer_q;
+  logic splice_prefer_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pop_prefer_q    <= 1'b0;
+      splice_prefer_q <= 1'b0;
+    end else begin
+      pop_prefer_q    <= count_q[1] > count_q[0];
+      splice_prefer_q <= count_q[1] < count_q[0];
+    end
+  end
 
   // Pop from the longer list that has no pop in flight
   logic [LISTS-1:0] poppable;
@@ -129,12 +172,12 @@ module bby_cellmgr_free
 
   always_comb begin
     for (int unsigned list = 0; list < LISTS; list++) begin
-      poppable[list] = count_q[list] != '0 && !pending_q[list];
+      poppable[list] = !empty_q[list] && !pending_q[list];
     end
   end
 
-  assign pop_list = poppable[1] && (!poppable[0] || count_q[1] > count_q[0]);
-  assign pop_single = count_q[pop_list] == cell_count_t'(1);
+  assign pop_list = poppable[1] && (!poppable[0] || pop_prefer_q);
+  assign pop_single = single_q[pop_list];
   assign pop_wanted = refill_wanted && !fresh_left && poppable[pop_list];
   assign pop_request_o = pop_wanted && !pop_single;
   assign pop_cell_o = head_q[pop_list];
@@ -149,8 +192,8 @@ module bby_cellmgr_free
   logic splice_fire;
 
   assign hold_ready = hold_valid_q && hold_owed_q == '0;
-  assign splice_list = count_q[1] < count_q[0];
-  assign splice_into_empty = count_q[splice_list] == '0 ||
+  assign splice_list = splice_prefer_q;
+  assign splice_into_empty = empty_q[splice_list] ||
       (pop_wanted && pop_single && pop_list == splice_list);
   assign splice_request_o = hold_ready && !splice_into_empty;
   assign splice_tail_o = tail_q[splice_list];
@@ -180,13 +223,33 @@ module bby_cellmgr_free
     prefetch_push[refill_port] = refill_fire;
   end
 
+  // List lengths
+  // The pops and splices of a cycle are added in the next cycle, so the grants
+  // never reach an adder. The empty and single flags are kept up to date
+  // instead, and they are all that the pops and splices look at.
+  logic [LISTS-1:0] count_double;
+  logic chain_single;
+
+  assign chain_single = hold_chain_q.length == CHAIN_LEN_W'(1);
+
+  always_comb begin
+    for (int unsigned list = 0; list < LISTS; list++) begin
+      count_now[list] = count_q[list] - cell_count_t'(popped_q[list]);
+      if (spliced_q[list]) begin
+        count_now[list] = count_now[list] + cell_count_t'(spliced_length_q);
+      end
+      count_double[list] = count_now[list] == cell_count_t'(2);
+    end
+  end
+
   // List update
   always_comb begin
     fresh_d = fresh_q;
     head_d = head_q;
     tail_d = tail_q;
-    count_d = count_q;
     pending_d = pending_q;
+    empty_d = empty_q;
+    single_d = single_q;
 
     if (refill_fire && fresh_left) begin
       fresh_d = fresh_q + 1'b1;
@@ -198,12 +261,15 @@ module bby_cellmgr_free
         pending_d[list] = 1'b0;
       end
       if (pop_fire && pop_list == list[0]) begin
-        count_d[list]   = count_d[list] - 1'b1;
         pending_d[list] = !pop_single;
+        empty_d[list]   = single_q[list];
+        single_d[list]  = count_double[list];
       end
       if (splice_fire && splice_list == list[0]) begin
-        count_d[list] = count_d[list] + cell_count_t'(hold_chain_q.length);
-        tail_d[list]  = hold_chain_q.tail;
+        empty_d[list] = 1'b0;
+        single_d[list] = chain_single &&
+            ((pop_fire && pop_list == list[0]) ? single_q[list] : empty_q[list]);
+        tail_d[list] = hold_chain_q.tail;
         if (splice_into_empty) begin
           head_d[list] = hold_chain_q.head;
         end
@@ -217,12 +283,24 @@ module bby_cellmgr_free
       head_q    <= '0;
       tail_q    <= '0;
       count_q   <= '0;
+      popped_q  <= '0;
+      spliced_q <= '0;
+      spliced_length_q <= '0;
       pending_q <= '0;
+      empty_q   <= '1;
+      single_q  <= '0;
     end else begin
-      fresh_q   <= fresh_d;
-      head_q    <= head_d;
-      tail_q    <= tail_d;
-      count_q   <= count_d;
+      fresh_q <= fresh_d;
+      head_q  <= head_d;
+      tail_q  <= tail_d;
+      count_q <= count_now;
+      for (int unsigned list = 0; list < LISTS; list++) begin
+        popped_q[list]  <= pop_fire && pop_list == list[0];
+        spliced_q[list] <= splice_fire && splice_list == list[0];
+      end
+      spliced_length_q <= hold_chain_q.length;
+      empty_q <= empty_d;
+      single_q <= single_d;
       pending_q <= pending_d;
     end
   end
@@ -250,45 +328,65 @@ module bby_cellmgr_free
   end
 
   // Cells in use and high-water mark
-  cell_count_t held_q, held_d;
+  // Allocations and returns are counted one cycle after their handshakes,
+  // which keeps those handshakes away from the adders. The count of cells in
+  // use before this cycle's transfers (held_now) is exact all the same. The
+  // mark compares the registered count, so it follows two cycles late.
+  cell_count_t held_q;
+  cell_count_t held_now;
   cell_count_t high_water_q, high_water_d;
   cell_count_t alloc_count;
+  logic [NUM_PORTS-1:0] alloc_taken_q;
+  logic returned_q;
+  logic [CHAIN_LEN_W-1:0] returned_length_q;
 
   always_comb begin
     alloc_count = '0;
     for (int unsigned port = 0; port < NUM_PORTS; port++) begin
-      alloc_count = alloc_count + cell_count_t'(alloc_take[port]);
+      alloc_count = alloc_count + cell_count_t'(alloc_taken_q[port]);
     end
-    held_d = held_q + alloc_count;
-    if (return_accept) begin
-      held_d = held_d - cell_count_t'(returned_chain.length);
+    held_now = held_q + alloc_count;
+    if (returned_q) begin
+      held_now = held_now - cell_count_t'(returned_length_q);
     end
-    high_water_d = (held_d > high_water_q) ? held_d : high_water_q;
+  end
+
+  always_comb begin
+    high_water_d = (held_q > high_water_q) ? held_q : high_water_q;
     if (high_water_clear_i) begin
-      high_water_d = held_d;
+      high_water_d = held_q;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       held_q <= '0;
+      alloc_taken_q <= '0;
+      returned_q <= 1'b0;
+      returned_length_q <= '0;
       high_water_q <= '0;
     end else begin
-      held_q <= held_d;
+      held_q <= held_now;
+      alloc_taken_q <= alloc_take;
+      returned_q <= return_accept;
+      returned_length_q <= returned_chain.length;
       high_water_q <= high_water_d;
     end
   end
 
-  assign free_count_o = cell_count_t'(CELL_COUNT) - held_q;
+  assign free_count_o = cell_count_t'(CELL_COUNT) - held_now;
   assign high_water_o = high_water_q;
 
   // Assertions
 `ifndef SYNTHESIS
   cell_count_t free_inside;
+  cell_count_t taken_now;
+
+  assign taken_now = cell_count_t'($countones(alloc_take));
   logic [LINK_LATENCY-1:0][CELL_W-1:0] flight_cell_q;
 
   always_comb begin
-    free_inside = count_q[0] + count_q[1] + (cell_count_t'(CELL_COUNT) - fresh_q);
+    free_inside = count_now[0] + count_now[1] + (cell_count_t'(CELL_COUNT) - fresh_q);
     for (int unsigned port = 0; port < NUM_PORTS; port++) begin
       free_inside = free_inside + cell_count_t'(prefetch_level[port]);
     end
@@ -317,22 +415,29 @@ module bby_cellmgr_free
     else $fatal(1, "bby_cellmgr_free: the link pipeline has at least two stages");
     assert (NUM_PORTS == 2)
     else $fatal(1, "bby_cellmgr_free: the refill choice is written for two ports");
+    assert (URGENT_SOURCES > 0 && URGENT_SOURCES < RETURN_PORTS)
+    else $fatal(1, "bby_cellmgr_free: the urgent sources must be a part of the sources");
   end
 
   a_free_plus_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      free_inside == cell_count_t'(CELL_COUNT) - held_q);
+      free_inside == cell_count_t'(CELL_COUNT) - held_now);
 
   a_held_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      held_q <= cell_count_t'(CELL_COUNT) && fresh_q <= cell_count_t'(CELL_COUNT));
+      held_now <= cell_count_t'(CELL_COUNT) && fresh_q <= cell_count_t'(CELL_COUNT));
 
   a_high_water_covers_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) high_water_q >= held_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 1'b1 |=> high_water_q >= $past(held_q));
+
+  a_length_flags :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      empty_q == {count_now[1] == '0, count_now[0] == '0} &&
+      single_q == {count_now[1] == cell_count_t'(1), count_now[0] == cell_count_t'(1)});
 
   a_pending_has_cells :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (!pending_q[0] || count_q[0] != '0) && (!pending_q[1] || count_q[1] != '0));
+      (!pending_q[0] || !empty_q[0]) && (!pending_q[1] || !empty_q[1]));
 
   a_pop_reads_no_tail :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -355,7 +460,7 @@ module bby_cellmgr_free
   a_return_length :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       return_accept |-> returned_chain.length != '0 &&
-      cell_count_t'(returned_chain.length) <= held_q + alloc_count);
+      cell_count_t'(returned_chain.length) <= held_now + taken_now);
 
   a_return_single_cell :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -384,6 +489,9 @@ module bby_cellmgr_free
   c_pop_meets_splice :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
     pop_fire && pop_single && splice_fire && splice_list == pop_list);
+  c_urgent_return :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    |return_grant[URGENT_SOURCES-1:0] && |ret_valid_i[RETURN_PORTS-1:URGENT_SOURCES]);
   c_alloc_refused :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
     |(alloc_ready_i & ~alloc_valid_o) && free_count_o == '0);

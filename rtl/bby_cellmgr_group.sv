@@ -1,19 +1,25 @@
 // One bank group of the cell buffer: four banks side by side hold the even or
 // the odd cells, so a whole cell is written or read in one cycle. A round-robin
-// arbiter picks one of the two port writers or the unpack reader each cycle,
-// and the winner is registered before it reaches the banks.
+// arbiter picks one of the two port writers or the unpack reader each cycle.
+// The grant is registered as a select, one copy per bank, and the select then
+// steers the registered port writes into each bank's command register, so no
+// handshake input reaches the wide data path.
 module bby_cellmgr_group
   import bby_pkg::*;
 (
-    input  logic                          clk_i,
-    input  logic                          rst_ni,
-    input  logic        [  NUM_PORTS-1:0] write_valid_i,
-    input  cell_write_t [  NUM_PORTS-1:0] write_i,
-    output logic        [  NUM_PORTS-1:0] write_grant_o,
-    input  logic                          read_valid_i,
-    input  logic        [BANK_ADDR_W-1:0] read_row_i,
-    output logic                          read_grant_o,
-    output logic        [CELL_DATA_W-1:0] read_data_o
+    input  logic                                    clk_i,
+    input  logic                                    rst_ni,
+    // Arbitration
+    input  logic [  NUM_PORTS-1:0]                  write_valid_i,
+    output logic [  NUM_PORTS-1:0]                  write_grant_o,
+    input  logic                                    read_valid_i,
+    input  logic [BANK_ADDR_W-1:0]                  read_row_i,
+    output logic                                    read_grant_o,
+    // Port writes, registered one cycle after their grant
+    input  logic [  NUM_PORTS-1:0][BANK_ADDR_W-1:0] port_row_i,
+    input  logic [  NUM_PORTS-1:0][CELL_DATA_W-1:0] port_data_i,
+    // Read data, four cycles after the grant
+    output logic [CELL_DATA_W-1:0]                  read_data_o
 );
 
   localparam int unsigned BANKS_PER_GROUP = BANK_COUNT / BANK_GROUPS;
@@ -37,37 +43,55 @@ module bby_cellmgr_group
   assign write_grant_o = grant[NUM_PORTS-1:0];
   assign read_grant_o  = grant[READER];
 
-  // Bank command register
-  logic enable_q;
-  logic write_q;
-  logic [BANK_ADDR_W-1:0] row_q;
-  logic [CELL_DATA_W-1:0] data_q;
+  // Registered select
+  logic [BANKS_PER_GROUP-1:0][REQUESTERS-1:0] select_q;
+  logic [BANK_ADDR_W-1:0] read_row_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      enable_q <= 1'b0;
-      write_q  <= 1'b0;
+      select_q <= '0;
     end else begin
-      enable_q <= |grant;
-      write_q  <= |grant[NUM_PORTS-1:0];
+      select_q <= {BANKS_PER_GROUP{grant}};
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (grant[READER]) begin
-      row_q <= read_row_i;
-    end else begin
+    read_row_q <= read_row_i;
+  end
+
+  // Bank command registers and banks
+  for (genvar bank = 0; bank < BANKS_PER_GROUP; bank++) begin : g_bank
+    logic enable_q;
+    logic write_q;
+    logic [BANK_ADDR_W-1:0] row_q, row_d;
+    logic [BANK_DATA_W-1:0] data_q, data_d;
+
+    always_comb begin
+      row_d  = read_row_q;
+      data_d = port_data_i[0][bank*BANK_DATA_W+:BANK_DATA_W];
       for (int unsigned port = 0; port < NUM_PORTS; port++) begin
-        if (grant[port]) begin
-          row_q  <= write_i[port].cell_id[CELL_W-1:1];
-          data_q <= write_i[port].data;
+        if (select_q[bank][port]) begin
+          row_d  = port_row_i[port];
+          data_d = port_data_i[port][bank*BANK_DATA_W+:BANK_DATA_W];
         end
       end
     end
-  end
 
-  // Banks
-  for (genvar bank = 0; bank < BANKS_PER_GROUP; bank++) begin : g_bank
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        enable_q <= 1'b0;
+        write_q  <= 1'b0;
+      end else begin
+        enable_q <= |select_q[bank];
+        write_q  <= |select_q[bank][NUM_PORTS-1:0];
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      row_q  <= row_d;
+      data_q <= data_d;
+    end
+
     bby_ram_sp #(
         .DEPTH(BANK_DEPTH),
         .WIDTH(BANK_DATA_W),
@@ -78,7 +102,7 @@ module bby_cellmgr_group
         .en_i   (enable_q),
         .we_i   (write_q),
         .addr_i (row_q),
-        .wdata_i(data_q[bank*BANK_DATA_W+:BANK_DATA_W]),
+        .wdata_i(data_q),
         .rdata_o(read_data_o[bank*BANK_DATA_W+:BANK_DATA_W])
     );
   end
@@ -94,6 +118,9 @@ module bby_cellmgr_group
 
   a_one_access :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(grant));
+
+  a_select_copies_agree :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) select_q == {BANKS_PER_GROUP{select_q[0]}});
 `endif
 
 endmodule

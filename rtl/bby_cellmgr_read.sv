@@ -1,36 +1,36 @@
-// Cell reads for unpack. A request waits in one of a few slots until the link
-// writes queued before it are done, then reads its link and after that its
-// cell, so the link is always back when the cell data leaves the banks and the
-// response needs no data buffer. Requests complete in order.
+// Cell reads for unpack. A request waits in one of a few slots, reads its link
+// and then its cell, so the link is always back when the cell data leaves the
+// banks and the response needs no data buffer. A link that is still queued for
+// writing is taken from the queue in the cycle of the link read. Requests
+// complete in order.
 module bby_cellmgr_read
   import bby_pkg::*;
 #(
     parameter int unsigned SLOTS = 4,
     parameter int unsigned LINK_LATENCY = 3,
-    parameter int unsigned BANK_LATENCY = 3,
-    parameter int unsigned LINK_LEVEL_W = 3
+    parameter int unsigned BANK_LATENCY = 4
 ) (
-    input  logic                                               clk_i,
-    input  logic                                               rst_ni,
+    input  logic                                              clk_i,
+    input  logic                                              rst_ni,
     // Unpack side
-    input  logic                                               rd_req_valid_i,
-    input  cell_t                                              rd_req_cell_i,
-    output logic                                               rd_req_ready_o,
-    output logic                                               rd_rsp_valid_o,
-    output cell_read_rsp_t                                     rd_rsp_o,
-    // Link writes of cell writes, waiting and done
-    input  logic           [  NUM_PORTS-1:0][LINK_LEVEL_W-1:0] link_owed_i,
-    input  logic           [  NUM_PORTS-1:0]                   link_done_i,
+    input  logic                                              rd_req_valid_i,
+    input  cell_t                                             rd_req_cell_i,
+    output logic                                              rd_req_ready_o,
+    output logic                                              rd_rsp_valid_o,
+    output cell_read_rsp_t                                    rd_rsp_o,
     // Link port
-    output logic                                               link_request_o,
-    output cell_t                                              link_cell_o,
-    input  logic                                               link_grant_i,
-    input  cell_t                                              link_rdata_i,
+    output logic                                              link_request_o,
+    output cell_t                                             link_cell_o,
+    input  logic                                              link_grant_i,
+    input  logic                                              link_sure_i,
+    input  logic                                              forward_hit_i,
+    input  cell_t                                             forward_next_i,
+    input  cell_t                                             link_rdata_i,
     // Bank groups
-    output logic           [BANK_GROUPS-1:0]                   bank_request_o,
-    output logic           [BANK_ADDR_W-1:0]                   bank_row_o,
-    input  logic           [BANK_GROUPS-1:0]                   bank_grant_i,
-    input  logic           [BANK_GROUPS-1:0][ CELL_DATA_W-1:0] bank_rdata_i
+    output logic           [BANK_GROUPS-1:0]                  bank_request_o,
+    output logic           [BANK_ADDR_W-1:0]                  bank_row_o,
+    input  logic           [BANK_GROUPS-1:0]                  bank_grant_i,
+    input  logic           [BANK_GROUPS-1:0][CELL_DATA_W-1:0] bank_rdata_i
 );
 
   localparam int unsigned SLOT_INDEX_W = $clog2(SLOTS);
@@ -40,7 +40,6 @@ module bby_cellmgr_read
   // Slots, filled and emptied in request order
   cell_t [SLOTS-1:0] slot_cell_q;
   cell_t [SLOTS-1:0] slot_next_q;
-  logic [SLOTS-1:0][NUM_PORTS-1:0][LINK_LEVEL_W-1:0] slot_owed_q;
   pointer_t accept_q;
   pointer_t link_issue_q;
   pointer_t bank_issue_q;
@@ -64,13 +63,15 @@ module bby_cellmgr_read
 
   // Link read of the oldest slot without one
   assign link_waiting = link_issue_q != accept_q;
-  assign link_request_o = link_waiting && slot_owed_q[link_slot] == '0;
+  assign link_request_o = link_waiting;
   assign link_cell_o = slot_cell_q[link_slot];
 
-  // Cell read once the link read has been issued
+  // Cell read once the link read has been issued, or in the same cycle when
+  // the link read is sure of its grant. The bank pipeline is one stage longer
+  // than the link pipeline, so the link is still back before the cell data.
   cell_t bank_cell;
 
-  assign bank_waiting = bank_issue_q != link_issue_q;
+  assign bank_waiting = bank_issue_q != link_issue_q || (link_request_o && link_sure_i);
   assign bank_cell = slot_cell_q[bank_slot];
   assign bank_row_o = bank_cell[CELL_W-1:1];
 
@@ -84,6 +85,8 @@ module bby_cellmgr_read
   // Reads in flight
   logic [LINK_LATENCY-1:0] link_flight_valid_q;
   logic [LINK_LATENCY-1:0][SLOT_INDEX_W-1:0] link_flight_slot_q;
+  logic [LINK_LATENCY-1:0] link_flight_forward_q;
+  cell_t [LINK_LATENCY-1:0] link_flight_next_q;
   logic [BANK_LATENCY-1:0] bank_flight_valid_q;
   logic [BANK_LATENCY-1:0] bank_flight_group_q;
 
@@ -98,23 +101,6 @@ module bby_cellmgr_read
       link_flight_slot_q  <= {link_flight_slot_q[LINK_LATENCY-2:0], link_slot};
       bank_flight_valid_q <= {bank_flight_valid_q[BANK_LATENCY-2:0], bank_fire};
       bank_flight_group_q <= {bank_flight_group_q[BANK_LATENCY-2:0], bank_cell[0]};
-    end
-  end
-
-  // Link writes each slot still waits for
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      slot_owed_q <= '0;
-    end else begin
-      for (int unsigned slot = 0; slot < SLOTS; slot++) begin
-        for (int unsigned port = 0; port < NUM_PORTS; port++) begin
-          if (accept && 32'(accept_slot) == slot) begin
-            slot_owed_q[slot][port] <= link_owed_i[port];
-          end else if (link_done_i[port] && slot_owed_q[slot][port] != '0) begin
-            slot_owed_q[slot][port] <= slot_owed_q[slot][port] - 1'b1;
-          end
-        end
-      end
     end
   end
 
@@ -142,11 +128,17 @@ module bby_cellmgr_read
   end
 
   always_ff @(posedge clk_i) begin
+    link_flight_forward_q <= {link_flight_forward_q[LINK_LATENCY-2:0], forward_hit_i};
+    link_flight_next_q    <= {link_flight_next_q[LINK_LATENCY-2:0], forward_next_i};
+  end
+
+  always_ff @(posedge clk_i) begin
     if (accept) begin
       slot_cell_q[accept_slot] <= rd_req_cell_i;
     end
     if (link_flight_valid_q[LINK_LATENCY-1]) begin
-      slot_next_q[link_flight_slot_q[LINK_LATENCY-1]] <= link_rdata_i;
+      slot_next_q[link_flight_slot_q[LINK_LATENCY-1]] <= link_flight_forward_q[LINK_LATENCY-1]
+          ? link_flight_next_q[LINK_LATENCY-1] : link_rdata_i;
     end
   end
 
@@ -179,8 +171,8 @@ module bby_cellmgr_read
   initial begin
     assert (SLOTS == 2 ** SLOT_INDEX_W)
     else $fatal(1, "bby_cellmgr_read: the slot count must be a power of two");
-    assert (LINK_LATENCY <= BANK_LATENCY)
-    else $fatal(1, "bby_cellmgr_read: the link must not arrive after the cell data");
+    assert (LINK_LATENCY < BANK_LATENCY)
+    else $fatal(1, "bby_cellmgr_read: the link must arrive before the cell data");
   end
 
   a_link_before_bank :
@@ -188,6 +180,10 @@ module bby_cellmgr_read
 
   a_grant_requested :
   assert property (@(posedge clk_i) disable iff (!rst_ni) link_grant_i |-> link_request_o);
+
+  a_sure_granted :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      link_request_o && link_sure_i |-> link_grant_i);
 
   a_response_in_time :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -46,6 +46,12 @@ module bby_ram_sp #(
 
   assign wdata_padded = PADDED_W'(wdata_i);
 
+  // The macros get their own write enable, gated by the request, so the heavy
+  // load of their pins stays off the nets that feed the row registers below.
+  logic macro_write;
+
+  assign macro_write = en_i && we_i;
+
   always_comb begin
     row_enable = '0;
     row_enable[row] = en_i;
@@ -58,7 +64,7 @@ module bby_ram_sp #(
         fakeram_256x128 u_macro (
             .clk    (clk_i),
             .ce_in  (row_enable[r]),
-            .we_in  (we_i),
+            .we_in  (macro_write),
             .addr_in(macro_addr),
             .wd_in  (wdata_padded[c*MACRO_WIDTH+:MACRO_WIDTH]),
             .rd_out (row_rdata[r][c*MACRO_WIDTH+:MACRO_WIDTH])
@@ -67,7 +73,7 @@ module bby_ram_sp #(
         fakeram7_2048x39 u_macro (
             .clk    (clk_i),
             .ce_in  (row_enable[r]),
-            .we_in  (we_i),
+            .we_in  (macro_write),
             .addr_in(macro_addr),
             .wd_in  (wdata_padded[c*MACRO_WIDTH+:MACRO_WIDTH]),
             .rd_out (row_rdata[r][c*MACRO_WIDTH+:MACRO_WIDTH])

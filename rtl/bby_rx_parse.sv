@@ -211,40 +211,57 @@ module bby_rx_parse
   assign end_length_ok = END_W'(end_length_q) == message_end
       || (end_length_q == LENGTH_W'(MIN_FRAME) && message_end < END_W'(MIN_FRAME));
 
-  // Token stages, the second one lines words up with the header verdict
+  // Token stages
+  // A first token meets the header verdict of its frame in stage b. The margin
+  // stage between a and b leaves one spare cycle after the verdict of an
+  // untagged frame is ready, and the next frame's fields still need three more
+  // cycles to reach the verdict registers.
   logic a_valid_q, a_end_q, a_word_q, a_first_q, a_fcs_q, a_not_ecpri_q, a_length_bad_q;
+  logic margin_valid_q, margin_end_q, margin_word_q, margin_first_q, margin_fcs_q;
+  logic margin_not_ecpri_q, margin_length_bad_q;
   logic b_valid_q, b_end_q, b_word_q, b_first_q, b_fcs_q, b_not_ecpri_q, b_length_bad_q;
-  logic [AXIS_DATA_W-1:0] a_data_q, b_data_q;
-  time_t a_time_q, b_time_q;
+  logic [AXIS_DATA_W-1:0] a_data_q, margin_data_q, b_data_q;
+  time_t a_time_q, margin_time_q, b_time_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      a_valid_q <= 1'b0;
-      b_valid_q <= 1'b0;
+      a_valid_q      <= 1'b0;
+      margin_valid_q <= 1'b0;
+      b_valid_q      <= 1'b0;
     end else begin
-      a_valid_q <= end_valid_q || beat_word;
-      b_valid_q <= a_valid_q;
+      a_valid_q      <= end_valid_q || beat_word;
+      margin_valid_q <= a_valid_q;
+      b_valid_q      <= margin_valid_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    a_end_q        <= end_valid_q;
-    a_word_q       <= end_valid_q ? end_residual_q : 1'b1;
-    a_first_q      <= end_valid_q ? end_first_q : beat_index_q == first_word_beat;
-    a_fcs_q        <= end_fcs_q;
-    a_not_ecpri_q  <= end_not_ecpri;
-    a_length_bad_q <= end_short || !end_length_ok;
-    a_data_q       <= realigned;
-    a_time_q       <= end_time_q;
+    a_end_q             <= end_valid_q;
+    a_word_q            <= end_valid_q ? end_residual_q : 1'b1;
+    a_first_q           <= end_valid_q ? end_first_q : beat_index_q == first_word_beat;
+    a_fcs_q             <= end_fcs_q;
+    a_not_ecpri_q       <= end_not_ecpri;
+    a_length_bad_q      <= end_short || !end_length_ok;
+    a_data_q            <= realigned;
+    a_time_q            <= end_time_q;
 
-    b_end_q        <= a_end_q;
-    b_word_q       <= a_word_q;
-    b_first_q      <= a_first_q;
-    b_fcs_q        <= a_fcs_q;
-    b_not_ecpri_q  <= a_not_ecpri_q;
-    b_length_bad_q <= a_length_bad_q;
-    b_data_q       <= a_data_q;
-    b_time_q       <= a_time_q;
+    margin_end_q        <= a_end_q;
+    margin_word_q       <= a_word_q;
+    margin_first_q      <= a_first_q;
+    margin_fcs_q        <= a_fcs_q;
+    margin_not_ecpri_q  <= a_not_ecpri_q;
+    margin_length_bad_q <= a_length_bad_q;
+    margin_data_q       <= a_data_q;
+    margin_time_q       <= a_time_q;
+
+    b_end_q             <= margin_end_q;
+    b_word_q            <= margin_word_q;
+    b_first_q           <= margin_first_q;
+    b_fcs_q             <= margin_fcs_q;
+    b_not_ecpri_q       <= margin_not_ecpri_q;
+    b_length_bad_q      <= margin_length_bad_q;
+    b_data_q            <= margin_data_q;
+    b_time_q            <= margin_time_q;
   end
 
   // Packing and verdict
@@ -326,11 +343,43 @@ module bby_rx_parse
     end
   end
 
-  // Descriptors and dropped chains wait for their writes
-  logic desc_push, drop_push, desc_full, drop_full;
+  // Frame end, registered before it reaches the queues and the outcome port
+  logic outcome_valid_q;
+  rx_outcome_e outcome_q;
+  msg_desc_t outcome_desc_q;
 
-  assign desc_push = end_valid && end_outcome == RX_ACCEPTED;
-  assign drop_push = end_valid && end_outcome != RX_ACCEPTED && end_desc.body.chain.length != '0;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      outcome_valid_q <= 1'b0;
+      outcome_q       <= RX_ACCEPTED;
+    end else begin
+      outcome_valid_q <= end_valid;
+      if (end_valid) begin
+        outcome_q <= end_outcome;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (end_valid) begin
+      outcome_desc_q <= end_desc;
+    end
+  end
+
+  assign outcome_valid_o = outcome_valid_q;
+  assign outcome_o       = outcome_q;
+
+  // Descriptors and dropped chains wait for their writes
+  // The next frame's first write comes at least five cycles after an end
+  // token, so the writes still queued a cycle later all belong to this frame
+  // or an earlier one.
+  logic desc_push, drop_push, desc_full, drop_full;
+  logic [WRITE_COUNT_W-1:0] writes_ahead;
+
+  assign desc_push = outcome_valid_q && outcome_q == RX_ACCEPTED;
+  assign drop_push = outcome_valid_q && outcome_q != RX_ACCEPTED &&
+      outcome_desc_q.body.chain.length != '0;
+  assign writes_ahead = write_count_q - WRITE_COUNT_W'(write_pop);
 
   bby_rx_parse_release #(
       .DEPTH (DESC_DEPTH),
@@ -340,8 +389,8 @@ module bby_rx_parse
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .push_i      (desc_push),
-      .push_data_i (end_desc),
-      .push_wait_i (write_count_next),
+      .push_data_i (outcome_desc_q),
+      .push_wait_i (writes_ahead),
       .write_done_i(write_pop),
       .full_o      (desc_full),
       .valid_o     (desc_valid_o),
@@ -357,33 +406,14 @@ module bby_rx_parse
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .push_i      (drop_push),
-      .push_data_i (end_desc.body.chain),
-      .push_wait_i (write_count_next),
+      .push_data_i (outcome_desc_q.body.chain),
+      .push_wait_i (writes_ahead),
       .write_done_i(write_pop),
       .full_o      (drop_full),
       .valid_o     (drop_valid_o),
       .data_o      (drop_chain_o),
       .ready_i     (drop_ready_i)
   );
-
-  // Outcome pulse
-  logic outcome_valid_q;
-  rx_outcome_e outcome_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      outcome_valid_q <= 1'b0;
-      outcome_q       <= RX_ACCEPTED;
-    end else begin
-      outcome_valid_q <= end_valid;
-      if (end_valid) begin
-        outcome_q <= end_outcome;
-      end
-    end
-  end
-
-  assign outcome_valid_o = outcome_valid_q;
-  assign outcome_o       = outcome_q;
 
 `ifndef SYNTHESIS
   // Writes still queued for a cell
@@ -413,6 +443,8 @@ module bby_rx_parse
   assert property (@(posedge clk_i) disable iff (!rst_ni) desc_push |-> !desc_full);
   a_drop_no_overflow :
   assert property (@(posedge clk_i) disable iff (!rst_ni) drop_push |-> !drop_full);
+  a_no_write_after_end :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) outcome_valid_q |-> !pack_write_valid);
   a_token_single :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(end_valid_q && beat_word));
   a_desc_after_writes :

@@ -57,16 +57,28 @@ module bby_rx_parse_header
     return data[8*k+:8];
   endfunction
 
-  // Residue modulo 3, one base-4 digit at a time because 4 is 1 modulo 3
-  function automatic logic [1:0] residue3(logic [SAMPLE_COUNT_W-3:0] value);
-    logic [1:0] sum;
+  // Sum of two residues modulo 3
+  function automatic logic [1:0] add3(logic [1:0] left, logic [1:0] right);
     logic [2:0] wide;
-    sum = 2'd0;
-    for (int unsigned digit = 0; digit < (SAMPLE_COUNT_W - 2) / 2; digit++) begin
-      wide = {1'b0, sum} + {1'b0, value[2*digit+:2]};
-      sum  = (wide >= 3'd3) ? 2'(wide - 3'd3) : wide[1:0];
+    wide = {1'b0, left} + {1'b0, right};
+    return (wide >= 3'd3) ? 2'(wide - 3'd3) : wide[1:0];
+  endfunction
+
+  // Residue modulo 3 of the base-4 digits, summed as a tree because 4 is 1
+  // modulo 3. A digit of 3 counts as 0.
+  localparam int unsigned DIGITS = (SAMPLE_COUNT_W - 2) / 2;
+
+  function automatic logic [1:0] residue3(logic [SAMPLE_COUNT_W-3:0] value);
+    logic [DIGITS-1:0][1:0] level;
+    for (int unsigned digit = 0; digit < DIGITS; digit++) begin
+      level[digit] = (value[2*digit+:2] == 2'd3) ? 2'd0 : value[2*digit+:2];
     end
-    return sum;
+    for (int unsigned step = 1; step < DIGITS; step = step * 2) begin
+      for (int unsigned digit = 0; digit + step < DIGITS; digit = digit + 2 * step) begin
+        level[digit] = add3(level[digit], level[digit+step]);
+      end
+    end
+    return level[0];
   endfunction
 
   // Field capture

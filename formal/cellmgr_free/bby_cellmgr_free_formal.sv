@@ -108,7 +108,7 @@ module bby_cellmgr_free_formal
   assign fresh = u_free.fresh_q;
   assign head = u_free.head_q;
   assign tail = u_free.tail_q;
-  assign count = u_free.count_q;
+  assign count = u_free.count_now;
   assign pending = u_free.pending_q;
   assign link_back = u_free.flight_valid_q[LINK_LATENCY-1];
   assign link_back_list = u_free.flight_list_q[LINK_LATENCY-1];
@@ -126,7 +126,7 @@ module bby_cellmgr_free_formal
   assign refill_port = u_free.refill_port;
   assign prefetch_level = u_free.prefetch_level;
   assign alloc_take = u_free.alloc_take;
-  assign held = u_free.held_q;
+  assign held = u_free.held_now;
 
   // Tracked cell, fixed from reset on
   cell_t tracked;
@@ -382,7 +382,9 @@ module bby_cellmgr_free_formal
       fresh <= cell_count_t'(CELL_COUNT) && held <= cell_count_t'(CELL_COUNT) &&
       count[0] <= cell_count_t'(CELL_COUNT) && count[1] <= cell_count_t'(CELL_COUNT) &&
       (!on_list || !pending[which_q] || position_q != '0 || head[which_q] != tracked) &&
-      (spliced_q || (count == '0 && pending == '0));
+      (spliced_q || (count == '0 && pending == '0)) &&
+      u_free.empty_q == {count[1] == '0, count[0] == '0} &&
+      u_free.single_q == {count[1] == cell_count_t'(1), count[0] == cell_count_t'(1)};
 
   // Cells offered back by the client
   cell_count_t offered;

@@ -49,6 +49,9 @@ class Chain:
         self.reading = 0
         self.returning = False
         self.at_once = False
+        self.drop_due = None
+        self.filed = 0
+        self.read_done = False
 
 
 class Bench:
@@ -66,6 +69,7 @@ class Bench:
         self.links = {}
         self.chains = []
         self.high_water = 0
+        self.held_last = 0
         self.checked_reads = 0
         self.returned_cells = 0
         self.allocated_cells = 0
@@ -85,18 +89,43 @@ class Bench:
         self.write_gap = 4
         self.read_gap = 2
         self.check_latency = True
+        self.check_write_wait = True
         self.auto_messages = True
         self.last_write = [-100] * NUM_PORTS
         self.last_read = -100
         self.read_request_chance = 0.8
         self.write_wait = [0] * NUM_PORTS
         self.max_write_wait = 0
+        self.return_sources = list(range(RETURN_PORTS))
+        self.read_at_once = False
+        self.pool_limit = None
+        self.schedule = None
+
+        # Playout-like use of written chains: each is read once in order and
+        # then returned, or discarded unread, as unpack and playout do
+        self.playout = False
+        self.playout_delay = 0
+        self.read_hold_until = 0
+        self.discard_chance = 0.0
+        self.window_drop_chance = 0.0
+        self.window_drops = deque()
+
+        # Parser queues as the cell manager drives them, for line-rate tests
+        self.message_due = [deque() for _ in range(NUM_PORTS)]
+        self.drop_queue = [deque() for _ in range(NUM_PORTS)]
+        self.max_write_queue = [0] * NUM_PORTS
+        self.max_drop_queue = [0] * NUM_PORTS
+        self.max_drop_wait = 0
+        self.alloc_wait = [0] * NUM_PORTS
+        self.max_alloc_wait = 0
+        self.max_link_queue = [0] * NUM_PORTS
 
         # Drives of the current cycle
         self.alloc_ready = [False] * NUM_PORTS
         self.write = [None] * NUM_PORTS
         self.message = [deque() for _ in range(NUM_PORTS)]
         self.message_chain = [None] * NUM_PORTS
+        self.frame_chains = [deque() for _ in range(NUM_PORTS)]
         self.next_length = [None] * NUM_PORTS
         self.read_request = None
         self.read_queue = deque()
@@ -166,7 +195,8 @@ class Bench:
     def busy(self):
         return (any(w is not None for w in self.write) or self.read_request is not None
                 or any(r is not None for r in self.returns) or self.expected
-                or self.read_queue or any(self.message))
+                or self.read_queue or any(self.message) or any(self.drop_queue)
+                or any(self.frame_chains) or self.window_drops)
 
     def sample(self):
         dut = self.dut
@@ -181,12 +211,14 @@ class Bench:
 
         # Occupancy seen from outside, before this cycle's transfers
         held = len(self.owned)
+        held_before = held
         assert free_count + held == CELL_COUNT, (
             f"cycle {self.cycle}: free count {free_count} with {held} cells held")
         assert high_water == self.high_water, (
             f"cycle {self.cycle}: high water {high_water}, model {self.high_water}")
 
         progress = False
+        self.measure_parser_queues(ret_ready)
 
         # Allocation
         for port in range(NUM_PORTS):
@@ -196,6 +228,7 @@ class Bench:
                 self.owned.add(cell)
                 self.pool[port].append(cell)
                 self.allocated_cells += 1
+                self.alloc_wait[port] = 0
                 progress = True
 
         # Cell writes, each accepted within a few cycles at the specified rate
@@ -204,7 +237,7 @@ class Bench:
             if write is not None:
                 self.write_wait[port] += 1
                 self.max_write_wait = max(self.max_write_wait, self.write_wait[port])
-                if self.check_latency:
+                if self.check_latency and self.check_write_wait:
                     assert self.write_wait[port] <= MAX_WRITE_WAIT, (
                         f"cycle {self.cycle}: port {port} write waited {self.write_wait[port]} cycles")
             if write is not None and (wr_ready >> port) & 1:
@@ -217,8 +250,14 @@ class Bench:
                     self.links.pop(cell, None)
                 self.write[port] = None
                 self.last_write[port] = self.cycle
-                if not self.message[port]:
-                    self.finish_message(port)
+                if self.frame_chains[port]:
+                    self.frame_chains[port][0][1] -= 1
+                    if self.frame_chains[port][0][1] == 0:
+                        self.finish_chain(port, self.frame_chains[port].popleft()[0])
+                elif not self.message[port]:
+                    chain = self.message_chain[port]
+                    self.message_chain[port] = None
+                    self.finish_chain(port, chain)
                 progress = True
 
         # Read requests and responses
@@ -260,12 +299,13 @@ class Bench:
                 self.returns[source] = None
                 progress = True
 
-        # Model of the high-water mark after this cycle
-        held = len(self.owned)
+        # Model of the high-water mark after this cycle, which follows the
+        # occupancy two cycles late
         if self.clear:
-            self.high_water = held
+            self.high_water = self.held_last
         else:
-            self.high_water = max(self.high_water, held)
+            self.high_water = max(self.high_water, self.held_last)
+        self.held_last = held_before
 
         if progress or not self.busy():
             self.last_progress = self.cycle
@@ -276,16 +316,28 @@ class Bench:
 
     def plan(self):
         rng = self.rng
+        if self.schedule is not None:
+            self.schedule(self)
         for port in range(NUM_PORTS):
-            self.alloc_ready[port] = (len(self.owned) < self.held_limit
+            room = self.pool_limit is None or len(self.pool[port]) < self.pool_limit
+            self.alloc_ready[port] = (len(self.owned) < self.held_limit and room
                                       and rng.random() < self.alloc_chance)
 
         for port in range(NUM_PORTS):
             self.plan_message(port)
             paced = self.cycle - self.last_write[port] >= self.write_gap
-            if (self.write[port] is None and self.message[port] and paced
+            due = not self.message_due[port] or self.message_due[port][0] <= self.cycle + 1
+            if (self.write[port] is None and self.message[port] and paced and due
                     and rng.random() < self.write_chance):
                 self.write[port] = self.message[port].popleft()
+                if self.message_due[port]:
+                    self.message_due[port].popleft()
+
+        # Dropped chains leave the parser's queue in order on its own source
+        for port in range(NUM_PORTS):
+            if self.drop_queue[port] and self.returns[port] is None:
+                chain, _ = self.drop_queue[port][0]
+                self.give_back(port, chain.cells)
 
         self.plan_read()
         self.plan_returns()
@@ -308,7 +360,7 @@ class Bench:
         del self.pool[port][:length]
         return self.start_message(port, cells)
 
-    def start_message(self, port, cells, at_once=False):
+    def start_message(self, port, cells, at_once=False, due=None, drop=False):
         """Queue the writes of a chain of held cells on a port, head first."""
         rng = self.rng
         for index, cell in enumerate(cells):
@@ -319,20 +371,37 @@ class Bench:
                 self.message[port].append((cell, True, rng.randrange(CELL_COUNT), data))
             else:
                 self.message[port].append((cell, False, 0, data))
-        self.message_chain[port] = Chain(cells)
-        self.message_chain[port].at_once = at_once
-        return self.message_chain[port]
+        chain = Chain(cells)
+        chain.at_once = at_once
+        if due is None:
+            self.message_chain[port] = chain
+        else:
+            # Frames of a line-rate schedule may overlap in the parser's queue
+            self.message_due[port].extend(due)
+            self.frame_chains[port].append([chain, len(cells)])
+            if drop:
+                chain.drop_due = due[-1]
+        return chain
 
-    def finish_message(self, port):
+    def finish_chain(self, port, chain):
         """File a written message, or return it at once while its links may be queued."""
-        chain = self.message_chain[port]
-        self.message_chain[port] = None
-        free_sources = [s for s in range(RETURN_PORTS) if self.returns[s] is None]
+        if chain.drop_due is not None:
+            chain.returning = True
+            self.drop_queue[port].append((chain, chain.drop_due))
+            return
+        chain.filed = self.cycle
+        if self.playout and self.rng.random() < self.window_drop_chance:
+            self.window_drops.append(chain)
+            chain.returning = True
+            return
+        free_sources = [s for s in self.return_sources if self.returns[s] is None]
         at_once = chain.at_once or self.rng.random() < self.return_at_once_chance
         if free_sources and at_once:
             self.give_back(self.rng.choice(free_sources), chain.cells)
         else:
             self.chains.append(chain)
+            if self.read_at_once and not self.read_queue:
+                self.read_cells(chain, list(chain.cells))
 
     def idle_chains(self):
         return [c for c in self.chains if c.reading == 0 and not c.returning]
@@ -341,7 +410,14 @@ class Bench:
         rng = self.rng
         if self.read_request is not None:
             return
-        if not self.read_queue and rng.random() < self.read_chance:
+        if self.playout and not self.read_queue and self.cycle >= self.read_hold_until:
+            for chain in self.chains:
+                if not chain.read_done and not chain.returning:
+                    if self.cycle - chain.filed >= self.playout_delay:
+                        chain.read_done = True
+                        self.read_cells(chain, list(chain.cells))
+                    break
+        elif not self.read_queue and rng.random() < self.read_chance:
             candidates = [c for c in self.chains if not c.returning]
             if candidates:
                 roll = rng.random()
@@ -361,9 +437,34 @@ class Bench:
         if self.read_queue and paced and rng.random() < self.read_request_chance:
             self.read_request = self.read_queue.popleft()
 
+    def measure_parser_queues(self, ret_ready):
+        """Entries the parser's write and drop queues would hold this cycle."""
+        for port in range(NUM_PORTS):
+            level = int(self.dut.g_link_queue[port].u_queue.level_q.value)
+            self.max_link_queue[port] = max(self.max_link_queue[port], level)
+            queued = int(self.write[port] is not None)
+            queued += sum(1 for due in self.message_due[port] if due <= self.cycle)
+            self.max_write_queue[port] = max(self.max_write_queue[port], queued)
+            drops = len(self.drop_queue[port])
+            for chain, _ in self.frame_chains[port]:
+                if chain.drop_due is not None and chain.drop_due <= self.cycle:
+                    drops += 1
+            self.max_drop_queue[port] = max(self.max_drop_queue[port], drops)
+            if self.drop_queue[port] and (ret_ready >> port) & 1 and self.returns[port] is not None:
+                _, pushed = self.drop_queue[port].popleft()
+                self.max_drop_wait = max(self.max_drop_wait, self.cycle - pushed)
+            if self.alloc_ready[port]:
+                self.alloc_wait[port] += 1
+                self.max_alloc_wait = max(self.max_alloc_wait, self.alloc_wait[port])
+            else:
+                self.alloc_wait[port] = 0
+
     def plan_returns(self):
         rng = self.rng
-        free_sources = [s for s in range(RETURN_PORTS) if self.returns[s] is None]
+        if self.playout:
+            self.plan_playout_returns()
+            return
+        free_sources = [s for s in self.return_sources if self.returns[s] is None]
         if not free_sources:
             return
         if rng.random() < self.return_chance:
@@ -387,6 +488,23 @@ class Bench:
             if free_sources and self.pool[port] and rng.random() < self.single_return_chance:
                 source = free_sources.pop(rng.randrange(len(free_sources)))
                 self.give_back(source, [self.pool[port].pop()])
+
+    def plan_playout_returns(self):
+        """Unpack returns read chains on source 4, playout discards unread ones on 3."""
+        if self.returns[2] is None and self.window_drops:
+            self.give_back(2, self.window_drops.popleft().cells)
+        if self.returns[4] is None:
+            for chain in self.chains:
+                if chain.read_done and chain.reading == 0 and not chain.returning:
+                    self.chains.remove(chain)
+                    self.give_back(4, chain.cells)
+                    break
+        if self.returns[3] is None and self.rng.random() < self.discard_chance:
+            for chain in self.chains:
+                if not chain.read_done and not chain.returning:
+                    self.chains.remove(chain)
+                    self.give_back(3, chain.cells)
+                    break
 
     def read_cells(self, chain, cells):
         """Queue reads of cells of a chain, which is kept until every response is checked."""

@@ -2,6 +2,7 @@
 ../../../rtl/bby_pkg.sv
 ../../../rtl/bby_ram_sp.sv
 ../../../rtl/bby_cellmgr_fifo.sv
+../../../rtl/bby_cellmgr_link.sv
 ../../../rtl/bby_cellmgr_rr.sv
 ../../../rtl/bby_cellmgr_group.sv
 ../../../rtl/bby_cellmgr_free.sv

@@ -1,8 +1,12 @@
 """Tests of bby_cellmgr against the shadow model in cellmgr_bench."""
 import cocotb
-from cocotb.triggers import with_timeout
+from cocotb.triggers import RisingEdge, with_timeout
 
-from cellmgr_bench import CELL_COUNT, Bench, Chain
+from cellmgr_bench import CELL_COUNT, MAX_MSG_CELLS, MAX_WRITE_WAIT, Bench, Chain
+
+PARSER_WRITE_DEPTH = 2
+PARSER_DROP_DEPTH = 2
+LINK_QUEUE_BOUND = 2
 
 
 def seed():
@@ -33,9 +37,15 @@ async def random_traffic(dut):
 
 @cocotb.test()
 async def stress_traffic(dut):
-    """Writes at nearly three times and reads at twice the specified rate, with many returns."""
+    """Writes back to back from both ports and reads at twice the specified rate, with many returns.
+
+    Back-to-back writes need more than one link write per cycle, which is far
+    beyond the link RAM and the line rate, so writes wait as long as they must.
+    Every read must still answer within its bound.
+    """
     bench = Bench(dut, seed() + 1)
-    bench.write_gap = 3
+    bench.write_gap = 0
+    bench.check_write_wait = False
     bench.read_gap = 2
     bench.alloc_chance = 0.9
     bench.write_chance = 1.0
@@ -47,6 +57,42 @@ async def stress_traffic(dut):
     report(dut, bench)
     assert bench.checked_reads > 300
     assert bench.returned_cells > 1000
+
+
+@cocotb.test()
+async def read_of_queued_links(dut):
+    """Chains read head first as soon as they are written, while both link-write queues are full.
+
+    The link of such a read is often still queued, and the read must take it
+    from the queue.
+    """
+    bench = Bench(dut, seed() + 7)
+    bench.write_gap = 0
+    bench.write_chance = 1.0
+    bench.alloc_chance = 1.0
+    bench.longest_message = 4
+    bench.read_chance = 0.0
+    bench.read_gap = 0
+    bench.read_request_chance = 1.0
+    bench.read_at_once = True
+    bench.return_chance = 0.3
+    bench.check_write_wait = False
+    forwarded = [0]
+
+    async def count():
+        while True:
+            await RisingEdge(dut.clk_i)
+            if dut.read_link_grant.value == 1 and dut.link_forward_hit.value == 1:
+                forwarded[0] += 1
+
+    await bench.start()
+    cocotb.start_soon(count())
+    await with_timeout(bench.run(6000), 1, "ms")
+    await with_timeout(bench.drain(), 1, "ms")
+    report(dut, bench)
+    dut._log.info("%d links taken from a queue", forwarded[0])
+    assert bench.checked_reads > 1000
+    assert forwarded[0] > 10
 
 
 @cocotb.test()
@@ -238,3 +284,152 @@ async def exhaustion_and_recovery(dut):
     assert bench.allocated_cells > allocated + 1000
     await with_timeout(bench.drain(), 1, "ms")
     report(dut, bench)
+
+
+# Frames at one beat per cycle, untagged: sample bytes, beats, and the cycles
+# after the first beat at which the parser queues each cell write. Word k of
+# the payload leaves the realigner with beat 4 + k, and a cell is written with
+# its eighth word or with the last one.
+def frame_timing(sample_bytes):
+    beats = max(8, -(-(38 + sample_bytes) // 8))
+    words = -(-sample_bytes // 8)
+    writes = [4 + word for word in range(8, words, 8)] + [4 + words]
+    return beats, writes
+
+
+MIN_FRAME = frame_timing(20)
+PAIR_FRAME = frame_timing(68)
+TRIPLE_FRAME = frame_timing(136)
+LONG_FRAME = frame_timing(1476)
+
+
+class LineRate:
+    """Both ports as the parser drives them at line rate, frames back to back."""
+
+    def __init__(self, bench, kinds, offsets):
+        self.kinds = kinds
+        self.turn = [0] * NUM_PORTS_TB
+        self.next_start = [bench.cycle + 40 + offset for offset in offsets]
+        self.frames = 0
+        self.starved = 0
+        self.lowest_pool = CELL_COUNT
+
+    def __call__(self, bench):
+        for port in range(NUM_PORTS_TB):
+            start = self.next_start[port]
+            if bench.cycle + 1 < start:
+                continue
+            (beats, writes), drop = self.kinds[self.turn[port] % len(self.kinds)]
+            self.turn[port] += 1
+            self.next_start[port] = start + beats
+            self.lowest_pool = min(self.lowest_pool, len(bench.pool[port]))
+            if len(bench.pool[port]) < len(writes):
+                self.starved += 1
+                continue
+            cells = bench.pool[port][:len(writes)]
+            del bench.pool[port][:len(writes)]
+            bench.start_message(port, cells, due=[start + 1 + w for w in writes], drop=drop)
+            self.frames += 1
+
+
+NUM_PORTS_TB = 2
+
+
+async def use_every_cell(bench):
+    """Write and return every cell once, so that all later cells come from the free lists."""
+    bench.alloc_chance = 1.0
+    bench.held_limit = CELL_COUNT
+    bench.write_gap = 0
+    bench.read_chance = 0.0
+    bench.return_chance = 0.0
+    bench.single_return_chance = 0.0
+    bench.check_latency = False
+    await with_timeout(bench.wait_for(lambda: len(bench.owned) == CELL_COUNT, 20000), 1, "ms")
+    bench.auto_messages = False
+    bench.alloc_chance = 0.0
+    await with_timeout(bench.wait_for(lambda: not bench.busy(), 2000), 1, "ms")
+    for port in range(NUM_PORTS_TB):
+        for cell in bench.pool[port]:
+            bench.chains.append(Chain([cell]))
+        bench.pool[port].clear()
+    bench.return_chance = 1.0
+    bench.split_chance = 0.0
+    await with_timeout(bench.wait_for(lambda: not bench.owned and not bench.busy(), 20000),
+                       1, "ms")
+    assert int(bench.dut.u_free.fresh_q.value) == CELL_COUNT
+
+
+async def line_rate(dut, seed, kinds, cycles):
+    """Line-rate writes on both ports with the returns and reads that such traffic can bring.
+
+    Every chain of an accepted frame is dropped by the window, discarded by
+    playout or read once in order and returned by unpack, on sources 2, 3
+    and 4. Reads are held back now and then, so that a backlog is read at the
+    full rate while the ports keep writing, and then every stream stops at
+    once, so that the window and playout return chains back to back.
+    """
+    bench = Bench(dut, seed, held_limit=CELL_COUNT)
+    await bench.start()
+    await use_every_cell(bench)
+
+    bench.check_latency = True
+    bench.alloc_chance = 1.0
+    bench.pool_limit = MAX_MSG_CELLS + 4
+    bench.held_limit = CELL_COUNT
+    bench.garbage_tail_chance = 0.0
+    bench.playout = True
+    bench.read_gap = 0
+    bench.read_request_chance = 1.0
+    bench.discard_chance = 0.02
+    bench.window_drop_chance = 0.2
+    await bench.wait_for(lambda: all(len(pool) >= MAX_MSG_CELLS for pool in bench.pool), 500)
+
+    # Figures of the line-rate traffic alone
+    bench.max_write_wait = 0
+    bench.max_read_latency = 0
+    bench.max_alloc_wait = 0
+    bench.max_link_queue = [0] * NUM_PORTS_TB
+    traffic = LineRate(bench, kinds, offsets=[0, bench.rng.randrange(8)])
+    bench.schedule = traffic
+    for _ in range(cycles // 1000):
+        bench.read_hold_until = bench.cycle + 400
+        await with_timeout(bench.run(600), 2, "ms")
+        # Every stream stops at once and playout discards what it holds
+        bench.discard_chance = 1.0
+        bench.window_drop_chance = 1.0
+        await with_timeout(bench.run(200), 2, "ms")
+        bench.discard_chance = 0.02
+        bench.window_drop_chance = 0.2
+        await with_timeout(bench.run(200), 2, "ms")
+    bench.schedule = None
+    await with_timeout(bench.drain(), 1, "ms")
+    report(dut, bench)
+    dut._log.info("%d frames, parser write queue %s, drop queue %s, longest drop wait %d, "
+                  "link-write queue %s, longest allocation wait %d, fewest pooled cells %d",
+                  traffic.frames, bench.max_write_queue, bench.max_drop_queue,
+                  bench.max_drop_wait, bench.max_link_queue, bench.max_alloc_wait,
+                  traffic.lowest_pool)
+    assert traffic.starved == 0, f"{traffic.starved} frames found no free cell"
+    assert max(bench.max_write_queue) <= PARSER_WRITE_DEPTH
+    assert max(bench.max_drop_queue) <= PARSER_DROP_DEPTH
+    assert bench.max_write_wait <= MAX_WRITE_WAIT
+    assert max(bench.max_link_queue) <= LINK_QUEUE_BOUND
+    return bench
+
+
+@cocotb.test()
+async def line_rate_min_frames(dut):
+    """Minimum frames back to back on both ports, alternately accepted and dropped."""
+    kinds = [(MIN_FRAME, False), (MIN_FRAME, True)]
+    bench = await line_rate(dut, seed() + 5, kinds, 4000)
+    assert bench.checked_reads > 250
+
+
+@cocotb.test()
+async def line_rate_multi_cell_frames(dut):
+    """Frames of two, three and 24 cells back to back, alternately accepted and dropped."""
+    kinds = [(PAIR_FRAME, False), (PAIR_FRAME, True), (TRIPLE_FRAME, False),
+             (TRIPLE_FRAME, True), (PAIR_FRAME, True), (LONG_FRAME, False),
+             (TRIPLE_FRAME, True), (LONG_FRAME, True), (MIN_FRAME, True)]
+    bench = await line_rate(dut, seed() + 6, kinds, 6000)
+    assert bench.checked_reads > 100

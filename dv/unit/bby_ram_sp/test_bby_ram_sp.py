@@ -30,8 +30,8 @@ async def drive(dut, operations):
     pending = [None] * READ_LATENCY
     checked = 0
     for kind, address, data in operations + [("idle", 0, 0)] * READ_LATENCY:
-        dut.en_i.value = int(kind != "idle")
-        dut.we_i.value = int(kind == "write")
+        dut.en_i.value = int(kind in ("read", "write"))
+        dut.we_i.value = int(kind in ("write", "stray"))
         dut.addr_i.value = address
         dut.wdata_i.value = data
         expected = None
@@ -89,3 +89,30 @@ async def every_tile(dut):
     operations += [("read", a, 0) for a in reversed(addresses)]
     checked = await with_timeout(drive(dut, operations), 200, "us")
     assert checked == 2 * len(addresses)
+
+
+@cocotb.test()
+async def full_rate_rows(dut):
+    """An access every cycle, alternating between macro rows, with stray write enables.
+
+    A write enable without the request ("stray") must write nothing.
+    """
+    cocotb.start_soon(Clock(dut.clk_i, 2, unit="ns").start())
+    await reset(dut)
+    depth, width = parameters(dut)
+    rng = random.Random(int(cocotb.RANDOM_SEED) + 2)
+    half = max(depth // 2, 1)
+    operations = []
+    written = []
+    for cycle in range(4000):
+        address = (rng.randrange(half) + (half if cycle % 2 else 0)) % depth
+        roll = rng.random()
+        if roll < 0.4 or not written:
+            operations.append(("write", address, rng.getrandbits(width)))
+            written.append(address)
+        elif roll < 0.9:
+            operations.append(("read", rng.choice(written[-8:]), 0))
+        else:
+            operations.append(("stray", rng.choice(written[-8:]), rng.getrandbits(width)))
+    checked = await with_timeout(drive(dut, operations), 200, "us")
+    assert checked > 1500, f"only {checked} reads were checked"

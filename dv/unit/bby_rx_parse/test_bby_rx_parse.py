@@ -289,3 +289,27 @@ async def test_random_mix_1(dut):
 async def test_random_mix_2(dut):
     """Random mix of good and broken frames, seed 202."""
     await random_mix(dut, 202, 150)
+
+
+@cocotb.test()
+async def test_line_rate_accept_and_drop(dut):
+    """Frames back to back at one beat per cycle, alternately accepted and dropped whole.
+
+    The neighbours are as slow as the cell manager and the window may be: a
+    cell write is taken once every 4 cycles, and a dropped chain or a
+    descriptor waits up to 8 cycles.
+    """
+    rng = random.Random(21)
+    bench = Bench(dut, seed=21, write_ready=Ready(rng, period=4),
+                  desc_ready=Ready(rng, 0.1, max_low=8), drop_ready=Ready(rng, 0.1, max_low=8))
+    await bench.start()
+    counts = [5, 17, 18, 33, 34, 5, max_count(0, False), 17, 5, max_count(0, False)]
+    for number in range(160):
+        count = counts[number % len(counts)]
+        bench.send(build(good(0, False, rng, count=count), rng), bad_fcs=number % 2 == 1)
+    # Minimum frames, 40 dropped and then 40 accepted, one every 8 cycles
+    for number in range(80):
+        bench.send(build(good(0, False, rng, count=5), rng), bad_fcs=number < 40)
+    tally = await run_bench(bench, 800)
+    assert tally.get("accepted", 0) == 120, tally
+    assert bench.drops == 120
