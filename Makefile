@@ -54,10 +54,10 @@ MUTANT_UNITS ?=
 mutants:
 	$(PYTHON) dv/mutants/run.py --build $(BUILD)/mutants --jobs $(JOBS) $(if $(MUTANT_UNITS),--units $(MUTANT_UNITS))
 
-# Performance point: both ports at line rate, eight uncompressed streams, outside CI
+# Performance point alone: both ports at line rate, eight uncompressed streams. make test runs it too.
 perf:
 	$(PYTHON) dv/run_all.py --build $(BUILD)/perf --jobs 1 --seed $(SEED) --only perf
-	@grep -h "peak buffer occupancy\|beats per packet cycle" $(BUILD)/perf/perf-0/sim.log
+	@grep -h "receive window\|jitter span\|queueing delay\|discarded at playout\|peak buffer occupancy\|beats per packet cycle" $(BUILD)/perf/perf-0/sim.log
 
 # Protocol models, outside CI
 model:

@@ -21,8 +21,6 @@ CNT_LAST_GUARD = 9
 CNT_SATURATED = 10
 CNT_ALIGN_ERROR = 11
 
-# A stop completes within a few microseconds.
-STOP_TIME = 4096
 
 
 @dataclass
@@ -38,6 +36,8 @@ class Strobe:
     cycle: int
     i: int
     q: int
+    # set where an early pulse lets the aligner send a last-guard zero instead of the sample
+    guard_allowed: bool = False
 
 
 def align_vector(y, gain):
@@ -95,6 +95,7 @@ class BbyModel:
         self.until = until
         self.streams = self._play(until, lagging=False)
         late = self._play(until, lagging=True)
+        self.lagging_streams = late
         for s, state in self.streams.items():
             self.warnings += [f"stream {s}: {w}" for w in state.warnings]
             early_classes = [(a, k, m.seq) for a, k, m in state.classes]
@@ -157,14 +158,59 @@ class BbyModel:
         pulse = self.timebase.pulse_of(cfg.arm, self.enables[stream])
         for rel in range(frames):
             frame_pulse = None if pulse is None else self._pulse_after(pulse, rel)
+            cut, guard_from, guard_until = self._early_pulse_span(pulse, rel, cfg)
             for k in range(n_out):
                 j = rel * n_out + k
                 cycle = None if frame_pulse is None else frame_pulse + cfg.ta + D_ALIGN + offsets[k]
-                strobes.append(Strobe(cycle, int(out_i[j]), int(out_q[j])))
+                # an early pulse ends the frame at the next frame's first strobe
+                if cycle is not None and cut is not None and cycle >= cut:
+                    break
+                guard = cycle is not None and guard_from is not None and guard_from <= cycle < guard_until
+                strobes.append(Strobe(cycle, int(out_i[j]), int(out_q[j]), guard))
                 if sat_i[j] or sat_q[j]:
                     saturations.append(cycle)
         self.saturations[stream] = saturations
         return strobes
+
+    def _early_pulse_span(self, arm_pulse, rel, cfg):
+        """For frame arm + rel: the cycle at which an early next pulse cuts it short, and the span of cycles
+        in which the aligner may send last-guard zeros. That span runs from an early pulse until the first
+        strobe of the frame after the one the pulse started."""
+        if arm_pulse is None:
+            return None, None, None
+        period = self.timebase.period
+        this = self._pulse_after(arm_pulse, rel)
+        after = self._pulse_after(arm_pulse, rel + 1)
+        before = self._pulse_after(arm_pulse, rel - 1) if rel > 0 else None
+        if this is None:
+            return None, None, None
+        cut = guard_from = guard_until = None
+        if before is not None and this - before < period:
+            guard_from = this
+            guard_until = after + cfg.ta + D_ALIGN if after is not None else float("inf")
+        if after is not None and after - this < period:
+            cut = after + cfg.ta + D_ALIGN
+            if guard_from is None:
+                guard_from, guard_until = after, cut
+        return cut, guard_from, guard_until
+
+    def align_errors(self, stream, t=None):
+        """Radio cycles of the pulses that came early or late for a running stream, up to cycle t."""
+        t = self.until if t is None else t
+        cfg = self.configs[stream]
+        arm_pulse = self.timebase.pulse_of(cfg.arm, self.enables[stream])
+        if arm_pulse is None:
+            return []
+        stop = self.stops.get(stream)
+        pulses = self.timebase.pulses
+        errors = []
+        for k in range(pulses.index(arm_pulse) + 1, len(pulses)):
+            cycle = pulses[k]
+            if cycle > t or (stop is not None and cycle > stop):
+                break
+            if cycle - pulses[k - 1] != self.timebase.period:
+                errors.append(cycle)
+        return errors
 
     def _pulse_after(self, arm_pulse, rel):
         k = self.timebase.pulses.index(arm_pulse) + rel
@@ -187,15 +233,35 @@ class BbyModel:
         """
         t = self.until if t is None else t
         state = self.streams[stream]
-        lag = state.decision_lag() if latest else 0
         counts = [0] * 12
         for arrival, klass, _ in state.classes:
             if arrival + (CLASS_DELAY if latest else 0) <= t:
                 counts[klass] += 1
         stop = state.stop_time
         counts[CNT_ZERO_FILLED] = state.zero_count(t if stop is None else min(t, stop), latest)
-        counts[CNT_DISCARDED] = sum(1 for when, _ in state.discarded
-                                    if when + (lag if stop is None or when < stop else STOP_TIME) <= t)
+        counts[CNT_DISCARDED] = sum(1 for window in state.discard_times if window[int(latest)] <= t)
+        saturations = self.saturations.get(stream, [])
+        counts[CNT_SATURATED] = sum(1 for cycle in saturations if cycle is not None and cycle <= t)
+        return counts
+
+    def stream_counter_bounds(self, stream, t=None):
+        """Least and most that counters 0 to 11 of a stream may read at cycle t, over both playout extremes."""
+        t = self.until if t is None else t
+        every = [self._run_counters(stream, state, t, lagging, latest)
+                 for state, lagging in ((self.streams[stream], False), (self.lagging_streams[stream], True))
+                 for latest in (False, True)]
+        return [min(column) for column in zip(*every)], [max(column) for column in zip(*every)]
+
+    def _run_counters(self, stream, state, t, lagging, latest):
+        """Counters of one playout run at cycle t, each event taken at its earliest or its latest count time.
+        The lagging run's decisions already sit at their latest time."""
+        counts = [0] * 12
+        for arrival, klass, _ in state.classes:
+            if arrival + (CLASS_DELAY if latest else 0) <= t:
+                counts[klass] += 1
+        stop = state.stop_time
+        counts[CNT_ZERO_FILLED] = state.zero_count(t if stop is None else min(t, stop), latest or lagging)
+        counts[CNT_DISCARDED] = sum(1 for window in state.discard_times if window[int(latest or lagging)] <= t)
         saturations = self.saturations.get(stream, [])
         counts[CNT_SATURATED] = sum(1 for cycle in saturations if cycle is not None and cycle <= t)
         return counts

@@ -2,7 +2,7 @@
 
 from dataclasses import dataclass
 
-from resampler import CPS, D_ALIGN, GAIN_UNITY, branch_delay
+from resampler import CPS, D_ALIGN, GAIN_UNITY, output_offset, prefix_delay
 from timebase import frame_distance
 
 GATE_GUARD = 128
@@ -10,6 +10,7 @@ LATE_MIN = 2048
 WINDOW = 64
 ANCHOR_BACK = 27
 ZERO_RUN_MAX = 1024
+ZERO_RUN_LOOKBACK = 48
 
 CLASS_ON_TIME = 0
 CLASS_EARLY = 1
@@ -23,6 +24,8 @@ CLASS_MISPLACED = 6
 CLASS_DELAY = 256
 # Leads closer than this to a limit may be judged either way.
 LEAD_MARGIN = 64
+# A stop completes within a few microseconds.
+STOP_TIME = 4096
 
 
 @dataclass
@@ -88,6 +91,9 @@ class StreamState:
         self.classes = []
         self.warnings = []
         self._base = None
+        self._arm_index = None
+        self.n_out = self.n_in * cfg.L // cfg.M
+        self.discard_times = []
 
     # Position arithmetic
     def _arm_epoch(self, cycle):
@@ -106,10 +112,42 @@ class StreamState:
         base = self.gate(0)
         return (t - base) // self.cfg.cps
 
-    def decision_lag(self):
-        """Longest a position may wait after its gate: until the resampler needs it for its output."""
+    # Decision time. A decision is made no earlier than the gate of its cursor and, as long as the stream
+    # has sent no last-guard zero, before the strobe of the first output that needs the cursor's sample.
+    def _frame_pulse(self, rel):
+        pulses = self.timebase.pulses
+        if self._arm_index is None:
+            arm = self.timebase.pulse_of(self.cfg.arm, self.enable_time)
+            if arm is None:
+                return self._arm_epoch(self.time) + rel * self.timebase.period
+            self._arm_index = pulses.index(arm)
+        k = self._arm_index + rel
+        if k < len(pulses):
+            return pulses[k]
+        return pulses[-1] + (k - len(pulses) + 1) * self.timebase.period
+
+    def need(self, position):
+        """Strobe cycle of output y[j], j = max(K, ceil((X L + D) / M)), the first to use input position X."""
         cfg = self.cfg
-        return cfg.late - GATE_GUARD + D_ALIGN + (branch_delay(cfg.L, cfg.M) + 1) * cfg.cps + 64
+        j = max(cfg.K, -(-(position * cfg.L + prefix_delay(cfg.L, cfg.M)) // cfg.M))
+        rel, k = divmod(j - cfg.K, self.n_out)
+        return self._frame_pulse(rel) + cfg.ta + D_ALIGN + output_offset(k, cfg.L, cfg.M, cfg.cps)
+
+    def latest_decision(self, position):
+        return max(self.gate(position), self.need(position) - 1)
+
+    def last_needed(self, t):
+        """Last position that must be decided by cycle t."""
+        low, high = -1, max(0, self.cursor)
+        while self.latest_decision(high) <= t:
+            low, high = high, 2 * high + self.n_in
+        while high - low > 1:
+            middle = (low + high) // 2
+            if self.latest_decision(middle) <= t:
+                low = middle
+            else:
+                high = middle
+        return low
 
     # Playout
     def _lowest(self):
@@ -127,9 +165,10 @@ class StreamState:
     def advance(self, t):
         if self.stop_time is not None:
             t = min(t, self.stop_time)
-        lag = self.decision_lag() if self.lagging else 0
         while True:
-            decided = self.gate(self.cursor) + lag
+            earliest = self.gate(self.cursor)
+            latest = self.latest_decision(self.cursor)
+            decided = latest if self.lagging else earliest
             if decided > t:
                 break
             message = self._lowest()
@@ -141,8 +180,12 @@ class StreamState:
             elif message is not None and message.position < self.cursor:
                 self._remove(message)
                 self.discarded.append((decided, message))
+                self.discard_times.append((earliest, latest))
             else:
-                end = min(frame_end, self.last_gated(t - lag) + 1, self.cursor + ZERO_RUN_MAX)
+                # the lagging run makes each zero run as short as the rule allows
+                covered = self.last_gated(decided - ZERO_RUN_LOOKBACK) if self.lagging else self.last_gated(t)
+                covered = max(covered, self.cursor)
+                end = min(frame_end, covered + 1, self.cursor + ZERO_RUN_MAX)
                 if message is not None:
                     end = min(end, message.position)
                 self.zero_runs.append((self.cursor, end - self.cursor))
@@ -153,6 +196,7 @@ class StreamState:
         self.advance(t)
         for seq in sorted(self.slots, key=lambda s: (s - self.head) & 0xFF):
             self.discarded.append((t, self.slots[seq]))
+            self.discard_times.append((t, t + STOP_TIME))
         self.slots.clear()
         self.anchored = False
         self.stop_time = t
@@ -214,7 +258,7 @@ class StreamState:
 
     def zero_count(self, t, latest=False):
         """Zero-filled samples decided by t: those whose gate has passed, or with latest, those that must be."""
-        limit = self.last_gated(t - self.decision_lag() if latest else t)
+        limit = self.last_needed(t) if latest else self.last_gated(t)
         total = 0
         for start, count in self.zero_runs:
             total += max(0, min(count, limit - start + 1))

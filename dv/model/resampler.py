@@ -1,5 +1,6 @@
 # Rational resampler, aligner gain and output cadence
 
+from fractions import Fraction
 from math import gcd
 
 import numpy as np
@@ -84,6 +85,11 @@ def output_offset(k, L, M, cps):
 
 def check_ratio(L, M):
     return 1 <= L <= 8 and 1 <= M <= 8 and gcd(L, M) == 1
+
+
+def block_load(streams):
+    """Sum of the block rates of (rate code, M) pairs as an exact fraction of the radio clock."""
+    return sum((Fraction(1, CPS[rate] * M) for rate, M in streams), Fraction(0))
 
 
 def quantize_taps(values):

@@ -339,6 +339,34 @@ def test_playout_lost_reordered_late_and_passed():
     assert x_i[6720 + 360] == 3000
 
 
+def test_decision_time_bounds():
+    # 3/2 with K = 5: D = 3, so position X is first used by y[max(5, ceil((3X + 3) / 2))]
+    cfg = StreamConfig(rate=0, packing=0, L=3, M=2, K=5, early=49152, late=12288, ta=300, arm=2)
+    model = build_model(cfg)
+    send(model, 1, 2, 100, 50, 30000)
+    model.run(until=1000 + 5 * P)
+    state = model.streams[0]
+    first = 1000 + 2 * P + 300 + 64
+    assert state.need(0) == first
+    assert state.need(10) == first + 32
+    # the first sample of the next frame is already needed by output 10,077 of this one
+    assert state.need(P // 4) == first + 26872
+    assert state.latest_decision(0) == first - 1
+    # positions 0 to 2 all feed y[5] first
+    assert state.last_needed(first - 1) == 2 and state.last_needed(first - 2) == -1
+    # the message at 100 is decided at its gate, or at the latest just before y[152], output 147, is strobed
+    released = {m.seq: when for when, m in state.released}
+    assert released[1] == air(2, 100, cfg) - cfg.late + GATE_GUARD
+    late_released = {m.seq: when for when, m in model.lagging_streams[0].released}
+    assert late_released[1] == first + 392 - 1
+    # one cycle before output 30 is strobed, positions 0 to 22 must be zero-filled, while every zero position up to
+    # 3,075 may already be
+    assert model.stream_counters(0, t=first + 79, latest=True)[7] == 23
+    assert model.stream_counters(0, t=first + 79)[7] == 100 + 3075 - 149
+    low, high = model.stream_counter_bounds(0, first + 79)
+    assert (low[7], high[7]) == (23, 100 + 3075 - 149) and low[:7] == high[:7] == [1, 0, 0, 0, 0, 0, 0]
+
+
 def test_unanchor_and_reanchor():
     model = build_model()
     send(model, 10, 2, 0, 100, 30000)
@@ -386,6 +414,46 @@ def test_impulse_through_model_with_delay_drop():
     nonzero = {k: (s.i, s.q) for k, s in enumerate(out) if s.i or s.q}
     assert nonzero == {96 - 5: (1000, -999), 98 - 5: (-500, 500)}
     assert model.stream_counters(0, t=air(3, 6719) - cfg.late + GATE_GUARD)[7] == 2 * 6720 - 12
+
+
+def test_early_and_late_pulse_strobes():
+    # frame 3 ends a quarter frame early, frame 5 starts 300 cycles late
+    cfg = StreamConfig(rate=0, packing=0, L=1, M=1, early=49152, late=12288, ta=300, arm=2)
+    model = BbyModel(P)
+    model.set_coefficients(0, [1 << 17])
+    model.enable(0, cfg, 100)
+    pulses = [1000, 1000 + P, 1000 + 2 * P, 1000 + 3 * P]
+    pulses += [pulses[-1] + P - P // 4]
+    pulses += [pulses[-1] + P + 300, pulses[-1] + 2 * P + 300]
+    for cycle in pulses:
+        model.pulse(cycle)
+    model.run(until=pulses[-1] + P)
+    out = model.outputs(0, 5)
+    n_out = P // 4
+    start = [p + 300 + 64 for p in pulses]
+    frames = {}
+    for strobe in out:
+        rel = max(k for k in range(2, 7) if start[k] <= strobe.cycle) - 2
+        frames.setdefault(rel, []).append(strobe)
+    # frame 3 is cut at frame 4's first strobe, every other frame is whole
+    assert [len(frames[r]) for r in range(5)] == [n_out, n_out - P // 16, n_out, n_out, n_out]
+    assert frames[1][-1].cycle == start[4] - 4
+    # last-guard zeros may replace samples from the early pulse until frame 5's first strobe
+    allowed = [s.cycle for s in out if s.guard_allowed]
+    assert min(allowed) >= pulses[4] and max(allowed) < start[5]
+    assert all(s.guard_allowed for s in frames[2])
+    assert not any(s.guard_allowed for r in (0, 3, 4) for s in frames[r])
+    assert model.align_errors(0) == [pulses[4], pulses[5]]
+    assert model.align_errors(0, t=pulses[5] - 1) == [pulses[4]]
+
+
+def test_block_load():
+    from fractions import Fraction
+    from resampler import block_load
+    assert block_load([(0, 1)] * 4) == 1
+    assert block_load([(0, 1)] * 3 + [(0, 3)] * 3) == 1
+    assert block_load([(0, 1)] * 3 + [(0, 3)] * 3 + [(2, 8)]) == 1 + Fraction(1, 128)
+    assert block_load([(0, 2)] * 8) == 1
 
 
 def test_timebase_prediction_and_load():

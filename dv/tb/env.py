@@ -175,6 +175,14 @@ class BbyEnv:
         await self._park_apb()
         self._check_slverr(f"write {addr:#06x} <- {value:#x}", refused)
 
+    async def try_write(self, addr, value):
+        """Write that the test expects may be refused. Returns True when PSLVERR was seen."""
+        errors = len(self.apb_errors)
+        await self.write(addr, value)
+        refused = bool(self._apb_slverr)
+        self.apb_errors[errors:] = [e for e in self.apb_errors[errors:] if "PSLVERR" not in e]
+        return refused
+
     async def read(self, addr, refused=False):
         self.apb_count += 1
         self._apb_slverr = None

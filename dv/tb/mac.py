@@ -161,3 +161,46 @@ class MacMonitor:
                                                  self.stamp(), self._lost[port]))
                     self._partial[port] = bytearray()
                     self._lost[port] = 0
+
+
+class BeatDriver:
+    """Drives whole frames back to back at one beat per clock, bypassing the line-rate source.
+
+    The line-rate source of the same port must be idle while this one sends.
+    """
+
+    def __init__(self, dut, port, clock):
+        self.clock = clock
+        self.signals = [getattr(dut, f"mac{port}_{name}_i") for name in ("tdata", "tkeep", "tlast", "tuser", "tvalid")]
+        self.frames = []
+        self.task = None
+        self.sent = 0
+
+    def send(self, data, bad_fcs=False):
+        self.frames.append((bytes(data), bad_fcs))
+        if self.task is None or self.task.done():
+            self.task = cocotb.start_soon(self._run())
+
+    @property
+    def busy(self):
+        return bool(self.frames) or (self.task is not None and not self.task.done())
+
+    async def _run(self):
+        tdata, tkeep, tlast, tuser, tvalid = self.signals
+        edge = RisingEdge(self.clock)
+        await edge
+        while self.frames:
+            data, bad_fcs = self.frames.pop(0)
+            for start in range(0, len(data), 8):
+                chunk = data[start:start + 8]
+                last = start + 8 >= len(data)
+                tdata.value = int.from_bytes(chunk, "little")
+                tkeep.value = (1 << len(chunk)) - 1
+                tlast.value = int(last)
+                tuser.value = int(last and bad_fcs)
+                tvalid.value = 1
+                await edge
+            self.sent += 1
+        tvalid.value = 0
+        tlast.value = 0
+        tuser.value = 0

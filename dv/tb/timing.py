@@ -55,6 +55,27 @@ class TimingUnit:
         self.stop()
         self._task = cocotb.start_soon(self._run(first, count))
 
+    def schedule(self, cycles, then_every=None):
+        """Pulses on the given radio cycles, in order, then every then_every cycles after the last one.
+        Two neighbouring cycles give two pulses, one cycle each."""
+        self.stop()
+        self._task = cocotb.start_soon(self._run_list(list(cycles), then_every))
+
+    async def _run_list(self, cycles, then_every):
+        for cycle in cycles:
+            await self._at_cycle(cycle - 1)
+            sec, nsec = self.tod_at(cycle)
+            self.dut.tod_sec_i.value = sec
+            self.dut.tod_nsec_i.value = nsec
+            self.dut.frame_pulse_i.value = 1
+            self.pulses.append(cycle)
+            self.tod.append((cycle, sec, nsec))
+            await self._at_cycle(cycle)
+            self.dut.frame_pulse_i.value = 0
+        if then_every:
+            self.period = then_every
+            await self._run(cycles[-1] + then_every, None)
+
     def stop(self):
         if self._task is not None:
             self._task.cancel()
