@@ -41,6 +41,9 @@ every 64-byte cell whole. The cell for the next part of the payload is taken
 from the cell manager's prefetch queue before the current cell is written, so
 each write carries its own link. A frame that ends in a drop returns the cells
 it took as one chain, and an accepted one sends a descriptor to the window.
+The header verdict trails the header fields by two cycles, and the token
+pipeline has one stage more than it strictly needs, so the first word of an
+untagged frame finds its verdict ready one cycle early.
 
 ``bby_cellmgr`` owns the 8,192 cells in eight single-port banks of
 4,096 x 128 bits, arranged as two groups of four, so a cell is one row of one
@@ -52,12 +55,46 @@ back onto the shorter list with one link write. Splices only write a tail's
 link and a list with one cell is popped without reading its link, so a pop
 and a splice never touch one entry.
 
+Each bank group has a round-robin arbiter for the two port writers and the
+unpack reader. Both ports' writes are registered whole every cycle, and the
+grant is registered as a select with one copy per bank, which then steers the
+registered write into the bank's command register. A write therefore reaches
+its bank two cycles after its grant, and a read answers four cycles after its
+grant. No handshake input of the unit fans out to the 512 data bits. For the
+same reason allocations and returns are added to the count of cells in use
+one cycle after their handshakes. The free count stays exact, and the
+high-water mark follows it two cycles late.
+
+The link RAM is shared by link writes, pops, splices and the link reads of
+unpack. Reads and the other three take turns at first place, one cycle each,
+so each side gets the port at least every other cycle whatever the other
+asks. Among the others, link writes go first, then pops and splices in
+turn. A read never waits for queued link writes: in the cycle of its link
+read it looks the cell up in both link-write queues and takes a queued link
+from there. A returned chain is spliced only after the link writes that were
+queued before it, so a pop never follows a link that is still queued. The
+two parsers' dropped chains go ahead of the other sources of returns once
+they have waited a cycle.
+
 ``bby_window`` merges both ports' descriptors, computes the air time of the
 first sample with ``bby_airtime`` and classes the arrival by time first. Only
 messages that are on time by time reach ``bby_reorder``, which answers with
 the sequence verdict. We judge time before sequence on purpose: the sequence
 state changes as playout releases messages, and a class must not depend on
 how full the queues happen to be.
+
+A 40-bit carry chain does not fit a 600 MHz cycle at the slow corner, so no
+time sum in the window or in playout carries across more than 20 bits in one
+cycle. ``bby_airtime`` forms the frame product as one shifted copy of the
+period per bit of the frame distance (the sign bit's copy subtracted),
+reduces these rows together with the epoch, the offset and the sample time in
+a carry-save tree, and adds the two remaining rows in two 20-bit halves over
+two cycles. The window adds each limit to the arrival time and subtracts the
+bound from the air time in halves as well. Classification is bit-exact with a
+plain 40-bit calculation, and an assertion in ``bby_airtime`` compares every
+result with one. An insert leaves the window's queue the cycle after reorder
+takes it, which keeps reorder's ready out of the queue pointers and allows
+one insert every two cycles, twice the rate both ports can deliver.
 
 ``bby_reorder`` keeps per stream a head, an anchored flag and a 64-bit
 occupancy map in flops, and the descriptors in a 512-entry RAM. Inserts from
@@ -66,7 +103,12 @@ one operation per cycle, and a stream with an operation in flight is not
 admitted again. Two copies of one message on both ports therefore meet in
 order, and the second sees the first's slot taken. The lowest stored message
 is found by rotating the map to the head and priority encoding, never by
-searching the RAM.
+searching the RAM. The head, flag and map of both requested streams are
+copied into the pipeline every cycle, and the first stage uses the copy of
+the request that was admitted. It therefore starts from registers rather
+than from an eight-way select, and the admission choice stays out of the
+path from the window's queue to the copy. The copy cannot go stale, because
+nothing else of that stream is in flight until the operation writes back.
 
 ``bby_playout`` owns each stream's state and its cursor. It asks reorder what
 fills the cursor only once the cursor's gate has passed, so an on-time
@@ -74,13 +116,124 @@ message is always in its slot before its positions are decided. The answer
 is a release, a zero run or a discard. Releases and zero runs go to unpack as
 run commands. When several streams wait, playout serves them round-robin in
 ascending stream order, starting from the one after the stream served last.
-Playout also runs the stop sequence of a stream.
+Playout also runs the stop sequence of a stream. The radio side's run level
+falls as the stop starts, so the aligner stops strobing while the FIFO still
+holds samples, and the rest of the stop drains and flushes behind it.
+
+The configuration, the enables, the epoch and radio time enter playout
+through a register stage, because they come a long way from the register
+block and the crossing. Each stream's gate offset (TA - late limit + G) is
+kept in a register and added inside the air-time pipeline, so the pipeline
+returns the gate itself. One pass of a stream, from its pick to the cursor
+update, takes 19 packet cycles when reorder answers at once: the pick, four
+cycles of air time, two for the distance to radio time, one to queue the
+decide, eight in reorder and the answer, and three to act on it. A stream
+whose gate has not passed can be picked again eight cycles after its pick. The
+decide register is loaded only when empty, which keeps reorder's ready out of
+a long path and allows one decide every two cycles.
+
+In steady state a stream is paced by its output, not by its gate. Unpack
+holds two runs per stream and the FIFO 64 samples, while the gate runs at
+least late limit - G cycles ahead of the air time. In a top-level run at
+61.44 Msps with a late limit of 12,288 cycles, decisions came about 10,950
+cycles after the gate, some 1,200 cycles ahead of the air time. The
+interface specification gives the bounds the tests may rely on.
 
 ``bby_unpack`` keeps one context per stream and turns run commands into
 4-sample words for the stream's FIFO. It decodes 16-bit, BFP9 and BFP12
 payload, carries BFP groups that straddle cells, and keeps a residual of up to
 three samples so that runs of any length pack without a slip. It returns a
-message's chain once its last sample is written.
+message's chain once its last sample is written. The round-robin pick of a
+stream is registered, and the step is queued and its cell read issued one
+cycle later. No read is picked in the cycle after a pick, which still keeps
+up with the engine, because a step takes at least two cycles there. The
+scheduler sees a registered copy of each queue head's kind and packing. The
+decoder takes the group's shift from a register loaded one cycle ahead and
+works in two stages, first the 16-byte chunk out of the window, then the
+mantissas.
+
+``bby_csr`` serves the APB4 registers with a fixed access of five cycles.
+Each 48-bit counter adds to its lower half and passes the carry to the upper
+half one cycle later, and the read port applies a carry that is still
+pending. Reading a low word latches the high word of the same value in
+``bby_csr_counters``. The ToD seconds have a latch of their own in the same
+style.
+
+Queues at line rate
+~~~~~~~~~~~~~~~~~~~
+
+A MAC cannot be held off, so every queue between a MAC and the buffer must
+hold at the worst legal traffic, which is both ports at one beat per cycle
+with frames back to back. We size the queues from these facts:
+
+* A 60-byte frame is 8 beats and has one cell. Word k of an untagged payload
+  leaves the realigner with beat 4 + k, and a cell is written with its
+  eighth word or with the last word, so cells of a frame are 8 cycles apart,
+  except that the last one can follow a full one on the next cycle.
+* The next frame's first write comes at least 5 cycles after the previous
+  frame's last, because the payload starts after 5 header beats. Any three
+  writes of a port therefore span at least 6 cycles, and link writes (full
+  cells only) are at least 6 cycles apart.
+* A frame of c cells costs the link RAM c pops, c - 1 link writes, one splice
+  and at most c reads. Two-cell frames of 14 beats are the worst case, at
+  2 x 6 / 14 = 0.86 accesses per cycle for both ports.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Queue
+     - Entries
+     - Bound and reason
+     - Shown by
+   * - Parser cell writes
+     - 2
+     - The bank group grants a write within 3 cycles, round-robin among three
+       requesters and never held off by a link-write queue. A pair of writes
+       one cycle apart is done 6 cycles after the first, when the next can
+       come at the earliest.
+     - ``test_bby_cellmgr.line_rate_multi_cell_frames`` (2 entries at most),
+       ``test_bby_rx_parse.test_line_rate_accept_and_drop`` (a write taken
+       only every 4 cycles)
+   * - Cell manager link writes, per port
+     - 2
+     - Link writes of a port are at least 6 cycles apart and each gets the
+       link port within 4 cycles (its turn every other cycle, one write of
+       the other port ahead of it), so the queue holds at most one.
+     - The line-rate tests (1 entry at most)
+   * - Parser dropped chains
+     - 2
+     - One chain per frame, so at least 8 cycles apart. Once a parser's
+       chain has waited a cycle, the other sources are held back, so a drop
+       waits only for the splice in progress and the other parser's drop.
+       The longest wait seen was 9 cycles.
+     - The line-rate tests of the cell manager with every source returning,
+       ``test_bby_rx_parse.test_line_rate_accept_and_drop`` (ready after up
+       to 8 cycles)
+   * - Parser descriptors
+     - 2
+     - One per accepted frame, at least 8 cycles apart. The queue holds while
+       the window takes a descriptor within 8 cycles.
+     - ``test_bby_rx_parse.test_line_rate_accept_and_drop``
+   * - Cell reads
+     - 4 slots
+     - A read gets the link port within 2 cycles and its bank within 3, and
+       at most three reads are ahead of it, so it answers within 14 cycles of
+       acceptance whatever the ports write. The bound is 16.
+     - ``test_bby_cellmgr.stress_traffic`` (both ports writing back to back),
+       the line-rate tests
+   * - Prefetch, per port
+     - 4
+     - A port takes at most one cell every 6 cycles. No frame at line rate
+       found its prefetch queue empty.
+     - The line-rate tests
+   * - Chain returns of window, playout and unpack
+     - none
+     - These sources wait as long as needed and are served after the parsers.
+     - ``test_bby_cellmgr.line_rate_min_frames`` (every stream stopping at
+       once)
+
+The figures for dropped chains, descriptors and the prefetch come from
+simulation at the worst rates, not from a proof.
 
 Crossing
 --------
@@ -98,13 +251,69 @@ Radio side
 resampler: one block of one stream per cycle, M samples in and L samples out,
 following the optimum polyphase realization of "Polyphase Realisation of
 Fractional Sample Rate Converters" (Section 2). It leaves its sums exact, and
-a block leaves the engine five cycles after its grant (``SRC_LATENCY``).
+a block leaves the engine eight cycles after its grant (``SRC_LATENCY``).
 
 Tap t of the filter serves output l of a block when t mod L = (lM) mod L, so
 we sort the 48 complex MAC slots by that residue and every residue owns a run
 of neighbouring slots. Products are first summed into 20 fixed groups of
-slots that no L splits, and each output lane then adds the groups of its run.
-We chose this over a masked adder tree per output after synthesizing both.
+slots that no L splits (atoms), and each output lane then adds the atoms of
+its run. We chose this over a masked adder tree per output after synthesizing
+both.
+
+The engine is cut into modules with a register at every border, so that each
+one can be synthesized and proved equivalent on its own:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle after the grant
+     - Module
+     - Work
+   * - 1
+     - ``bby_src_route``, ``bby_src_engine``
+     - Grant and ratio registered, coefficient set as one select per group
+       of four taps
+   * - 2
+     - ``bby_src_route``
+     - Window and coefficients spread over the slots, coefficients recoded
+       into nine radix-4 digits
+   * - 3
+     - ``bby_src_multiply``
+     - Six partial products per slot and channel, an 8-bit piece of the
+       sample times three digits
+   * - 4 to 8
+     - ``bby_src_reduce``, one per channel
+     - Products, atoms, each lane's run of atoms in every group of three,
+       lanes, and the exact sums in output order
+
+``bby_src_engine`` carries the stream, ratio and frame tag of each block
+alongside the data and drops every block of a stream that is cleared, the
+one in its output cycle included.
+
+Synthesis builds every sum as small as its own layout estimate allows, and
+its timing report then sees each wide fan-out without the buffers that layout
+adds. A 40-bit carry chain, or a recoding step behind a register that drives
+a few hundred bits, therefore does not fit one cycle at the slow corner. The
+trees keep every sum as three 14-bit words, the lower two with three spare
+bits for carries, and a word hands its carries to the next word one stage
+later, so only the last stage propagates a carry across words. Each tree
+decodes its own run selects and output order, and the routing registers its
+own one-hot copy of the grant, which keeps those registers next to the logic
+they drive. For example, an atom of six products enters its lane's group sum
+as two 17-bit words and a top word, and its carries reach the middle and top
+words of the group sum in the next stage.
+
+A select that drives several hundred bits does not fit the cycle either, so
+the lane masks and the coefficient set are split up. The atoms that a lane
+owns within a group of three always form one run, so every tree sums each run
+of every group once and each lane then picks its run. The selects thus act
+after the adders instead of masking their inputs. The routing registers the
+coefficient set as one select per set and group of four taps, and a select is
+set only where its group holds a tap within the set's tap count. The selects
+therefore differ, synthesis keeps them apart, and each drives four
+coefficients. The tap count is read in the grant cycle for the selects and a
+cycle later for the taps within a group, which is safe because neither it nor
+the coefficients can be written while a running stream uses the set.
 
 .. list-table:: Resampler alone, slow corner, 2.035 ns
    :header-rows: 1
@@ -113,7 +322,11 @@ We chose this over a masked adder tree per output after synthesizing both.
      - Cells
      - Area (um2)
      - Slack (ps)
-   * - Residue-sorted slots, fixed groups, lane masks (built)
+   * - Three-word trees, eight cycles (built)
+     - 201,869
+     - 30,154
+     - +4
+   * - Residue-sorted slots, fixed groups, lane masks, five cycles
      - 154,485
      - 21,713
      - +66
@@ -122,12 +335,52 @@ We chose this over a masked adder tree per output after synthesizing both.
      - 26,891
      - +22
 
-The first row is measured by ``make synth-unit UNIT=bby_src``. The second was
-measured on a version of the engine that was not kept.
+The rows are measured by ``make synth-unit UNIT=bby_src``, the last two on
+versions of the engine that were not kept. The slack is synthesis's own
+layout estimate, which it spends on area. In full-size synthesis the timing
+report gives the five-cycle engine -217 ps on its product and lane paths and
+the built one +110 ps at its worst path, a window read in the routing. Most
+of the extra area is in the multiplier array, whose partial products are
+registered, and in the carries that the trees keep.
 ``bby_align`` applies the gain, rounds once, saturates, buffers the outputs
 and strobes them on the stream's cadence. It also checks alignment at every
 frame, sends last-guard zeros and asks the resampler to skip blocks when a
 stream owes dropped samples.
+
+The gain takes eight cycles from the resampler's output, its input register
+included (``ALIGN_GAIN_LATENCY``). The 40-bit sum is cut in three slices and
+the gain in three pieces, so the first stage multiplies only 13 x 6 bits, and
+the partial products are added back in short adds, with a sticky bit for the
+product bits below the rounding point. The products are written as sums of
+shifted rows rather than with the multiply operator, which synthesis built
+with a recoded gain that loaded the gain copy too heavily. Each of the 16
+gain instances keeps its own copy of the gain, because a single register
+would drive the partial products of all of them. An instance loads its inputs only for a block that
+uses its output, and the Q instances also load between blocks, so that
+synthesis cannot merge the copies again. Skip notices are delayed by the
+engine latency plus the gain, so they still reach each stream in order with
+its blocks.
+
+Each stream decides its strobe from registered state alone. Owed samples are
+dropped in the cycle in which they become available (a written block, or a
+mark found by a flush), so outside a flush debt is only ever owed with an
+empty buffer and a strobe only reads the head entry. The flush search for
+the next mark runs one cycle ahead of its use, and a mark found in a cycle
+with a write is taken in the next cycle. The search finds the lowest set bit
+with a tree of halves rather than a priority chain. It runs both for a
+buffer within one lap and for a wrapped one, and the wrap bits of the
+pointers only select the result. The debt after each possible strobe outcome
+is formed in parallel, and the strobe decision selects one. The payment only
+reaches the low seven bits of the debt, whose high bits take a copy stepped
+by the carry. The mark at the head is only read at the first strobe of a
+frame, where it chooses between a restart and a sent sample, so it never
+reaches the debt adders. The frame window, the countdown load, the empty
+flag and the payments of a skip are prepared a cycle ahead. The buffer
+writes take their entry offset from a negated copy of the tail and the
+sample read its index from a negated copy of the head, which keeps the wide
+decoders off the pointers. Stream control and the cadence are in
+``bby_align_cadence``. A stream holds 1,662 flops, 1,280 of them in the
+32-entry buffer.
 
 Internal interfaces
 -------------------
@@ -150,7 +403,7 @@ high and ready is low.
    * - rx_parse
      - cellmgr
      - Cell write with link
-     - Accepted at least once every 4 cycles per port
+     - Accepted within 3 cycles. The parser needs one every 4 cycles per port
    * - rx_parse, window, playout, unpack
      - cellmgr
      - Chain return
@@ -158,7 +411,7 @@ high and ready is low.
    * - unpack
      - cellmgr
      - Cell read
-     - In-order responses with data and link, no backpressure
+     - In-order responses with data and link within 16 cycles, no backpressure
    * - rx_parse
      - window
      - Descriptor
@@ -200,7 +453,7 @@ Budgets
      - 0.25 row writes and 0.1 row reads per cycle
      - 2 per cycle
    * - Link RAM
-     - about 0.77 accesses per cycle at peak
+     - 0.86 accesses per cycle at worst (two-cell frames at line rate)
      - 1 per cycle
    * - Buffer at the performance point
      - 3.93 GB/s for about 103 us, about 420 KB

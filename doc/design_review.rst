@@ -4,9 +4,7 @@ Design review
 The plan was reviewed before design work by reviewers who had no part in it.
 They worked concrete cases through it and reported only faults they could
 show. A second reading of the plan added six cases. Each row gives the failing
-case, its severity, what was changed, and the test or run that covers it. A
-row whose test is not yet written says so and also appears in the known
-issues.
+case, its severity, what was changed, and the test or run that covers it.
 
 First review
 ------------
@@ -34,22 +32,22 @@ First review
      - A stream disabled to change coefficients keeps its queue, context, cells and samples, and after re-enable about 1,300 stale samples shift every frame. A configuration write right after disable changes M under a running cadence.
      - Data corruption, leak
      - Stop sequence through playout, unpack, reorder and the radio side with an acknowledge and a stopped status. Writes and enables are refused until stopped. The radio side captures its configuration at enable.
-     - ``test_bby_playout.stop_sequence``, ``test_bby_unpack.drop_mid_message``, ``test_bby_align.test_run_fall_and_packet_reset``, ``test_bby_csr.test_refused_writes``. A disable, reconfigure and re-enable at the top level is not yet tested (known issues)
+     - ``test_bby_playout.stop_sequence``, ``test_bby_unpack.drop_mid_message``, ``test_bby_align.test_run_fall_and_packet_reset``, ``test_bby_csr.test_refused_writes``, ``test_scenarios.test_reconfigure_running`` (one stream stopped mid-frame, reconfigured and re-enabled while two others run bit-exact, free cells back to 8,192)
    * - 4
      - A radio reset alone moves a FIFO read pointer by several Gray bits at once, and a packet reset alone lets the radio side read garbage with valid high. A short reset pulse can be missed.
      - Data corruption, hang
      - Each domain sees the peer's reset through a synchronizer, blocks the crossing and clears its own side synchronously. Valid strobes drop. Enables are refused with a busy status until every stream has stopped.
-     - ``test_bby_cdc.test_resets_mid_traffic``, ``test_top.test_resets`` (failing, known issues)
+     - ``test_bby_cdc.test_resets_mid_traffic``, ``test_top.test_resets``
    * - 5
      - A pulse 8 cycles early leaves the previous frame's last samples ahead of sample 0, so every later frame is late. A frame number load of 500 while frame 100 plays makes playout zero-fill 399 frames.
      - Missed target, hang
      - Start-of-frame tag from unpack to the aligner and a check at every frame. Period and frame number load are applied at a pulse and refused while any stream runs.
-     - ``test_bby_align.test_early_and_late_pulse``, ``test_bby_csr.test_refused_writes`` (period and frame load refused while a stream runs)
+     - ``test_bby_align.test_early_and_late_pulse``, ``test_scenarios.test_early_and_late_pulse`` (top level, exact alignment from the next frame), ``test_bby_csr.test_refused_writes`` (period and frame load refused while a stream runs)
    * - 6
      - Four streams at 4/1 from 122.88 Msps fill the engine and a three-block output buffer underflows every round.
      - Data corruption
      - Output buffer of 32 samples per stream, which covers L - 1 + 7 + engine and gain latency + 2 for every allowed ratio.
-     - ``test_bby_src.test_full_load`` (eight 3/2 streams at full engine load), ``test_bby_align_src.test_early_pulse_full_engine``. The four 4/1 streams of the finding are not run as such (known issues)
+     - ``test_scenarios.test_four_streams_4_1`` (the four 4/1 streams of the finding, bit-exact), ``test_scenarios.test_eight_streams_3_2``, ``test_bby_src.test_full_load``, ``test_bby_align_src.test_early_pulse_full_engine``
    * - 7
      - Playout revisits a stream before its previous decision retires and releases or discards one message twice.
      - Data corruption
@@ -79,7 +77,7 @@ First review
      - A message classed on time just before the late limit reaches its slot after playout has already zero-filled its positions.
      - Missed target
      - Positions are decided only after their gate, the late limit plus G = 128 cycles, which covers the path and the time-view skew.
-     - ``test_bby_playout.single_stream_gate``, message model and its counterexample with G too small (``make -C model counterexamples``)
+     - ``test_bby_playout.single_stream_gate``, ``test_bby_playout.decision_time``, message model and its counterexample with G too small (``make -C model counterexamples``)
    * - 13
      - One coefficient set serves a 3/2 and a 3/1 stream whose filter delays differ by about 10 samples.
      - Missed target
@@ -127,7 +125,7 @@ Second reading
      - One domain's reset asynchronously cleared flops that feed running logic in the other domain.
      - Data corruption
      - The peer's reset is synchronized, access is blocked first and the surviving side is cleared on its own clock.
-     - ``test_bby_cdc.test_resets_mid_traffic``, ``test_top.test_resets`` (failing, known issues)
+     - ``test_bby_cdc.test_resets_mid_traffic``, ``test_top.test_resets``
    * - S4
      - An enable that reaches the radio side after the arm frame's pulse hangs the stream for 65,536 frames and fills the buffer.
      - Hang

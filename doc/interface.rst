@@ -116,6 +116,13 @@ packet reset is released through a synchronizer, so for the first cycles after
 beat, as AXI4-Stream requires. Frames that arrive during a packet reset are
 lost.
 
+Both ports may deliver one beat per cycle at the same time, with frames of any
+length from 60 bytes up back to back. At that rate no frame is lost or dropped
+for lack of room inside the design. A frame is dropped only with one of the
+parser outcomes below, and one that finds no free cell in the buffer is
+counted as no cell. The internal queues and their bounds are given in the
+design description (Banbury-JB design, section Queues at line rate).
+
 Message format
 --------------
 
@@ -365,6 +372,39 @@ Messages of one stream are expected to carry increasing sample positions in
 sequence order. A message that overlaps positions already filled is discarded
 as passed.
 
+Decision time
+~~~~~~~~~~~~~
+
+Playout makes the decisions of a stream one at a time, each from the cursor:
+a release, a zero run or the discard of a passed message. Decision k of a
+stream starts at cursor c_k and is made on radio cycle t_k, the cycle by which
+its zero-filled samples or its discard are counted and the sequence head has
+moved. t_0 is the cycle in which the write that set ENABLE completed.
+
+Playout holds a stream back while unpack holds two of its runs. A run leaves
+unpack once its last sample has entered the stream's FIFO to the radio side,
+which holds 64 samples. If the stream was not held back at any time between
+t_(k-1) and t_k, decision k obeys
+
+    gate(c_k) <= t_k <= max(gate(c_k) + 64, t_(k-1) + 56)
+
+provided that no discarded message of any stream waited for the cell manager
+to take its cells in that time. A zero run made on t_k covers at least every
+position whose gate had passed by t_k - 48, up to the message, the frame end
+and 1,024 samples as above. The bound holds for any number of running
+streams, because playout serves them round-robin.
+
+A stream that is held back decides as fast as the radio side takes its
+samples. For any setup the enable checks allow, the gate of a position runs
+at least LATE_MIN - G + D_align = 1,984 cycles ahead of the first strobe that
+needs it, which is 124 samples at 30.72 Msps and more than the FIFO holds.
+Every stream is therefore held back in steady state, and the bound above is
+seen in practice only from the enable until the stream's FIFO first fills.
+What holds in every case is the resampler's need. If a stream has sent no
+last-guard zero up to the strobe of output y[j], where j is the larger of K
+and ceil((X x L + D) / M), then input position X (counted from sample 0 of the
+arm frame) was decided before that strobe.
+
 Radio side and output timing
 ----------------------------
 
@@ -443,15 +483,19 @@ configuration and is refused with PSLVERR when any of these holds:
 * The block rates of all running streams plus this one exceed 491.52 MHz.
 * P is not a multiple of cps x M.
 * The late limit is below LATE_MIN = 2,048 cycles, or the early limit is not above the late limit.
+* The late limit is below LATE_MIN + K x M x cps / L, so the delay drop K would
+  need a position before its gate. The check is L x (late limit - LATE_MIN) >= K x M x cps.
 * TA + D_align is not below P.
 * The arm frame is not between 2 and 32,767 frames ahead of ``FRAME_NOW``.
 * The stream is not stopped, or STATUS.BUSY is set.
 
 Clearing ENABLE starts a stop. The stream's arrivals are classed disabled at
 once, its queued and stored messages are discarded and their cells freed, its
-radio side is cleared and its strobe stays low. ``STREAM_STOPPED`` shows when
-the stop has finished, typically within a few microseconds. Configuration
-writes and a new enable are refused until then.
+radio side is cleared and its strobe stays low. The strobe falls within 8
+radio cycles after the write that clears ENABLE completes, and every strobe
+until then carries its exact sample, never a last-guard zero.
+``STREAM_STOPPED`` shows when the stop has finished, typically within a few
+microseconds. Configuration writes and a new enable are refused until then.
 
 If the radio side receives the enable after the arm frame's pulse has passed,
 the stream never starts. The arm-missed status bit and interrupt are set, and
@@ -528,12 +572,12 @@ Global registers
      - TOD_SEC_HI
      - RO
      - 0
-     - Bits 15:0: ToD seconds 47:32
+     - Bits 15:0: ToD seconds 47:32, from the same capture as the latest read of TOD_SEC_LO
    * - 0x0018
      - TOD_NSEC
      - RO
      - 0
-     - ToD nanoseconds
+     - ToD nanoseconds, from the same capture as the latest read of TOD_SEC_LO
    * - 0x001C
      - STATUS
      - RO
@@ -589,6 +633,14 @@ Global registers
    * - 5
      - LAST_GUARD
      - Any stream sent a last-guard zero
+
+Reading TOD_SEC_LO latches bits 47:32 of the seconds it returns and the
+nanoseconds of the same capture, and TOD_SEC_HI and TOD_NSEC return the
+latched values from then on. Software reads TOD_SEC_LO first, so the three
+words stay consistent when a frame pulse falls between the reads. Until
+TOD_SEC_LO has been read once after a packet reset, TOD_SEC_HI and TOD_NSEC
+return the live values. This latch is separate from the latch of the
+counters.
 
 eAxC tables
 ~~~~~~~~~~~

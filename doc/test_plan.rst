@@ -44,6 +44,13 @@ Normal operation
      - ``test_bby_playout.single_stream_gate``,
        ``test_bby_playout.eight_streams_random``. The reorder side of each
        outcome is checked by ``test_bby_reorder.decide_outcomes``.
+   * - Decision time of a stream that is not held back by its output, within
+       the bound from its gate or from its previous decision
+     - ``bby_playout``: ``c_decided_by_gate``
+     - ``test_bby_playout.decision_time`` checks every decision of eight
+       streams at the real clock ratio against the bound from the testbench's
+       own gate model. The assertion ``a_decided_in_time`` checks it on every
+       decision of every run.
    * - Parser drop outcomes, each cause on its own
      - ``bby_rx_parse``: ``c_outcome_bad_fcs``, ``c_outcome_malformed``,
        ``c_outcome_unknown_eaxc``, ``c_outcome_fragmented``,
@@ -63,15 +70,40 @@ Normal operation
      - ``bby_src``: ``c_tagged_block``, ``c_skip``
      - ``test_bby_src.test_skip_clear``,
        ``test_bby_align_src.test_early_pulse_full_engine``
+   * - A stream clear that meets one of its blocks in each engine stage, the
+       output cycle included
+     - ``bby_src_engine``: ``c_clear_on_output``
+     - ``test_bby_src.test_clear_on_output`` clears a stream one to eight
+       cycles after a grant while three other streams run on bit-exact.
    * - FIFO flush on the read side
      - ``bby_cdc_fifo``: ``c_flush``
      - ``test_bby_cdc.test_flush``
+   * - A pair of words read across a change of the high word: the ToD seconds
+       across a frame pulse and a counter across a carry into bits 47:32
+     - ``bby_csr``: ``c_tod_high_latched``; ``bby_csr_counters``:
+       ``c_counter_high_latched``
+     - ``test_bby_csr.test_tod_pair_across_pulse``,
+       ``test_bby_csr.test_counters``. The carry and the latch at full width,
+       wrap included, are proved (``formal/csr_counter``)
    * - Writes refused by a register rule (enable checks, writes to a running
        stream or a coefficient set in use)
      - ``bby_csr``: ``c_write_refused``
      - ``test_bby_csr.test_refused_writes``,
        ``test_bby_csr.test_enable_checks``,
        ``test_bby_csr.test_radio_reset``
+   * - Every interrupt cause raised while masked and while enabled, cleared by
+       W1C and seen on ``irq_o``, with the sticky stream status bits
+     - None at the top level
+     - ``test_counters.test_interrupts`` (saturation, an early and a late
+       pulse, a missed arm frame, two radio resets),
+       ``test_counters.test_no_cell_interrupt`` (both ports at one beat per
+       cycle run the buffer dry with NO_CELL masked)
+   * - Performance point: both ports at line rate, 1,500-byte frames, eight
+       16-bit 122.88 Msps streams, arrivals spread over 75 us
+     - None, the figures are asserted
+     - ``test_perf.test_line_rate`` checks the measured jitter span, the port
+       queueing against the receive window it widens, no discard, every
+       counter and the output bit-exact, and logs the peak occupancy
 
 Corner cases and review findings
 --------------------------------
@@ -99,7 +131,8 @@ Numbers in parentheses are rows of the design review.
      - ``bby_reorder``: ``c_decide_stopping``; ``bby_playout``:
        ``c_stop_sequence``
      - ``test_bby_reorder.stop_right_after_insert``,
-       ``test_bby_playout.stop_sequence``
+       ``test_bby_playout.stop_sequence``, which also checks that the radio
+       side's run level falls as the stop starts
    * - Buffer exhaustion while a stream's head is missing, with playout
        going on by time
      - ``bby_rx_parse``: ``c_outcome_no_cell``; ``bby_playout``:
@@ -117,6 +150,20 @@ Numbers in parentheses are rows of the design review.
    * - A pop and a splice on a one-cell free list in one cycle (1)
      - ``bby_cellmgr_free``: ``c_pop_meets_splice``
      - ``test_bby_cellmgr.exhaustion_and_recovery``
+   * - Both ports at line rate with frames back to back, alternately accepted
+       and dropped, while the other sources return chains and unpack reads at
+       its full rate
+     - ``bby_cellmgr``: ``c_read_forwarded``; ``bby_cellmgr_free``:
+       ``c_urgent_return``
+     - ``test_bby_cellmgr.line_rate_min_frames`` and
+       ``test_bby_cellmgr.line_rate_multi_cell_frames`` model the parsers'
+       write and drop queues and check that neither holds more than two
+       entries, that a link-write queue holds at most one, that no frame
+       finds its cells missing and that every read answers within 16 cycles.
+       ``test_bby_cellmgr.stress_traffic`` writes back to back from both
+       ports and checks the read bound.
+       ``test_bby_rx_parse.test_line_rate_accept_and_drop`` runs the parser
+       against the slowest neighbours allowed.
    * - A BFP group that straddles two cells
      - ``bby_unpack``: ``c_group_straddles_cell``
      - ``test_bby_unpack.bfp_straddling``
@@ -136,8 +183,73 @@ Numbers in parentheses are rows of the design review.
        and ``test_bby_align.test_saturation`` saturates large sums fed
        straight into the aligner.
    * - Last-guard zeros, an early pulse and a late pulse (5, S2)
-     - ``bby_align_stream``: ``c_last_guard_zero``, ``c_early_pulse``,
-       ``c_late_pulse``
+     - ``bby_align_stream``: ``c_last_guard_zero``; ``bby_align_cadence``:
+       ``c_early_pulse``, ``c_late_pulse``
      - ``test_bby_align.test_early_and_late_pulse``,
        ``test_bby_align.test_last_guard_full_load``,
        ``test_bby_align_src.test_early_pulse_full_engine``
+   * - A flush that finds its mark in a cycle with a write (taken a cycle
+       later), or with a skip in the same cycle, and a skip past the debt
+     - ``bby_align_stream``: ``c_found_mark_held``,
+       ``c_found_mark_with_skip``, ``c_skip_past_debt``
+     - ``test_bby_align.test_delay_drop`` and ``test_bby_align.test_arm_missed``
+       hold a found mark while blocks arrive back to back.
+       ``test_bby_align.test_last_guard_full_load`` ends flushes with a skip
+       and ``test_bby_align_src.test_early_pulse_full_engine`` skips past the
+       debt.
+   * - Worst legal traffic: minimum-size and multi-cell frames back to back on
+       both ports at one beat per cycle, accepted and dropped by turns, while
+       eight streams release, discard and stop with messages stored, four of
+       them in the middle of a message
+     - None at the top level
+     - ``test_stress.test_back_to_back`` checks every frame's outcome, every
+       class and stream counter, every strobe bit-exact until it falls within
+       8 cycles of the stop, and all 8,192 cells free at the end
+   * - Early and late pulses on running streams at the top level (5, S2)
+     - ``bby_align_cadence``: ``c_early_pulse``, ``c_late_pulse``;
+       ``bby_align_stream``: ``c_last_guard_zero``; ``bby_src``: ``c_skip``
+     - ``test_scenarios.test_early_and_late_pulse``: one pulse comes three
+       quarters of a frame early and a later one 3,000 cycles late, on two
+       streams. Every strobe falls on its model cycle. Last-guard zeros are
+       accepted only from the early pulse to the first strobe of the next
+       frame, the early frame's first strobe must be one, and every other
+       sample is bit-exact. The alignment-error counter reads 1 between the
+       pulses and 2 after, the last-guard counter equals the zeros seen, and
+       the status bits and interrupts are set and cleared.
+   * - Withheld messages, with zero runs decided close to the cycle the
+       resampler needs them
+     - ``bby_playout``: ``c_zero_run``
+     - ``test_scenarios.test_withheld_messages``: three streams lose 6 to
+       10 messages, one stream across a frame boundary. Two run at the
+       least late limit the enable allows, and one of those has a delay drop
+       of 63 at 1/7, which leaves LATE_MIN - G + D_align cycles between a
+       position's gate and the cycle the resampler needs it. One cycle less
+       of late limit is refused at enable. Output is bit-exact and zero fill
+       matches the model, with no last-guard zero and no alignment error.
+   * - Arm frame missed, then a new enable
+     - None named
+     - ``test_scenarios.test_arm_missed``: the next two frames start on the
+       two radio cycles after the enable is accepted, before the run level
+       can cross. The stream never strobes, ARM_MISSED, STOPPED and the
+       interrupt are set, an arrival is classed disabled, and a second
+       enable plays two frames bit-exact.
+   * - Disable, reconfigure and re-enable of a running stream (3)
+     - ``bby_playout``: ``c_stop_sequence``; ``bby_csr``:
+       ``c_write_refused``
+     - ``test_scenarios.test_reconfigure_running``: stream 3 is stopped in
+       mid-frame with messages stored and arriving, its rate, packing,
+       ratio, delay drop, advance, gain and coefficients are changed, and it
+       plays two frames bit-exact after a new enable. Streams 0 and 7 stay
+       bit-exact throughout, and all 8,192 cells are free at the end.
+   * - Full engine load from four 4/1 streams and from eight 3/2 streams,
+       all at 122.88 Msps (6)
+     - ``bby_src``: ``c_tagged_block``
+     - ``test_scenarios.test_four_streams_4_1`` and
+       ``test_scenarios.test_eight_streams_3_2``: two frames per stream
+       bit-exact, with no last-guard zero and no alignment error.
+   * - Block rates that sum past the radio clock, and to exactly the clock
+     - ``bby_csr``: ``c_write_refused``
+     - ``test_scenarios.test_block_rate_limit``: enables reaching 63/64 and
+       then exactly 1 of the clock are accepted and one reaching 65/64 is
+       refused. With thirds, 3/4 plus three twelfths is accepted, and after
+       one stream stops, 97/96 is refused and exactly 1 again accepted.
