@@ -85,15 +85,15 @@ def strobe_check(env, model, stream, frames):
     return faults, zeros, unsure, expected
 
 
-def session_model(env, sessions, coefs, arrivals, until):
-    """Model of the streams in `sessions` (stream: (cfg, enable cycle, stop cycle or None)) on the given
-    arrivals, with coefficient sets as they were during those sessions."""
+def span_model(env, spans, coefs, arrivals, until):
+    """Model of the streams in `spans` (stream: (cfg, enable cycle, stop cycle or None)) on the given
+    arrivals, with coefficient sets as they were during those spans."""
     model = BbyModel(env.period)
     for (port, entry), (eaxc_id, stream, valid) in env.eaxc.items():
         model.set_eaxc(port, entry, eaxc_id, stream, valid)
     for coef_set, taps in coefs.items():
         model.set_coefficients(coef_set, taps)
-    for stream, (cfg, enable, stop) in sessions.items():
+    for stream, (cfg, enable, stop) in spans.items():
         model.enable(stream, cfg, enable)
         if stop is not None:
             model.stop(stream, stop)
@@ -441,12 +441,12 @@ async def test_reconfigure_running(dut):
     end = epochs[arm + frames] + 2000 + D_ALIGN
     await env.wait_radio(end)
     arrivals = env.mac_monitor.arrivals
-    sessions = {plan.stream: (plan.cfg, env.streams[plan.stream][1], None) for plan in steady}
-    whole = session_model(env, {**sessions, 3: (before.cfg, first_enable, stopped_write)}, first_taps,
+    spans = {plan.stream: (plan.cfg, env.streams[plan.stream][1], None) for plan in steady}
+    whole = span_model(env, {**spans, 3: (before.cfg, first_enable, stopped_write)}, first_taps,
                           arrivals[:cut], env.radio_cycle())
-    later = session_model(env, {**sessions, 3: (after.cfg, restarted, None)}, env.coefs, arrivals[cut:],
+    later = span_model(env, {**spans, 3: (after.cfg, restarted, None)}, env.coefs, arrivals[cut:],
                           env.radio_cycle())
-    steady_model = session_model(env, sessions, env.coefs, arrivals, env.radio_cycle())
+    steady_model = span_model(env, spans, env.coefs, arrivals, env.radio_cycle())
     faults += steady_model.warnings + later.warnings
     faults += [w for w in whole.warnings if w.startswith("stream 3")]
     log_model(steady_model)
@@ -455,28 +455,28 @@ async def test_reconfigure_running(dut):
         values, start, stop = await read_stream_counters(env, plan.stream)
         faults += counter_faults(steady_model, plan.stream, values, start, stop, skip=(7,))
 
-    # the first session: every strobe a prefix of its model, all those before the stop write, none after
+    # the first span: every strobe a prefix of its model, all those before the stop write, none after
     # the stop has finished
     got = env.duc.samples[3]
-    first_session = [s for s in got if s[0] < restarted]
+    first_span = [s for s in got if s[0] < restarted]
     want = whole.outputs(3, 3)
-    for k, (seen, expected) in enumerate(zip(first_session, want)):
+    for k, (seen, expected) in enumerate(zip(first_span, want)):
         if seen != (expected.cycle, expected.i, expected.q):
-            faults.append(f"stream 3 first session, strobe {k}: {seen}, expected "
+            faults.append(f"stream 3 first span, strobe {k}: {seen}, expected "
                           f"{(expected.cycle, expected.i, expected.q)} (ENABLE cleared at cycle {stopped_write})")
             break
     due = sum(1 for expected in want if expected.cycle < stopped_write)
-    if len(first_session) < due:
-        faults.append(f"stream 3: {len(first_session)} strobes before the stop, {due} due before the stop write")
-    tail = [strobe for strobe in first_session if strobe[0] >= stopped_write]
+    if len(first_span) < due:
+        faults.append(f"stream 3: {len(first_span)} strobes before the stop, {due} due before the stop write")
+    tail = [strobe for strobe in first_span if strobe[0] >= stopped_write]
     cocotb.log.info(f"stream 3: stop written at cycle {stopped_write}, seen stopped by cycle {stopped_seen}, "
                     f"{len(tail)} strobes after the write ({sum(1 for t in tail if t[1:] == (0, 0))} zero), "
                     f"last at cycle {tail[-1][0] if tail else None}")
-    if first_session and first_session[-1][0] > stopped_seen:
-        faults.append(f"stream 3 strobed at cycle {first_session[-1][0]}, after STREAM_STOPPED showed it stopped")
+    if first_span and first_span[-1][0] > stopped_seen:
+        faults.append(f"stream 3 strobed at cycle {first_span[-1][0]}, after STREAM_STOPPED showed it stopped")
 
-    # the second session, bit-exact from its own arm frame
-    env.duc.samples[3] = got[len(first_session):]
+    # the second span, bit-exact from its own arm frame
+    env.duc.samples[3] = got[len(first_span):]
     faults += strobe_check(env, later, 3, 2)[0]
     values, start, stop = await read_stream_counters(env, 3)
     first_counts = whole.stream_counters(3)
@@ -490,7 +490,7 @@ async def test_reconfigure_running(dut):
     discarded = values[8] + first_counts[8]
     if not least <= discarded <= most:
         faults.append(f"stream 3: {discarded} messages discarded by the stop, expected {least} to {most}")
-    cocotb.log.info(f"stream 3: first session counters {first_counts}, {discarded} discarded ({least} to {most})")
+    cocotb.log.info(f"stream 3: first span counters {first_counts}, {discarded} discarded ({least} to {most})")
 
     # every cell comes back once the last message has played out
     await env.wait_radio(end + 3000)
