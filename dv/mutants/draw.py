@@ -465,6 +465,8 @@ def main():
     parser.add_argument("--out", type=Path, default=TABLE, help="table to write")
     parser.add_argument("--files", nargs="*", help="RTL files to draw from (default: every unit file)")
     parser.add_argument("--count", type=int, default=PER_CLASS, help="lines per class")
+    parser.add_argument("--control", type=int, help="control lines, when they differ from --count")
+    parser.add_argument("--data", type=int, help="data lines, when they differ from --count")
     parser.add_argument("--seed", default=SEED, help="text whose hash chain is the random source of shuf")
     parser.add_argument("--add", action="store_true", help="append a later draw to an existing table")
     parser.add_argument("--list", action="store_true", help="print every candidate and stop")
@@ -502,13 +504,19 @@ def main():
     # One shuf per class
     drawn = []
     for kind in ("control", "data"):
+        count = args.count if getattr(args, kind) is None else getattr(args, kind)
+        if count == 0:
+            continue
         keys = [key for key, entry in pool.items() if entry["kind"] == kind]
-        if len(keys) < args.count:
-            raise SystemExit(f"only {len(keys)} {kind} lines to draw {args.count} from")
-        drawn += shuffle(keys, args.count, args.seed)
+        if len(keys) < count:
+            raise SystemExit(f"only {len(keys)} {kind} lines to draw {count} from")
+        drawn += shuffle(keys, count, args.seed)
 
-    # Rows, numbered after any earlier draw
-    first = 1 + max((int(row["id"].lstrip("M")) for row in existing), default=0)
+    # Rows, numbered after any earlier draw, removed rows included
+    used = [int(row["id"].lstrip("M")) for row in existing]
+    if args.out.exists():
+        used += [int(n) for n in re.findall(r"^#.*?\bM(\d+)\b", args.out.read_text(), re.M)]
+    first = 1 + max(used, default=0)
     picked = sorted((pool[key] for key in drawn), key=lambda e: (e["file"], int(e["line"])))
     rows = []
     for number, entry in enumerate(picked, first):
