@@ -56,7 +56,7 @@ How a run is rebuilt
 Every line of ``dv/unit/*/run.args`` and ``dv/top/run.args`` is read with the
 same options as ``dv/run_test.py``. The file lists are expanded (``-F`` paths
 are relative to the list), and the toplevel, sources, parameters and defines
-make up one model. Lines that share all four share the model, so the 28 lines
+make up one model. Lines that share all four share the model, so the 39 lines
 listed now need 15 models. A model is rebuilt only when its description changes
 or a source is newer than its binary.
 
@@ -137,11 +137,16 @@ are left out of both the hit count and the total.
      - The assertion section under `` `ifndef SYNTHESIS``
      - Helper counters and checks that are not built into the chip. A check
        that fails already stops the run.
-   * - ``bby_src_engine.sv``
-     - Fifteen constant functions, ``gcd`` to ``output_table``
+   * - ``bby_src_pkg.sv``
+     - Fourteen constant functions, ``gcd`` to ``output_table``
      - They fill the slot routing localparams during elaboration and never run
-       in simulation. ``pair_code``, ``decode_pair`` and ``decode_ratio`` are
-       called at run time and stay counted.
+       in simulation. ``part_shift``, ``pair_code``, ``decode_pair`` and
+       ``decode_ratio`` are called at run time and stay counted.
+   * - ``bby_src_reduce.sv``
+     - ``top_width``, ``largest_run`` and ``run_table``
+     - Constant functions behind the word widths of the adder tree and the
+       ``RUN_RATIOS`` table, elaboration only. ``run_first`` and ``run_last``
+       also bound loops at run time and stay counted.
    * - ``bby_csr_enable_check.sv``
      - ``coprime_table``
      - Constant function behind ``COPRIME``, elaboration only.
@@ -168,31 +173,33 @@ Random initial state
 Simulator options
    ``--sim-arg`` values belong to the simulator of ``make test`` and are not
    carried over. The run goes ahead from zero state and prints them in a note.
-   The second lines of ``bby_reorder`` and ``bby_window`` and the last top-level
-   line use it to ask for random state, which ``--random-init MODULE``
-   expresses without naming a tool.
+   No line uses it at present, because ``--random-init MODULE`` asks for random
+   state without naming a tool.
 
 Functions that return from a branch
    Verilator 5.052 never counts an ``if`` or ``case`` arm whose body is a
    ``return`` inside a function. A probe module with the same ``case`` written
    once with ``return`` in each arm and once with a result variable shows zero
-   counts for the first and correct counts for the second. Three functions are
+   counts for the first and correct counts for the second. Four functions are
    affected: ``decode_region`` in ``bby_csr.sv``, ``block_weight`` in
-   ``bby_csr_enable_check.sv`` and ``step_words`` in ``bby_unpack.sv``. We
-   keep them in the figures as uncovered rather than exclude real logic.
+   ``bby_csr_enable_check.sv``, ``step_words`` in ``bby_unpack.sv`` and
+   ``sample_piece`` in ``bby_src_multiply.sv``. We keep them in the figures as
+   uncovered rather than exclude real logic.
    Assigning a result variable in each arm and returning it once would let
    them count.
 
 Measured figures
 ----------------
 
-Measured with ``python3 dv/coverage/run_coverage.py --build build/coverage
---jobs 8`` on every line present (22 unit and 6 top-level runs on 15 models).
-It takes about 4 minutes on 8 CPUs when the models are kept. From a clean
-build folder the unit models took 6.5 minutes to build and run, and the
-top-level model takes another 1.5 minutes to build. Every unit run
-passes under Verilator, and so do the top-level runs except for
-``test_registers`` and ``test_resets``, which fail in ``make test`` as well.
+Measured with ``make coverage`` and two jobs on every line present (22 unit
+and 17 top-level runs on 15 models), with the unit models of unchanged units
+kept from an earlier run. It took 36 minutes on a shared 8-core machine. The
+top-level model took about 2 minutes to build, and the longest runs were the
+buffer exhaustion test (466 s), the performance point (406 s) and the counter
+tests (324 s). The performance point is slow but well inside the 30-minute
+limit of a run, so the flow keeps it. Every run passes under Verilator, and
+all 52 cover points are hit. The exclusion of ``run_table`` was added after that run and
+applied to its counts with ``--report-only``.
 
 .. list-table::
    :header-rows: 1
@@ -204,63 +211,60 @@ passes under Verilator, and so do the top-level runs except for
      - Branches
    * - ``bby_align``
      - 2
-     - 329/329 (100%)
-     - 108/109 (99.1%)
+     - 499/499 (100.0%)
+     - 159/161 (98.8%)
    * - ``bby_cdc``
      - 1
-     - 125/125 (100%)
-     - 48/48 (100%)
+     - 125/125 (100.0%)
+     - 48/48 (100.0%)
    * - ``bby_cellmgr``
      - 2
-     - 229/229 (100%)
-     - 95/95 (100%)
+     - 329/329 (100.0%)
+     - 119/119 (100.0%)
    * - ``bby_csr``
      - 2
-     - 523/537 (97.4%)
-     - 184/196 (93.9%)
+     - 575/589 (97.6%)
+     - 197/209 (94.3%)
    * - ``bby_playout``
      - 2
-     - 221/221 (100%)
-     - 92/92 (100%)
+     - 278/280 (99.3%)
+     - 103/104 (99.0%)
    * - ``bby_ram_sp``
      - 3
-     - 20/20 (100%)
+     - 20/20 (100.0%)
      - 7/8 (87.5%)
    * - ``bby_reorder``
      - 2
-     - 198/198 (100%)
-     - 78/78 (100%)
+     - 200/200 (100.0%)
+     - 75/75 (100.0%)
    * - ``bby_rx_parse``
      - 2
-     - 356/356 (100%)
-     - 158/159 (99.4%)
+     - 373/373 (100.0%)
+     - 162/163 (99.4%)
    * - ``bby_src``
      - 2
-     - 178/178 (100%)
-     - 53/53 (100%)
+     - 341/342 (99.7%)
+     - 74/75 (98.7%)
    * - ``bby_unpack``
      - 2
-     - 340/344 (98.8%)
-     - 141/145 (97.2%)
+     - 367/371 (98.9%)
+     - 146/150 (97.3%)
    * - ``bby_window``
      - 2
-     - 153/153 (100%)
-     - 53/53 (100%)
+     - 184/184 (100.0%)
+     - 59/59 (100.0%)
    * - Top level
-     - 6
-     - 2697/2785 (96.8%)
-     - 1003/1072 (93.6%)
+     - 17
+     - 3406/3435 (99.2%)
+     - 1178/1213 (97.1%)
    * - All runs
-     - 28
-     - 2763/2785 (99.2%)
-     - 1051/1072 (98.0%)
+     - 39
+     - 3412/3435 (99.3%)
+     - 1190/1213 (98.1%)
 
 The top-level row counts every RTL file, because the top-level model holds
 them all. ``bby_top.sv`` itself holds only instances and has no coverage
-point. The cover points of the test plan (43 ``cover property`` statements in
-the units' assertion sections) are counted by the same run, and ``make
-coverage`` fails if any of them is never hit. The figures above were measured
-before the cover points were added, which changed no logic.
+point.
 
 Files short of the target
 -------------------------
@@ -273,13 +277,8 @@ Files short of the target
      - Figure
      - Uncovered
      - Test that would cover it
-   * - ``bby_airtime.sv``
-     - branches 88.2%
-     - Clamping of the frame distance to the 12-bit range, in both directions.
-     - A message whose frame number is more than 2047 frames ahead of the
-       epoch or 2048 behind it, in the window or playout unit test.
    * - ``bby_csr_enable_check.sv``
-     - branches 86.2%
+     - branches 87.5%
      - The rate arms of ``block_weight``, which Verilator cannot count (see
        above). The rest of the function is reached.
      - None needed. Rewriting the function with a result variable makes the
@@ -290,9 +289,16 @@ Files short of the target
        the design and of the unit test has two rows or more.
      - A ``bby_ram_sp`` line with ``DEPTH=256``, ``WIDTH=128`` and the
        256 x 128 macro.
+   * - ``bby_src_multiply.sv``
+     - branches 50.0%
+     - The top-piece arm of ``sample_piece``, which ends in ``return`` and is
+       not counted (see above).
+     - None needed, the arm runs for every sample.
 
-Smaller gaps in files above the target are the saturation of the flush debt
-counter in ``bby_align_stream.sv``, the beat counter limit in ``bby_rx_parse.sv``
-(a frame longer than 2047 beats, about 16 KB), the misaligned address and the last
+Smaller gaps in files above the target are the clamping of the frame distance
+in ``bby_airtime.sv`` (a frame number more than 2047 frames ahead of the epoch
+or 2048 behind it), the mark payment of more than one sample on a flush end in
+``bby_align_stream.sv``, the beat counter limit in ``bby_rx_parse.sv`` (a frame
+longer than 2047 beats, about 16 KB), the misaligned address and the last
 register regions of ``decode_region`` in ``bby_csr.sv`` (partly the counting
 limit above), and ``step_words`` in ``bby_unpack.sv`` (counting limit only).

@@ -3,8 +3,9 @@ Formal proofs
 
 We prove with SymbiYosys the properties that random simulation is most likely
 to miss: that the free lists never lose or duplicate a cell, that the sample
-FIFO keeps order across its two clocks, and that reorder runs one operation
-per stream and answers each request once. Each unit has a harness in
+FIFO keeps order across its two clocks, that reorder runs one operation
+per stream and answers each request once, and that the 48-bit counters carry,
+wrap and latch their high word correctly. Each unit has a harness in
 ``formal/`` that wraps it, taps its registers and states every property once
 as a single expression. The proof reads the harness through the Yosys slang
 frontend, which takes immediate assertions only, so the same harness also
@@ -18,7 +19,7 @@ Running
 ``make -C formal formal`` runs every proof and every cover task and fails
 unless each one ends in PASS. An undecided induction or an unreached cover is
 a failure. ``make -C formal sim`` runs the
-three cocotb tests through ``dv/run_test.py``. Results go to ``BUILD``
+four cocotb tests through ``dv/run_test.py``. Results go to ``BUILD``
 (``build/formal`` by default).
 
 Each proof has a cover task beside it. The cover task shows that the events
@@ -49,10 +50,9 @@ Results
 -------
 
 Run times are wall-clock times from one serial run of ``make formal`` on an
-8-core build machine that other jobs shared, 3 minutes 16 seconds in all. They
-vary with the load. Over six runs the pdr run of the FIFO took between 80 and
-235 seconds, and ``make -j8`` took between 2 minutes 16 seconds and 3 minutes
-56 seconds.
+8-core build machine that other jobs shared, 2 minutes 45 seconds in all. They vary with the load. Over three runs the pdr run of the
+FIFO took between 54 and 84 seconds. ``make formal-sim`` passes all seven
+tests of the four harnesses.
 
 .. list-table::
    :header-rows: 1
@@ -64,19 +64,24 @@ vary with the load. Over six runs the pdr run of the FIFO took between 80 and
      - Time
    * - ``bby_cellmgr_free``: 8,192 cells, 5 return sources, prefetch depth 4, link latency 3
      - k-induction of depth 3 (bitwuzla), unbounded
-     - 43 s
+     - 19 s
      - 20 cycles
-     - 8 s
+     - 3 s
    * - ``bby_cdc_fifo``: 4 words, 3-stage synchronizers, both clocks free
      - abc pdr, unbounded
-     - 106 s
+     - 60 s
      - 40 steps of either clock
      - 3 s
    * - ``bby_reorder``: 8 streams of 64 slots, descriptor RAM returning any data
      - k-induction of depth 10 (bitwuzla), unbounded
-     - 23 s
+     - 17 s
      - 16 cycles
-     - 8 s
+     - 6 s
+   * - ``bby_csr_counters``: all 110 counters at 48 bits, one tracked
+     - k-induction of depth 4 (bitwuzla), unbounded
+     - 38 s
+     - 16 cycles
+     - 11 s
 
 Free lists
 ~~~~~~~~~~
@@ -166,6 +171,41 @@ Reorder
    * - ``p_anchor``
      - A stream is anchored exactly while it stores a message
 
+Counters
+~~~~~~~~
+
+The harness wraps ``bby_csr_counters`` and tracks one counter, a stream or
+port counter that the solver picks. A plain 48-bit reference adds that
+counter's events, decoded from the inputs in the harness, one cycle late like
+the event register. The proof starts from any reachable state, so the
+reference can sit just below 2^24 or 2^48 and both the carry into the upper
+half and the wrap of the whole counter are covered without counting there.
+The register block holds a counter's select from two cycles before a latch
+on, and the harness assumes the same.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Label
+     - Property
+   * - ``p_value``
+     - The tracked counter's upper half plus its pending carry, over its lower
+       half, equals the reference in every cycle
+   * - ``p_read``
+     - A read of the tracked counter returns the reference of two cycles
+       earlier in its low word
+   * - ``p_pair``
+     - The low word returned in the cycle of a latch is that same reference
+   * - ``p_latch``
+     - After a latch of the tracked counter, and until the next latch of any
+       counter, its high word reads as the high word of the latched value
+   * - ``p_live``
+     - Without such a latch, its high word reads live, two cycles after the
+       select
+   * - ``p_latch_state``
+     - Helper relation for the induction: the latch register, its tag and
+       valid bit against the harness shadow
+
 What the proofs leave out
 -------------------------
 
@@ -183,6 +223,10 @@ What the proofs leave out
   against its model. The response latencies are fixed in the harness
   parameters (``INSERT_LATENCY``, ``DECIDE_LATENCY``) and must follow the
   pipeline.
+* Counters: the APB access itself is not in the proof. The register block
+  passes the select and the latch request, and its unit test checks the words
+  on the bus. Counters other than the tracked one are checked only through
+  the free choice of the tracked one.
 
 Simulation of the harnesses
 ---------------------------
@@ -201,3 +245,10 @@ Simulation of the harnesses
        the reader clock faster
    * - ``test_reorder_formal``
      - Random inserts and decides on all eight streams, in bursts of each
+   * - ``test_csr_counter_formal``
+     - Events on every input, zero runs close to 2^24 samples so that the
+       lower half of a sample counter carries every few events, and selects
+       held for one to four cycles with latches among them. One run tracks a
+       sample counter, whose high word moves several times while latched,
+       and one a random counter. The wrap at 2^48 is not reached in
+       simulation, which would take 2^24 of the longest zero runs

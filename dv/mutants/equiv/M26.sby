@@ -1,6 +1,6 @@
 # The reset value of ctx_malformed_q is read only by an end token without a
-# first token before it since reset, and the parser never sends one. Run from
-# the project root after run.py --ids M26 --dry-run has made the faulty copy.
+# first token before it since reset, and the parser never sends one. Run with
+# prove.py M26, which fills in the two RTL folders.
 [options]
 mode prove
 depth 8
@@ -21,11 +21,11 @@ proc
 flatten
 
 [files]
-gold/bby_pkg.sv rtl/bby_pkg.sv
-gold/bby_rx_parse_header.sv rtl/bby_rx_parse_header.sv
-gold/bby_rx_parse_pack.sv rtl/bby_rx_parse_pack.sv
-gold/bby_rx_parse_release.sv rtl/bby_rx_parse_release.sv
-gold/bby_rx_parse.sv rtl/bby_rx_parse.sv
-gate/bby_pkg.sv build/mutants/M26/tree/rtl/bby_pkg.sv
-gate/bby_rx_parse_pack.sv build/mutants/M26/tree/rtl/bby_rx_parse_pack.sv
-dv/mutants/equiv/M26_miter.sv
+gold/bby_pkg.sv @GOLD@/bby_pkg.sv
+gold/bby_rx_parse_header.sv @GOLD@/bby_rx_parse_header.sv
+gold/bby_rx_parse_pack.sv @GOLD@/bby_rx_parse_pack.sv
+gold/bby_rx_parse_release.sv @GOLD@/bby_rx_parse_release.sv
+gold/bby_rx_parse.sv @GOLD@/bby_rx_parse.sv
+gate/bby_pkg.sv @GATE@/bby_pkg.sv
+gate/bby_rx_parse_pack.sv @GATE@/bby_rx_parse_pack.sv
+@HERE@/M26_miter.sv

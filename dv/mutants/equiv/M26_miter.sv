@@ -116,7 +116,8 @@ module rx_parse_pack_miter
   end
 
   logic first_ahead;
-  assign first_ahead = (u_gold.a_valid_q && u_gold.a_first_q) || (u_gold.b_valid_q && u_gold.b_first_q);
+  assign first_ahead = (u_gold.a_valid_q && u_gold.a_first_q) || (u_gold.margin_valid_q && u_gold.margin_first_q)
+      || (u_gold.b_valid_q && u_gold.b_first_q);
 
   always_comb begin
     if (rst_ni && !start_q) begin
@@ -133,7 +134,9 @@ module rx_parse_pack_miter
       // Before that, every token on its way is a first one or has one ahead of it
       if (!seen_first_q) begin
         assert (!u_gold.b_valid_q || u_gold.b_first_q);
-        assert (!u_gold.a_valid_q || u_gold.a_first_q || (u_gold.b_valid_q && u_gold.b_first_q));
+        assert (!u_gold.margin_valid_q || u_gold.margin_first_q || (u_gold.b_valid_q && u_gold.b_first_q));
+        assert (!u_gold.a_valid_q || u_gold.a_first_q || (u_gold.margin_valid_q && u_gold.margin_first_q)
+                || (u_gold.b_valid_q && u_gold.b_first_q));
         assert (!(u_gold.end_valid_q && !u_gold.end_first_q) || first_ahead);
         assert (!(u_gold.beat_valid_q && u_gold.beat_index_q > u_gold.first_word_beat) || first_ahead);
         assert (!(u_gold.beat_count_q > u_gold.first_word_beat) || first_ahead
