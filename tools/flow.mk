@@ -17,31 +17,56 @@ UNIT_PERIOD ?= $(if $(filter bby_src bby_align bby_timebase,$(UNIT)),2.035,1.667
 synth-unit:
 	bash $(TOOLS_DIR)/synth_unit.sh $(UNIT) dv/unit/$(UNIT)/files.f $(FLOW_BUILD)/synth_unit/$(UNIT) $(UNIT_PERIOD)
 
-# Full-size synthesis with timing at the slow corner
-synth:
-	bash $(TOOLS_DIR)/synth.sh $(FLOW_BUILD)/synth $(RTL_F) $(TOP)
+# Units whose equivalence is proved one submodule at a time, as a whole
+# check of either does not finish; synthesis and layout keep their submodules
+SPLIT_UNITS ?= bby_src bby_csr
 
-# Layout unit by unit from the full-size netlist, smallest first
-PNR_UNITS ?= bby_timebase bby_window bby_reorder bby_playout bby_rx_parse bby_cellmgr \
-  bby_unpack bby_csr bby_cdc bby_align bby_src
+# Full-size synthesis with timing at the slow corner
+SYNTH_OPTIONS ?=
+synth:
+	SYNTH_OPTIONS="$(SYNTH_OPTIONS)" bash $(TOOLS_DIR)/synth.sh $(FLOW_BUILD)/synth $(RTL_F) $(TOP) $(SPLIT_UNITS)
+
+# Layout unit by unit from the full-size netlist, two at a time, longest first
+PNR_UNITS ?= bby_src bby_csr bby_align bby_cdc bby_unpack bby_cellmgr bby_rx_parse \
+  bby_playout bby_reorder bby_window bby_timebase
 PNR_NETLIST := $(FLOW_BUILD)/synth/$(TOP).v
 PNR_SOURCES := $(addprefix $(dir $(RTL_F)),$(shell sed -e 's/\#.*//' $(RTL_F)))
+
+# Budgets in seconds: one layout, one equivalence job, all jobs of one unit
+# and the gate-level test
+PNR_JOBS ?= 2
+PNR_BUDGET_S ?= 3600
+EQ_BUDGET_S ?= 1800
+EQ_UNIT_BUDGET_S ?= 5400
+EQ_THREADS ?= 4
+GATE_TEST_BUDGET_S ?= 5400
+GATE_TEST_THREADS ?= 4
+# PNR_REUSE=1 keeps a unit's finished layout where its netlist and the layout's
+# settings and scripts are unchanged
+PNR_REUSE ?= 0
+PNR_ENV := SPLIT_UNITS="$(SPLIT_UNITS)" PNR_JOBS=$(PNR_JOBS) PNR_BUDGET_S=$(PNR_BUDGET_S) PNR_REUSE=$(PNR_REUSE) \
+  EQ_BUDGET_S=$(EQ_BUDGET_S) EQ_UNIT_BUDGET_S=$(EQ_UNIT_BUDGET_S) EQ_THREADS=$(EQ_THREADS)
 
 .PHONY: pnr $(addprefix pnr-,$(PNR_UNITS))
 
 $(PNR_NETLIST): $(RTL_F) $(PNR_SOURCES) syn/bby_top.sdc $(TOOLS_DIR)/synth.sh
-	bash $(TOOLS_DIR)/synth.sh $(FLOW_BUILD)/synth $(RTL_F) $(TOP)
+	SYNTH_OPTIONS="$(SYNTH_OPTIONS)" bash $(TOOLS_DIR)/synth.sh $(FLOW_BUILD)/synth $(RTL_F) $(TOP) $(SPLIT_UNITS)
 
 pnr: $(PNR_NETLIST)
-	bash $(TOOLS_DIR)/pnr_units.sh $(FLOW_BUILD)/pnr $(RTL_F) $(PNR_NETLIST) $(PNR_UNITS)
+	$(PNR_ENV) bash $(TOOLS_DIR)/pnr_units.sh $(FLOW_BUILD)/pnr $(RTL_F) $(PNR_NETLIST) $(PNR_UNITS)
 
 # One unit: layout, then equivalence of the routed netlist with the unit's RTL
 $(addprefix pnr-,$(PNR_UNITS)): pnr-%: $(PNR_NETLIST)
-	bash $(TOOLS_DIR)/pnr.sh $(FLOW_BUILD)/pnr $(PNR_NETLIST) $*
-	bash $(TOOLS_DIR)/eqcheck.sh $(FLOW_BUILD)/pnr/eqcheck $(RTL_F) $* \
-	  $(FLOW_BUILD)/pnr/$*/results/asap7/$*/base/6_final.v
+	$(PNR_ENV) bash $(TOOLS_DIR)/pnr_units.sh $(FLOW_BUILD)/pnr $(RTL_F) $(PNR_NETLIST) $*
 
 # The synthesized netlist from unknown flops: every control output known once out of reset
 .PHONY: reset-check
 reset-check: $(PNR_NETLIST)
 	bash $(TOOLS_DIR)/reset_check.sh $(FLOW_BUILD)/reset_check $(PNR_NETLIST) $(SIM_MACROS_F) $(TOP)
+
+# One top-level test on the synthesized netlist, outside CI
+GATE_TEST_ARGS ?= --top $(TOP) --module test_top --pythonpath dv/top --pythonpath dv/tb --testcase test_bring_up
+.PHONY: gate-test
+gate-test: $(PNR_NETLIST)
+	GATE_TEST_BUDGET_S=$(GATE_TEST_BUDGET_S) GATE_TEST_THREADS=$(GATE_TEST_THREADS) bash $(TOOLS_DIR)/gate_test.sh $(FLOW_BUILD)/gate_test \
+	  $(PNR_NETLIST) $(SIM_MACROS_F) $(GATE_TEST_ARGS)

@@ -1,13 +1,20 @@
 #!/usr/bin/env bash
 # Layout of one unit of the synthesized netlist with laypnr under OpenROAD-flow-scripts
 #
-# Usage: pnr.sh BUILD_DIR NETLIST UNIT [FLOW_TARGET]
+# Usage: pnr.sh [-k] BUILD_DIR NETLIST UNIT [FLOW_TARGET]
 # The unit's module is taken out of the netlist and laid out from
 # syn/config.mk and syn/bby_top.sdc. The flow runs to FLOW_TARGET (finish
 # by default), and the result is checked for unrouted nets, router DRC
-# violations and negative setup or hold slack at both corners.
+# violations and negative setup or hold slack at both corners. With -k the
+# modules kept inside the unit keep their ports through layout, and the
+# routed netlist must still hold each of them.
 set -euo pipefail
 
+keep_modules=0
+if [ "${1:-}" = -k ]; then
+  keep_modules=1
+  shift
+fi
 build=$1
 netlist=$(realpath "$2")
 unit=$3
@@ -20,10 +27,10 @@ laypnr=$(command -v laypnr) || { echo "pnr: laypnr not found"; exit 1; }
 [ -f "$netlist" ] || { echo "pnr: $netlist not found"; exit 1; }
 [ -f "$config" ] || { echo "pnr: $config not found"; exit 1; }
 
-# A fresh start, as the flow does not see changes of the settings
-rm -rf "${build:?}/$unit"
-mkdir -p "$build/$unit"
-work=$(realpath "$build/$unit")
+mkdir -p "$build"
+build=$(realpath "$build")
+work=$build/$unit
+fresh=$build/$unit.new.v
 
 # The unit's module, under the name synthesis gave it, with the kept modules
 # inside it (the reset synchronizers of bby_cdc)
@@ -48,8 +55,32 @@ awk -v module="$module" '
   }
   pass == 3 && $1 == "module" { keep = name_of($2) in wanted }
   pass == 3 && keep { print }
-' "$netlist" "$netlist" "$netlist" >"$work/$unit.v"
-grep -q -E "^module $module[ (]" "$work/$unit.v" || { echo "pnr: module $module not copied"; exit 1; }
+' "$netlist" "$netlist" "$netlist" >"$fresh"
+grep -q -E "^module $module[ (]" "$fresh" || { echo "pnr: module $module not copied"; exit 1; }
+
+# With PNR_REUSE=1 a finished layout of the same unit netlist, made with the
+# same settings and scripts, stands for a new one
+inputs=$( { cat "$fresh" "$config" "$root"/syn/*.tcl "$root/syn/bby_top.sdc" "$0" \
+  "$root/tools/keep_module_ports.tcl"; echo "keep $keep_modules target $target"; } | md5sum | cut -d ' ' -f 1)
+if [ "${PNR_REUSE:-0}" = 1 ] && [ -f "$work/verdict" ] && [ "$(cat "$work/inputs.md5" 2>/dev/null)" = "$inputs" ]; then
+  rm -f "$fresh"
+  cat "$work/summary.txt"
+  echo "pnr: $unit $(cat "$work/verdict"), from the earlier layout of the same netlist"
+  [ "$(cat "$work/verdict")" = pass ]
+  exit
+fi
+
+# A fresh start, as the flow does not see changes of the settings
+rm -rf "${work:?}"
+mkdir -p "$work"
+mv "$fresh" "$work/$unit.v"
+
+kept=$(sed -n -E 's/^module ([^ (]+)[ (].*/\1/p' "$work/$unit.v" | grep -v -x -F "$module" || true)
+hook=()
+if [ "$keep_modules" -eq 1 ]; then
+  [ -n "$kept" ] || { echo "pnr: $unit keeps no module inside it in $netlist"; exit 1; }
+  hook=(POST_SYNTH_TCL="$root/tools/keep_module_ports.tcl")
+fi
 
 log=$work/flow.log
 start=$(date +%s)
@@ -58,12 +89,27 @@ status=0
 # The flow's make must not inherit the options of a calling make, such as -k
 MAKEFLAGS= MAKELEVEL= make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$config" WORK_HOME="$work" \
   DESIGN_NAME="$module" DESIGN_NICKNAME="$unit" SYNTH_NETLIST_FILES="$work/$unit.v" \
-  OPENROAD_EXE="$laypnr" NUM_CORES="$(nproc)" "$target" >"$log" 2>&1 || status=$?
+  OPENROAD_EXE="$laypnr" NUM_CORES="$(nproc)" "${hook[@]}" "$target" >"$log" 2>&1 || status=$?
 seconds=$(($(date +%s) - start))
 if [ "$status" -ne 0 ]; then
   tail -n 30 "$log"
   echo "pnr: $unit FAILED in the flow (exit $status) after ${seconds} s, see $log"
   exit 1
+fi
+
+# Every kept module is still in the routed netlist, with the ports it had
+if [ "$keep_modules" -eq 1 ]; then
+  if grep -h -E 'LPN-019[13]' "$work"/logs/asap7/"$unit"/base/*.log | head -n 5 | grep .; then
+    echo "pnr: $unit FAILED, a kept module got a new port or its places differ"
+    exit 1
+  fi
+  routed=$work/results/asap7/$unit/base/6_final.v
+  [ -f "$routed" ] || { echo "pnr: $unit has no routed netlist"; exit 1; }
+  for name in $kept; do
+    base=$(sed -E 's/(__[0-9a-f]+)?(\$[0-9]+)?$//' <<<"$name")
+    grep -q -E '^module \\?'"$base"'(__[0-9a-f]+)?(\$[0-9]+)?[ (]' "$routed" ||
+      { echo "pnr: $unit lost the module $name in layout"; exit 1; }
+  done
 fi
 
 # Constraints that leave a port or a flop untimed show up in the setup check
@@ -112,5 +158,7 @@ for corner in WC BC; do
     esac
   done
 done
+echo "$inputs" >"$work/inputs.md5"
+echo "$verdict" >"$work/verdict"
 echo "pnr: $unit $verdict"
 [ "$verdict" = pass ]

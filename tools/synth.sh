@@ -1,14 +1,19 @@
 #!/usr/bin/env bash
 # Full-size synthesis at the ASAP7 slow corner with gatesyn
 #
-# Usage: synth.sh BUILD_DIR FILE_LIST TOP
+# Usage: synth.sh BUILD_DIR FILE_LIST TOP [SPLIT_UNIT..]
 # Paths in the file list count from the list's own folder. The units that TOP
 # instantiates keep their borders, so the netlist can be laid out unit by unit.
+# The modules that a split unit instantiates keep theirs as well, so that its
+# equivalence can be proved one submodule at a time. SYNTH_OPTIONS are added
+# to the synthesize command, such as "-effort high -goal speed".
 set -euo pipefail
 
 build=$1
 list=$(realpath "$2")
 top=$3
+shift 3
+split_units=("$@")
 root=$(cd "$(dirname "$0")/.." && pwd)
 sdc=$root/syn/bby_top.sdc
 
@@ -40,8 +45,21 @@ done
 top_file=$(grep -l -E "^\s*module\s+$top\b" "${sources[@]}" | head -n 1)
 [ -n "$top_file" ] || { echo "synth: no module $top in $list"; exit 1; }
 modules=$(sed -n -E 's/^\s*module\s+(\w+).*/\1/p' "${sources[@]}" | sort -u)
-units=$(sed -n -E 's/^\s*(\w+)\s*(#\s*\(|u_\w+\s*\().*/\1/p' "$top_file" | sort -u |
-  grep -x -F -f <(echo "$modules") || true)
+instantiated() {
+  sed -n -E 's/^\s*(\w+)\s*(#\s*\(|u_\w+\s*\().*/\1/p' "$1" | sort -u |
+    grep -x -F -f <(echo "$modules") || true
+}
+units=$(instantiated "$top_file")
+
+# Submodules of the split units
+submodules=""
+for unit in "${split_units[@]}"; do
+  grep -q -x -F "$unit" <<<"$units" || { echo "synth: $unit is no unit of $top"; exit 1; }
+  unit_file=$(grep -l -E "^\s*module\s+$unit\b" "${sources[@]}" | head -n 1)
+  below=$(instantiated "$unit_file")
+  [ -n "$below" ] || { echo "synth: $unit instantiates no module of its own"; exit 1; }
+  submodules="$submodules $below"
+done
 
 # Slow corner, regular threshold voltage, sequential library first for its units
 libs=()
@@ -67,10 +85,16 @@ set_tie_cells -high {TIEHIx1_ASAP7_75t_R H} -low {TIELOx1_ASAP7_75t_R L}
 set_design_rules -same_polarity
 set_thread_count $(nproc)
 read_rtl -top $top {${sources[*]}}
-set_keep_hierarchy -in_place {$(echo $units)}
+set_keep_hierarchy -in_place {$(echo $units $submodules)}
 set_reset_inputs {$(sed -n -E 's/^\s*input\s+(logic\s+)?(rst_\w*ni)\b.*/\2/p' "$top_file" | tr '\n' ' ')}
 read_sdc $sdc
-synthesize
+
+# Registers stay as written, but for those that are constant by their text.
+# The free policy also drops bits that a proof from reset finds constant, and
+# the equivalence check must then find that proof again, which it did not do
+# within half an hour for bby_csr_enable_check and bby_src_engine.
+set_register_policy keep
+synthesize ${SYNTH_OPTIONS:-}
 
 report_results > $build/results.txt
 report_cell_usage > $build/cells.txt
@@ -113,17 +137,28 @@ summary=$build/summary.txt
   echo "top $top"
   grep -E '^(cells|registers|area|worst slack|total negative slack|cpu|peak memory) ' "$build/results.txt"
   echo
-  echo "unit instances cells area"
+  echo "unit instances cells area (kept modules inside included)"
   awk -v top="$top" -v units="$units" '
-    BEGIN { split(units, list, " ") }
-    /^=== / { module = $2; sub(/(__[0-9a-f]+)?(\$[0-9]+)?$/, "", module); below = 0; next }
-    $NF == "cells" && !(module in cells) { cells[module] = 0 }
-    $NF == "cells" { cells[module] += $1; area[module] += $2 }
-    $2 == "-" && $3 == "submodules" { below = 1; next }
-    below && module == top && $2 == "-" {
-      name = $3; sub(/(__[0-9a-f]+)?(\$[0-9]+)?$/, "", name); places[name] += $1
+    function base(name) { sub(/(__[0-9a-f]+)?(\$[0-9]+)?$/, "", name); return name }
+    function total(name, what,   n, i, parts, sum) {
+      sum = (what == "cells") ? own[name] : own_area[name]
+      n = split(kids[name], parts, " ")
+      for (i = 1; i <= n; i += 2) sum += parts[i + 1] * total(parts[i], what)
+      return sum
     }
+    BEGIN { split(units, list, " ") }
+    /^=== / { module = $2; below = 0; next }
+    $NF == "cells" { own[module] = $1; own_area[module] = $2 }
+    $2 == "-" && $3 == "submodules" { below = 1; next }
+    below && $2 == "-" && NF == 3 { kids[module] = kids[module] " " $3 " " $1 }
     END {
+      n = split(kids[top], parts, " ")
+      for (i = 1; i <= n; i += 2) {
+        unit = base(parts[i])
+        places[unit] += parts[i + 1]
+        cells[unit] += parts[i + 1] * total(parts[i], "cells")
+        area[unit] += parts[i + 1] * total(parts[i], "area")
+      }
       for (i = 1; i in list; i++) {
         unit = list[i]
         if (!(unit in cells)) { print "missing " unit; continue }
