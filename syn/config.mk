@@ -32,8 +32,18 @@ ifneq ($(filter bby_csr bby_src,$(DESIGN_NICKNAME)),)
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 endif
 
+# The equivalence of bby_csr and bby_src is proved one submodule at a time, so
+# their layout keeps the submodules that synthesis kept
+ifneq ($(filter bby_csr bby_src,$(DESIGN_NICKNAME)),)
+export OPENROAD_HIERARCHICAL = 1
+endif
+
 # Timing repair covers every failing endpoint
 export TNS_END_PERCENT = 100
+
+# Hold repair leaves 10 ps in hand, because routing took back up to 11 ps of
+# the hold slack that repair had left at the macro pins of bby_cellmgr (BC)
+export HOLD_SLACK_MARGIN = 10
 
 # Resets are unbuffered until placement, so only data pins are timed before it
 export PRE_FLOORPLAN_TCL = $(SYN_DIR)data_pins_only.tcl
