@@ -61,26 +61,32 @@ coverage and the test plan's cover points under Verilator. `make formal` runs
 the SymbiYosys proofs. `make mutants` applies 30 deliberate one-line faults to
 copies of the RTL and runs each against its unit test.
 
-Outside CI, `make perf` runs the performance point, `make model` the protocol
-models, and `make synth` and `make pnr` the synthesis and layout flow. The
+`make test` also runs the performance point, and `make perf` runs it alone.
+Outside CI, `make model` runs the protocol models, `make synth` and
+`make pnr` the synthesis and layout flow, and `make reset-check` and
+`make gate-test` the synthesized netlist in the simulator. The
 tools behind each target and their versions are listed in `tools/README.rst`.
 Python packages are pinned in `dv/requirements.txt`, and `.ci/run` installs
 them and the eCPRI dissector.
 
 ## Measured results
 
+Each figure was measured by the make target beside it, on the RTL of this
+version.
+
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
 | Output against the Python model | bit-exact | bit-exact in every top-level test | `make test` |
-| First sample of each frame against the model | 0 cycles | 0 cycles | `make test` (`test_bring_up`, `test_streams`) |
-| Error power, py3gpp 100 MHz NR downlink at 12 dB backoff, 16-bit packing | 80 dB below the signal | 85.9 dB below, worst sample 0.50 LSB from float64 | `make test` (`test_nr_waveform`) |
-| Both ports at line rate, 1,500-byte frames, eight uncompressed 122.88 Msps streams, arrivals jittered uniformly | 75 us of jitter, no on-time message discarded | 71.8 us of jitter (3 us kept clear of the late limit for queueing), none discarded, 0.643 beats per cycle per port | `make perf` |
-| Peak buffer occupancy at that point | reported | 4,463 of 8,192 cells (279 KB) | `make perf` |
-| RTL line and branch coverage, test plan cover points | 90%, all | 99.2% of lines, 98.0% of branches, 43 of 43 cover points | `make coverage` |
+| First sample of each frame against the model | 0 cycles, through loss, reorder and bring-up | 0 cycles | `make test` (`test_bring_up`, `test_streams`, `test_scenarios`) |
+| Output against a float64 reference with the same coefficients | within 1 LSB | worst sample 0.50 LSB | `make test` (`test_nr_waveform`) |
+| Error power, py3gpp 100 MHz NR downlink at 12 dB backoff, 16-bit packing | 80 dB below the signal | 85.9 dB below | `make test` (`test_nr_waveform`) |
+| Both ports at line rate, 1,500-byte frames, eight uncompressed 122.88 Msps streams, arrivals jittered uniformly | 75 us of jitter, no on-time message discarded | 75.38 us of jitter, none discarded, 0.644 beats per cycle per port, receive window 18.49 to 100.26 us | `make test` (`test_perf`) |
+| Peak buffer occupancy at that point | reported | 4,398 of 8,192 cells (275 KB) | `make test` (`test_perf`) |
+| RTL line and branch coverage, test plan cover points | 90%, all | 99.3% of lines, 98.1% of branches, 52 of 52 cover points | `make coverage` |
 | Deliberate one-line faults | every one caught, at most two waived | 27 killed, 2 proved equivalent, 1 waived | `make mutants` |
-| Formal proofs (free lists, sample FIFO, reorder) | proved | all proved, unbounded | `make formal` |
-| Full-size synthesis, ASAP7 slow corner | 600 and 491.52 MHz | 461,386 cells; worst slack -152.9 ps (packet) and -280.4 ps (radio) before layout repair, a miss | `make synth` |
-| Layout unit by unit, both corners | routed, no DRC, no negative slack | all routed with no DRC; 10 of 11 units meet, `bby_cellmgr` misses setup by 94.1 ps | `make pnr` |
+| Formal proofs (free lists, sample FIFO, reorder, 48-bit counters) | proved | all four proved, unbounded (k-induction and PDR) | `make formal` |
+| Full-size synthesis, ASAP7 slow corner | 600 and 491.52 MHz | 547,179 cells; worst slack -33.0 ps (packet) and -113.9 ps (radio), 37 failing endpoints, a miss | `make synth` |
+| Layout unit by unit, both corners | routed, no DRC, no negative slack | all 11 units routed with no DRC and no negative slack at either corner; 10 units proved equal to their RTL, `bby_src` not (11 of 15 checks), a miss | `make pnr` |
 
 The design is laid out unit by unit from one configuration and one SDC,
 because it is far over 40,000 cells. Synthesis and layout details are in
