@@ -132,6 +132,10 @@ Design weaknesses
    * - Resampler area
      - The pipelined resampler takes about 213,000 cells, 37% more than the
        single-stage engine, mostly in registered partial products.
+   * - Repeated logic
+     - The link-write queue (``bby_cellmgr_link``) repeats the pointer and
+       level logic of ``bby_cellmgr_fifo``, because it also keeps a valid bit
+       per entry for its lookup by cell. The two could share one FIFO core.
    * - Synthesis spread
      - Synthesis of the same RTL is repeatable, but a change in one unit
        moves the slack of untouched paths elsewhere by up to about 200 ps,
