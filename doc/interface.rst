@@ -546,8 +546,9 @@ Global registers
    * - 0x0000
      - ID
      - RO
-     - 0x42424A01
-     - Block identifier
+     - 0x42424A10
+     - Bits 31:8 hold the block's letters BBJ in ASCII, bits 7:4 the major
+       release and bits 3:0 the minor release (1.0 here)
    * - 0x0004
      - FRAME_PERIOD
      - RW

@@ -67,7 +67,7 @@ module bby_csr
 );
   // verilator lint_on SYNCASYNCNET
 
-  localparam logic [31:0] BLOCK_ID = 32'h4242_4A01;
+  localparam logic [31:0] BLOCK_ID = 32'h4242_4A10;
   localparam period_t PERIOD_RESET = period_t'(4_915_200);
   localparam int unsigned PERIOD_MIN = 1024;
   localparam int unsigned STREAM_COUNTERS = 12;

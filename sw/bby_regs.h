@@ -4,7 +4,8 @@
 
 #include <stdint.h>
 
-#define BBY_ID_VALUE 0x42424A01u
+/* ID: "BBJ" in bits 31:8, release major.minor in bits 7:4 and 3:0 */
+#define BBY_ID_VALUE 0x42424A10u
 
 /* Global registers */
 #define BBY_ID             0x0000u
