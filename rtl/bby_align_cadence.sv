@@ -48,8 +48,10 @@ module bby_align_cadence
   localparam int unsigned COUNT_HIGH_W = START_W - COUNT_LOW_W;
   // The strobe register adds one cycle, the frame start comes one cycle after
   // the pulse and the countdown is loaded one cycle after the frame start, so
-  // it is loaded with TA + D_ALIGN - 4.
-  localparam int unsigned START_OFFSET = D_ALIGN - 4;
+  // it is loaded with TA + D_ALIGN - START_LATENCY.
+  localparam int unsigned START_LATENCY = 4;
+  localparam int unsigned START_OFFSET = D_ALIGN - START_LATENCY;
+  localparam logic [CADENCE_W-1:0] CADENCE_RESET = CADENCE_W'(1) << rate_shift(RATE_122M88);
 
   typedef enum logic [2:0] {
     ST_IDLE,
@@ -208,7 +210,6 @@ module bby_align_cadence
     end
   end
 
-
   // Registers
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -218,7 +219,7 @@ module bby_align_cadence
       clear_count_q <= '0;
       shadow_q      <= '0;
       interp_q      <= ratio_t'(1);
-      cadence_q     <= CADENCE_W'(4);
+      cadence_q     <= CADENCE_RESET;
       start_load_q  <= '0;
       counting_q    <= 1'b0;
       countdown_q   <= '0;

@@ -32,8 +32,8 @@ module bby_align_gain
   // Product bits below 2 x SLICE_W are final after the low and middle add
   localparam int unsigned LOWER_W = PART_W + SLICE_W + 1;
   localparam int unsigned UPPER_W = PRODUCT_W - 2 * SLICE_W;
-  localparam logic signed [ROUNDED_W-1:0] OUT_MAX = ROUNDED_W'(32767);
-  localparam logic signed [ROUNDED_W-1:0] OUT_MIN = -ROUNDED_W'(32768);
+  localparam logic signed [ROUNDED_W-1:0] OUT_MAX = ROUNDED_W'((1 << (SAMPLE_W - 1)) - 1);
+  localparam logic signed [ROUNDED_W-1:0] OUT_MIN = -ROUNDED_W'(1 << (SAMPLE_W - 1));
 
   // Inputs, loaded only for a block that uses this output. Every output
   // keeps its own copy of the gain, which would otherwise drive the partial

@@ -4,7 +4,7 @@
 // is marked as output 0 of a frame. A frame whose first strobe finds no mark
 // at the head flushes to the next mark, and every zero sent in place of a
 // missing sample becomes debt, paid by dropping buffered samples or by
-// resampler skips. Each strobe is decided from registered state alone: owed
+// resampler skips. Each strobe is decided from registered state alone. Owed
 // samples are dropped in the cycle they become available, so a strobe only
 // reads the head entry, and the flush search runs a cycle ahead of its use.
 
@@ -61,6 +61,7 @@ module bby_align_stream
   localparam int unsigned GAP_W = 6;
   localparam int unsigned RELEASE_MAX = (1 << RATIO_W) - 1;
   localparam int unsigned SEARCH_W = ADDR_W + 1;
+
   // Control and cadence
   stream_cfg_t shadow;
   ratio_t interp;
@@ -121,7 +122,6 @@ module bby_align_stream
 
   // Strobe decision
   logic owing;
-  logic empty;
   logic empty_d, empty_q;
   logic restart;
   logic debt_step;
@@ -270,10 +270,8 @@ module bby_align_stream
     end
   end
 
-  // Strobe. A frame whose first strobe finds no mark at the head starts a
-  // flush, and zeros go out until the mark has been found and the debt paid.
+  // Strobe decision
   assign owing = flushing_q || (debt_q != '0);
-  assign empty = empty_q;
 
   always_comb begin
     restart   = 1'b0;
@@ -294,11 +292,11 @@ module bby_align_stream
       // The head entry's mark decides only between a restart and a sent
       // sample, which keeps it off the debt arithmetic
       if (window_start) begin
-        restart = owing || empty || !entry_mark_q[head_index];
+        restart = owing || empty_q || !entry_mark_q[head_index];
         sent    = !restart;
       end else if (owing) begin
         debt_step = (debt_q != DEBT_MAX);
-      end else if (empty) begin
+      end else if (empty_q) begin
         if (gap_q != '0) begin
           gap_take = 1'b1;
         end else begin
@@ -507,11 +505,10 @@ module bby_align_stream
   end
 
   // Skip requests, with skips still in flight counted against the debt. We ask
-  // for a skip as soon as any debt is left uncovered, and once after every
-  // strobe that found the buffer empty, not only from L on. Paying a small
-  // debt by dropping computed samples leaves the buffer as empty as before, and
-  // on a full engine that repeats on every block. A skip costs no engine cycle
-  // and moves the stream one block ahead.
+  // for a skip as soon as any debt is left uncovered and after every strobe
+  // that found the buffer empty, even for a debt below L. Paying a small debt
+  // by dropping computed samples leaves the buffer as empty as before, and on a
+  // full engine that repeats on every block, while a skip costs no engine cycle.
   always_comb begin
     logic signed [DEBT_W+1:0] uncovered;
     logic [INFLIGHT_W-1:0] inflight_now;

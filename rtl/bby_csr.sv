@@ -1,11 +1,11 @@
-// APB4 register block: configuration, stream control, status, interrupts and counters
+// APB4 register block for configuration, stream control, status, interrupts and counters
 //
-// Every access takes the setup cycle plus four access cycles: the address is
-// captured, decoded with a first read selection, checked with a second read
-// selection, and then answered while a write commits. Enable checks are
-// evaluated all the time by bby_csr_enable_check, and the fixed access length
-// keeps a commit at least three cycles ahead of the next check.
-// Events from the datapath set status and interrupt bits and feed the counters.
+// Every access takes the setup cycle and four access cycles, in which the
+// address is captured, decoded with a first read selection, checked with a
+// second read selection and answered while a write commits. The enable checks
+// run all the time in bby_csr_enable_check, and the fixed access length keeps
+// a commit at least three cycles ahead of the next check. Events from the
+// datapath set status and interrupt bits and feed the counters.
 
 // The reset also disables the assertions, which lint takes for a synchronous use.
 // verilator lint_off SYNCASYNCNET
@@ -18,13 +18,13 @@ module bby_csr
     input  logic                                                      psel_i,
     input  logic                                                      penable_i,
     input  logic                                                      pwrite_i,
-    input  logic           [            15:0]                         paddr_i,
-    input  logic           [            31:0]                         pwdata_i,
-    input  logic           [             3:0]                         pstrb_i,
+    input  logic           [  APB_ADDR_W-1:0]                         paddr_i,
+    input  logic           [  APB_DATA_W-1:0]                         pwdata_i,
+    input  logic           [  APB_STRB_W-1:0]                         pstrb_i,
     // verilator lint_off UNUSEDSIGNAL
-    input  logic           [             2:0]                         pprot_i,
+    input  logic           [  APB_PROT_W-1:0]                         pprot_i,
     // verilator lint_on UNUSEDSIGNAL
-    output logic           [            31:0]                         prdata_o,
+    output logic           [  APB_DATA_W-1:0]                         prdata_o,
     output logic                                                      pready_o,
     output logic                                                      pslverr_o,
     // Configuration
@@ -67,28 +67,32 @@ module bby_csr
 );
   // verilator lint_on SYNCASYNCNET
 
-  localparam logic [31:0] BLOCK_ID = 32'h4242_4A10;
+  localparam logic [APB_DATA_W-1:0] BLOCK_ID = 32'h4242_4A10;
   localparam period_t PERIOD_RESET = period_t'(4_915_200);
   localparam int unsigned PERIOD_MIN = 1024;
   localparam int unsigned STREAM_COUNTERS = 12;
   localparam int unsigned IRQ_W = 6;
-  localparam int unsigned HIGH_WORD_W = COUNTER_W - 32;
-  localparam int unsigned TOD_HIGH_W = TOD_SEC_W - 32;
+  localparam int unsigned HIGH_WORD_W = COUNTER_W - APB_DATA_W;
+  localparam int unsigned TOD_HIGH_W = TOD_SEC_W - APB_DATA_W;
+  localparam int unsigned GLOBAL_INDEX_W = 4;
+  localparam int unsigned WORD_BYTES = APB_DATA_W / 8;
+  localparam int unsigned EAXC_STREAM_LSB = 16;
+  localparam int unsigned EAXC_VALID_BIT = 31;
 
   // Global register word index
-  localparam int unsigned REG_ID = 0;
-  localparam int unsigned REG_FRAME_PERIOD = 1;
-  localparam int unsigned REG_FRAME_LOAD = 2;
-  localparam int unsigned REG_FRAME_NOW = 3;
-  localparam int unsigned REG_TOD_SEC_LO = 4;
-  localparam int unsigned REG_TOD_SEC_HI = 5;
-  localparam int unsigned REG_TOD_NSEC = 6;
-  localparam int unsigned REG_STATUS = 7;
-  localparam int unsigned REG_FREE_CELLS = 8;
-  localparam int unsigned REG_HIGH_WATER = 9;
-  localparam int unsigned REG_IRQ_STATUS = 10;
-  localparam int unsigned REG_IRQ_ENABLE = 11;
-  localparam int unsigned REG_STREAM_STOPPED = 12;
+  localparam logic [GLOBAL_INDEX_W-1:0] REG_ID = 0;
+  localparam logic [GLOBAL_INDEX_W-1:0] REG_FRAME_PERIOD = 1;
+  localparam logic [GLOBAL_INDEX_W-1:0] REG_FRAME_LOAD = 2;
+  localparam logic [GLOBAL_INDEX_W-1:0] REG_FRAME_NOW = 3;
+  localparam logic [GLOBAL_INDEX_W-1:0] REG_TOD_SEC_LO = 4;
+  localparam logic [GLOBAL_INDEX_W-1:0] REG_TOD_SEC_HI = 5;
+  localparam logic [GLOBAL_INDEX_W-1:0] REG_TOD_NSEC = 6;
+  localparam logic [GLOBAL_INDEX_W-1:0] REG_STATUS = 7;
+  localparam logic [GLOBAL_INDEX_W-1:0] REG_FREE_CELLS = 8;
+  localparam logic [GLOBAL_INDEX_W-1:0] REG_HIGH_WATER = 9;
+  localparam logic [GLOBAL_INDEX_W-1:0] REG_IRQ_STATUS = 10;
+  localparam logic [GLOBAL_INDEX_W-1:0] REG_IRQ_ENABLE = 11;
+  localparam logic [GLOBAL_INDEX_W-1:0] REG_STREAM_STOPPED = 12;
 
   typedef enum logic [2:0] {
     REGION_NONE,
@@ -109,22 +113,23 @@ module bby_csr
     APB_DONE
   } apb_state_e;
 
-  function automatic region_e decode_region(logic [15:0] addr);
+  // Address map
+  function automatic region_e decode_region(logic [APB_ADDR_W-1:0] addr);
     if (addr[1:0] != 2'b00) begin
       return REGION_NONE;
-    end else if (addr[15:8] == 8'h00) begin
+    end else if (addr[APB_ADDR_W-1:8] == 8'h00) begin
       return (addr[7:2] <= 6'(REG_STREAM_STOPPED)) ? REGION_GLOBAL : REGION_NONE;
-    end else if (addr[15:7] == 9'h002) begin
+    end else if (addr[APB_ADDR_W-1:7] == 9'h002) begin
       return REGION_EAXC;
-    end else if (addr[15:5] == 11'h010) begin
+    end else if (addr[APB_ADDR_W-1:5] == 11'h010) begin
       return REGION_TAPS;
-    end else if (addr[15:9] == 7'h02) begin
+    end else if (addr[APB_ADDR_W-1:9] == 7'h02) begin
       return !addr[5] ? REGION_STREAM : REGION_NONE;
-    end else if (addr[15:11] == 5'h02) begin
+    end else if (addr[APB_ADDR_W-1:11] == 5'h02) begin
       return (addr[7:2] < 6'(TAPS_MAX)) ? REGION_COEF : REGION_NONE;
-    end else if (addr[15:11] == 5'h04) begin
+    end else if (addr[APB_ADDR_W-1:11] == 5'h04) begin
       return (!addr[7] && (addr[6:3] < 4'(STREAM_COUNTERS))) ? REGION_STREAM_COUNT : REGION_NONE;
-    end else if (addr[15:7] == 9'h050) begin
+    end else if (addr[APB_ADDR_W-1:7] == 9'h050) begin
       return (addr[5:3] < 3'(RX_OUTCOMES)) ? REGION_PORT_COUNT : REGION_NONE;
     end
     return REGION_NONE;
@@ -132,26 +137,26 @@ module bby_csr
 
   // Access registers
   apb_state_e state_q;
-  logic [15:0] addr_q;
+  logic [APB_ADDR_W-1:0] addr_q;
   // verilator lint_off UNUSEDSIGNAL
-  logic [31:0] wdata_q;
+  logic [APB_DATA_W-1:0] wdata_q;
   // verilator lint_on UNUSEDSIGNAL
   logic write_q;
   logic full_strobe_q;
   region_e region_q;
   logic error_q;
-  logic [31:0] prdata_q;
+  logic [APB_DATA_W-1:0] prdata_q;
   logic pready_q;
   logic pslverr_q;
 
   // Address fields
-  logic [3:0] global_index;
+  logic [GLOBAL_INDEX_W-1:0] global_index;
   logic [PORT_W-1:0] eaxc_port;
   logic [EAXC_INDEX_W-1:0] eaxc_index;
   logic [COEF_SET_W-1:0] coef_set;
   logic [TAP_W-1:0] coef_tap;
   stream_t stream_index;
-  logic [2:0] stream_offset;
+  logic [STREAM_REG_W-1:0] stream_offset;
   logic counter_high;
 
   assign global_index  = addr_q[5:2];
@@ -188,7 +193,7 @@ module bby_csr
   logic busy;
   logic stream_refuse;
   logic stream_late_refuse;
-  logic [31:0] stream_word;
+  logic [APB_DATA_W-1:0] stream_word;
   logic commit;
   logic radio_reset_event;
   logic align_error_event;
@@ -251,7 +256,7 @@ module bby_csr
             addr_q        <= paddr_i;
             wdata_q       <= pwdata_i;
             write_q       <= pwrite_i;
-            full_strobe_q <= (pstrb_i == 4'hF);
+            full_strobe_q <= (pstrb_i == '1);
           end
         end
         APB_DECODE:  state_q <= APB_CHECK;
@@ -265,29 +270,29 @@ module bby_csr
   // Decode and first read selection
   logic [TOD_HIGH_W-1:0] tod_high_word;
   logic [TOD_NSEC_W-1:0] tod_nsec_word;
-  logic [31:0] global_word;
-  logic [31:0] global_word_q;
+  logic [APB_DATA_W-1:0] global_word;
+  logic [APB_DATA_W-1:0] global_word_q;
   eaxc_entry_t eaxc_pick_q;
 
-  assign tod_high_word = tod_high_valid_q ? tod_high_q : tod_sec_i[TOD_SEC_W-1:32];
+  assign tod_high_word = tod_high_valid_q ? tod_high_q : tod_sec_i[TOD_SEC_W-1:APB_DATA_W];
   assign tod_nsec_word = tod_high_valid_q ? tod_nsec_q : tod_nsec_i;
 
   always_comb begin
     case (global_index)
-      4'(REG_ID):             global_word = BLOCK_ID;
-      4'(REG_FRAME_PERIOD):   global_word = 32'(period_q);
-      4'(REG_FRAME_LOAD):     global_word = 32'(frame_load_q);
-      4'(REG_FRAME_NOW):      global_word = 32'(epoch_i.frame);
-      4'(REG_TOD_SEC_LO):     global_word = tod_sec_i[31:0];
-      4'(REG_TOD_SEC_HI):     global_word = 32'(tod_high_word);
-      4'(REG_TOD_NSEC):       global_word = 32'(tod_nsec_word);
-      4'(REG_STATUS):         global_word = {30'b0, update_active, busy};
-      4'(REG_FREE_CELLS):     global_word = 32'(free_count_i);
-      4'(REG_HIGH_WATER):     global_word = 32'(high_water_i);
-      4'(REG_IRQ_STATUS):     global_word = 32'(irq_status);
-      4'(REG_IRQ_ENABLE):     global_word = 32'(irq_enable);
-      4'(REG_STREAM_STOPPED): global_word = 32'(stopped);
-      default:                global_word = '0;
+      REG_ID:             global_word = BLOCK_ID;
+      REG_FRAME_PERIOD:   global_word = APB_DATA_W'(period_q);
+      REG_FRAME_LOAD:     global_word = APB_DATA_W'(frame_load_q);
+      REG_FRAME_NOW:      global_word = APB_DATA_W'(epoch_i.frame);
+      REG_TOD_SEC_LO:     global_word = tod_sec_i[APB_DATA_W-1:0];
+      REG_TOD_SEC_HI:     global_word = APB_DATA_W'(tod_high_word);
+      REG_TOD_NSEC:       global_word = APB_DATA_W'(tod_nsec_word);
+      REG_STATUS:         global_word = APB_DATA_W'({update_active, busy});
+      REG_FREE_CELLS:     global_word = APB_DATA_W'(free_count_i);
+      REG_HIGH_WATER:     global_word = APB_DATA_W'(high_water_i);
+      REG_IRQ_STATUS:     global_word = APB_DATA_W'(irq_status);
+      REG_IRQ_ENABLE:     global_word = APB_DATA_W'(irq_enable);
+      REG_STREAM_STOPPED: global_word = APB_DATA_W'(stopped);
+      default:            global_word = '0;
     endcase
   end
 
@@ -306,7 +311,8 @@ module bby_csr
   // ToD latch, taken in the cycle that samples the low word
   logic tod_low_read;
 
-  assign tod_low_read = (state_q == APB_DECODE) && !write_q && (addr_q == 16'(4 * REG_TOD_SEC_LO));
+  assign tod_low_read = (state_q == APB_DECODE) && !write_q
+      && (addr_q == APB_ADDR_W'(WORD_BYTES * REG_TOD_SEC_LO));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -314,7 +320,7 @@ module bby_csr
       tod_nsec_q       <= '0;
       tod_high_valid_q <= 1'b0;
     end else if (tod_low_read) begin
-      tod_high_q       <= tod_sec_i[TOD_SEC_W-1:32];
+      tod_high_q       <= tod_sec_i[TOD_SEC_W-1:APB_DATA_W];
       tod_nsec_q       <= tod_nsec_i;
       tod_high_valid_q <= 1'b1;
     end
@@ -322,18 +328,26 @@ module bby_csr
 
   // Check and second read selection
   logic refuse;
-  logic [31:0] region_word_q;
+  logic [APB_DATA_W-1:0] eaxc_word;
+  logic [APB_DATA_W-1:0] region_word_q;
+
+  always_comb begin
+    eaxc_word                            = '0;
+    eaxc_word[EAXC_W-1:0]                = eaxc_pick_q.eaxc;
+    eaxc_word[EAXC_STREAM_LSB+:STREAM_W] = eaxc_pick_q.stream;
+    eaxc_word[EAXC_VALID_BIT]            = eaxc_pick_q.valid;
+  end
 
   always_comb begin
     case (region_q)
       REGION_GLOBAL: begin
         case (global_index)
-          4'(REG_FRAME_PERIOD): begin
+          REG_FRAME_PERIOD: begin
             refuse = (|not_stopped) || update_active
                 || (wdata_q[PERIOD_W-1:0] < PERIOD_W'(PERIOD_MIN));
           end
-          4'(REG_FRAME_LOAD): refuse = (|not_stopped) || update_active;
-          4'(REG_HIGH_WATER), 4'(REG_IRQ_STATUS), 4'(REG_IRQ_ENABLE): refuse = 1'b0;
+          REG_FRAME_LOAD: refuse = (|not_stopped) || update_active;
+          REG_HIGH_WATER, REG_IRQ_STATUS, REG_IRQ_ENABLE: refuse = 1'b0;
           default: refuse = 1'b1;
         endcase
       end
@@ -351,7 +365,7 @@ module bby_csr
     end else if (state_q == APB_CHECK) begin
       error_q <= (region_q == REGION_NONE) || (write_q && (!full_strobe_q || refuse));
       if (region_q == REGION_EAXC) begin
-        region_word_q <= {eaxc_pick_q.valid, 12'b0, eaxc_pick_q.stream, eaxc_pick_q.eaxc};
+        region_word_q <= eaxc_word;
       end else begin
         region_word_q <= global_word_q;
       end
@@ -364,11 +378,11 @@ module bby_csr
   logic write_global;
   logic read_counter_low;
   logic counter_region;
-  logic [31:0] counter_low_word;
+  logic [APB_DATA_W-1:0] counter_low_word;
   logic [HIGH_WORD_W-1:0] counter_high_word;
   logic [COEF_W-1:0] coef_word;
   logic [TAP_W-1:0] taps_word;
-  logic [31:0] read_word;
+  logic [APB_DATA_W-1:0] read_word;
 
   assign late_error = write_q && (region_q == REGION_STREAM) && stream_late_refuse;
   assign commit = (state_q == APB_RESPOND) && write_q && !error_q && !late_error;
@@ -379,11 +393,11 @@ module bby_csr
 
   always_comb begin
     case (region_q)
-      REGION_COEF:   read_word = 32'(coef_word);
-      REGION_TAPS:   read_word = 32'(taps_word);
+      REGION_COEF:   read_word = APB_DATA_W'(coef_word);
+      REGION_TAPS:   read_word = APB_DATA_W'(taps_word);
       REGION_STREAM: read_word = stream_word;
       REGION_STREAM_COUNT, REGION_PORT_COUNT: begin
-        read_word = counter_high ? 32'(counter_high_word) : counter_low_word;
+        read_word = counter_high ? APB_DATA_W'(counter_high_word) : counter_low_word;
       end
       default:       read_word = region_word_q;
     endcase
@@ -411,10 +425,10 @@ module bby_csr
       period_q     <= PERIOD_RESET;
       frame_load_q <= '0;
     end else if (write_global) begin
-      if (global_index == 4'(REG_FRAME_PERIOD)) begin
+      if (global_index == REG_FRAME_PERIOD) begin
         period_q <= wdata_q[PERIOD_W-1:0];
       end
-      if (global_index == 4'(REG_FRAME_LOAD)) begin
+      if (global_index == REG_FRAME_LOAD) begin
         frame_load_q <= wdata_q[FRAME_W-1:0];
       end
     end
@@ -424,8 +438,8 @@ module bby_csr
   logic period_write;
   logic load_write;
 
-  assign period_write = write_global && (global_index == 4'(REG_FRAME_PERIOD));
-  assign load_write = write_global && (global_index == 4'(REG_FRAME_LOAD));
+  assign period_write = write_global && (global_index == REG_FRAME_PERIOD);
+  assign load_write = write_global && (global_index == REG_FRAME_LOAD);
   assign period_update_o = period_request_q && !timebase_update_busy_i;
   assign frame_load_update_o = load_request_q && !period_request_q && !timebase_update_busy_i;
 
@@ -447,9 +461,9 @@ module bby_csr
       eaxc_q <= '0;
     end else if (commit && (region_q == REGION_EAXC)) begin
       eaxc_q[eaxc_port][eaxc_index] <= '{
-          valid: wdata_q[31],
+          valid: wdata_q[EAXC_VALID_BIT],
           eaxc: wdata_q[EAXC_W-1:0],
-          stream: wdata_q[16+:STREAM_W]
+          stream: wdata_q[EAXC_STREAM_LSB+:STREAM_W]
       };
     end
   end
@@ -466,8 +480,8 @@ module bby_csr
       .radio_event_i     (radio_event_i),
       .rx_outcome_valid_i(rx_outcome_valid_i),
       .rx_outcome_i      (rx_outcome_i),
-      .status_write_i    (write_global && (global_index == 4'(REG_IRQ_STATUS))),
-      .enable_write_i    (write_global && (global_index == 4'(REG_IRQ_ENABLE))),
+      .status_write_i    (write_global && (global_index == REG_IRQ_STATUS)),
+      .enable_write_i    (write_global && (global_index == REG_IRQ_ENABLE)),
       .data_i            (wdata_q[IRQ_W-1:0]),
       .status_o          (irq_status),
       .enable_o          (irq_enable),
@@ -479,7 +493,7 @@ module bby_csr
     if (!rst_ni) begin
       high_water_clear_q <= 1'b0;
     end else begin
-      high_water_clear_q <= write_global && (global_index == 4'(REG_HIGH_WATER));
+      high_water_clear_q <= write_global && (global_index == REG_HIGH_WATER);
     end
   end
 
@@ -570,9 +584,9 @@ module bby_csr
 
   a_latch_returned : assert property (@(posedge clk_i) disable iff (!rst_ni)
       (state_q == APB_RESPOND) && read_counter_high && !error_q
-      |=> prdata_o == 32'($past(counter_high_word)));
+      |=> prdata_o == APB_DATA_W'($past(counter_high_word)));
   a_tod_latch_taken : assert property (@(posedge clk_i) disable iff (!rst_ni)
-      tod_low_read |=> tod_high_valid_q && tod_high_q == $past(tod_sec_i[TOD_SEC_W-1:32])
+      tod_low_read |=> tod_high_valid_q && tod_high_q == $past(tod_sec_i[TOD_SEC_W-1:APB_DATA_W])
       && tod_nsec_q == $past(tod_nsec_i));
   a_tod_latch_held : assert property (@(posedge clk_i) disable iff (!rst_ni)
       !tod_low_read |=> $stable(tod_high_q) && $stable(tod_nsec_q) && $stable(tod_high_valid_q));
@@ -603,8 +617,8 @@ module bby_csr
   // A latched high word that the live ToD has moved past
   c_tod_high_latched :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
-    state_q == APB_DECODE && !write_q && addr_q == 16'(4 * REG_TOD_SEC_HI) && tod_high_valid_q
-    && tod_high_q != tod_sec_i[TOD_SEC_W-1:32]);
+    state_q == APB_DECODE && !write_q && addr_q == APB_ADDR_W'(WORD_BYTES * REG_TOD_SEC_HI)
+    && tod_high_valid_q && tod_high_q != tod_sec_i[TOD_SEC_W-1:APB_DATA_W]);
 
   // Refused writes
   c_write_refused :

@@ -5,13 +5,13 @@
 // the first stage and across groups in the second, where the pending carry of
 // the chosen counter is applied. A latch request stores the high word of the
 // value on the read port, which later reads of the same counter return in
-// place of the live high word. Nothing here can be written.
+// place of the live high word.
 module bby_csr_counters
   import bby_pkg::*;
 #(
     parameter int unsigned STREAM_COUNTERS = 12,
     parameter int unsigned INDEX_SEL_W = 4,
-    parameter int unsigned WORD_W = 32
+    parameter int unsigned WORD_W = APB_DATA_W
 ) (
     input  logic                                  clk_i,
     input  logic                                  rst_ni,

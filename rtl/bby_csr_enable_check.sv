@@ -1,12 +1,12 @@
 // Enable checks of every stream, evaluated all the time
 //
 // Each stream gets a flag that its configuration, the frame period, its arm
-// frame and the block-rate budget would all allow an enable now. The flags
-// trail their inputs by at most three cycles. Divisibility of the period by
-// 3, 5 and 7 uses digit sums in base 4, 16 and 8, each of which is 1 modulo
-// its divisor, so no divider is needed. The late limit must leave room for
-// the delay drop, L x (late - LATE_MIN) >= K x M x cps, and we cap the excess
-// over LATE_MIN at the largest right side, which keeps the product small.
+// frame and the block-rate budget would all allow an enable now, at most three
+// cycles after its inputs. Divisibility of the period by 3, 5 and 7 uses digit
+// sums in base 4, 16 and 8, each of which is 1 modulo its divisor, so no
+// divider is needed. The late limit must leave room for the delay drop,
+// L x (late - LATE_MIN) >= K x M x cps, and we cap the excess over LATE_MIN at
+// the largest right side to keep the product small.
 module bby_csr_enable_check
   import bby_pkg::*;
 (
@@ -65,6 +65,7 @@ module bby_csr_enable_check
   // 13,440 / (4 x M), before the rate shift
   function automatic logic [WEIGHT_W-1:0] block_weight(rate_e rate, ratio_t decim);
     logic [WEIGHT_W-1:0] base;
+    logic [WEIGHT_W-1:0] weight;
     case (decim)
       4'd1: base = 12'd3360;
       4'd2: base = 12'd1680;
@@ -77,11 +78,12 @@ module bby_csr_enable_check
       default: base = '0;
     endcase
     case (rate)
-      RATE_122M88: return base;
-      RATE_61M44: return base >> 1;
-      RATE_30M72: return base >> 2;
-      default: return '0;
+      RATE_122M88: weight = base;
+      RATE_61M44: weight = base >> 1;
+      RATE_30M72: weight = base >> 2;
+      default: weight = '0;
     endcase
+    return weight;
   endfunction
 
   // Power of two in cps x M, as a count of low zero bits

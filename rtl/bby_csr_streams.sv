@@ -8,44 +8,58 @@
 module bby_csr_streams
   import bby_pkg::*;
 (
-    input  logic                           clk_i,
-    input  logic                           rst_ni,
+    input  logic                            clk_i,
+    input  logic                            rst_ni,
     // Access, stable from the decode cycle to the commit
-    input  stream_t                        stream_i,
-    input  logic         [            2:0] offset_i,
-    input  logic         [    LIMIT_W-1:0] data_i,
-    input  logic                           write_i,
-    input  logic         [NUM_STREAMS-1:0] enable_ok_i,
-    output logic                           refuse_o,
-    output logic                           late_refuse_o,
-    output logic         [           31:0] read_word_o,
+    input  stream_t                         stream_i,
+    input  logic         [STREAM_REG_W-1:0] offset_i,
+    input  logic         [     LIMIT_W-1:0] data_i,
+    input  logic                            write_i,
+    input  logic         [ NUM_STREAMS-1:0] enable_ok_i,
+    output logic                            refuse_o,
+    output logic                            late_refuse_o,
+    output logic         [  APB_DATA_W-1:0] read_word_o,
     // Datapath
-    input  logic         [NUM_STREAMS-1:0] stream_stopped_i,
-    input  radio_event_t [NUM_STREAMS-1:0] radio_event_i,
-    input  logic                           radio_in_reset_i,
+    input  logic         [ NUM_STREAMS-1:0] stream_stopped_i,
+    input  radio_event_t [ NUM_STREAMS-1:0] radio_event_i,
+    input  logic                            radio_in_reset_i,
     // State
-    output stream_cfg_t  [NUM_STREAMS-1:0] stream_cfg_o,
-    output logic         [NUM_STREAMS-1:0] stream_enable_o,
-    output logic         [NUM_STREAMS-1:0] not_stopped_o,
-    output logic         [  COEF_SETS-1:0] set_in_use_o,
-    output logic                           busy_o,
+    output stream_cfg_t  [ NUM_STREAMS-1:0] stream_cfg_o,
+    output logic         [ NUM_STREAMS-1:0] stream_enable_o,
+    output logic         [ NUM_STREAMS-1:0] not_stopped_o,
+    output logic         [   COEF_SETS-1:0] set_in_use_o,
+    output logic                            busy_o,
     // Interrupt sources
-    output logic                           radio_reset_o,
-    output logic                           align_error_o,
-    output logic                           arm_missed_o
+    output logic                            radio_reset_o,
+    output logic                            align_error_o,
+    output logic                            arm_missed_o
 );
 
   localparam int unsigned STOP_SETTLE = 8;
 
   // Register word index
-  localparam int unsigned SREG_CFG = 0;
-  localparam int unsigned SREG_EARLY_LIMIT = 1;
-  localparam int unsigned SREG_LATE_LIMIT = 2;
-  localparam int unsigned SREG_TIMING_ADVANCE = 3;
-  localparam int unsigned SREG_ARM_FRAME = 4;
-  localparam int unsigned SREG_GAIN = 5;
-  localparam int unsigned SREG_ENABLE = 6;
-  localparam int unsigned SREG_STATUS = 7;
+  localparam logic [STREAM_REG_W-1:0] SREG_CFG = 0;
+  localparam logic [STREAM_REG_W-1:0] SREG_EARLY_LIMIT = 1;
+  localparam logic [STREAM_REG_W-1:0] SREG_LATE_LIMIT = 2;
+  localparam logic [STREAM_REG_W-1:0] SREG_TIMING_ADVANCE = 3;
+  localparam logic [STREAM_REG_W-1:0] SREG_ARM_FRAME = 4;
+  localparam logic [STREAM_REG_W-1:0] SREG_GAIN = 5;
+  localparam logic [STREAM_REG_W-1:0] SREG_ENABLE = 6;
+  localparam logic [STREAM_REG_W-1:0] SREG_STATUS = 7;
+
+  // Fields of CFG, ENABLE and STATUS
+  localparam int unsigned CFG_RATE_LSB = 0;
+  localparam int unsigned CFG_PACKING_LSB = 2;
+  localparam int unsigned CFG_INTERP_LSB = 4;
+  localparam int unsigned CFG_DECIM_LSB = 8;
+  localparam int unsigned CFG_COEF_SET_LSB = 12;
+  localparam int unsigned CFG_DELAY_DROP_LSB = 16;
+  localparam int unsigned RATE_W = $bits(rate_e);
+  localparam int unsigned PACKING_W = $bits(packing_e);
+  localparam int unsigned ENABLE_BIT = 0;
+  localparam int unsigned STATUS_STOPPED = 0;
+  localparam int unsigned STATUS_ALIGN_ERROR = 1;
+  localparam int unsigned STATUS_ARM_MISSED = 2;
 
   typedef struct packed {
     stream_cfg_t cfg;
@@ -81,9 +95,9 @@ module bby_csr_streams
   // Refusal of a write to this stream
   always_comb begin
     case (offset_i)
-      3'(SREG_ENABLE):
-      refuse_o = data_i[0] && !(stopped[stream_i] && enable_ok_i[stream_i] && !busy_q);
-      3'(SREG_STATUS): refuse_o = 1'b0;
+      SREG_ENABLE:
+      refuse_o = data_i[ENABLE_BIT] && !(stopped[stream_i] && enable_ok_i[stream_i] && !busy_q);
+      SREG_STATUS: refuse_o = 1'b0;
       default: refuse_o = !stopped[stream_i];
     endcase
   end
@@ -110,7 +124,8 @@ module bby_csr_streams
   end
 
   assign radio_reset_rise = radio_in_reset_i && !radio_in_reset_q;
-  assign late_refuse_o = (offset_i == 3'(SREG_ENABLE)) && data_i[0] && (busy_q || radio_reset_rise);
+  assign late_refuse_o = (offset_i == SREG_ENABLE) && data_i[ENABLE_BIT]
+      && (busy_q || radio_reset_rise);
 
   // Configuration
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -132,20 +147,20 @@ module bby_csr_streams
       end
     end else if (write_i) begin
       case (offset_i)
-        3'(SREG_CFG): begin
-          cfg_q[stream_i].rate       <= rate_e'(data_i[1:0]);
-          cfg_q[stream_i].packing    <= packing_e'(data_i[3:2]);
-          cfg_q[stream_i].interp     <= data_i[7:4];
-          cfg_q[stream_i].decim      <= data_i[11:8];
-          cfg_q[stream_i].coef_set   <= data_i[14:12];
-          cfg_q[stream_i].delay_drop <= data_i[21:16];
+        SREG_CFG: begin
+          cfg_q[stream_i].rate       <= rate_e'(data_i[CFG_RATE_LSB+:RATE_W]);
+          cfg_q[stream_i].packing    <= packing_e'(data_i[CFG_PACKING_LSB+:PACKING_W]);
+          cfg_q[stream_i].interp     <= data_i[CFG_INTERP_LSB+:RATIO_W];
+          cfg_q[stream_i].decim      <= data_i[CFG_DECIM_LSB+:RATIO_W];
+          cfg_q[stream_i].coef_set   <= data_i[CFG_COEF_SET_LSB+:COEF_SET_W];
+          cfg_q[stream_i].delay_drop <= data_i[CFG_DELAY_DROP_LSB+:K_W];
         end
-        3'(SREG_EARLY_LIMIT):    cfg_q[stream_i].early_limit <= data_i[LIMIT_W-1:0];
-        3'(SREG_LATE_LIMIT):     cfg_q[stream_i].late_limit <= data_i[LIMIT_W-1:0];
-        3'(SREG_TIMING_ADVANCE): cfg_q[stream_i].timing_advance <= data_i[TA_W-1:0];
-        3'(SREG_ARM_FRAME):      cfg_q[stream_i].arm_frame <= data_i[FRAME_W-1:0];
-        3'(SREG_GAIN):           cfg_q[stream_i].gain <= data_i[GAIN_W-1:0];
-        default:                 ;
+        SREG_EARLY_LIMIT:    cfg_q[stream_i].early_limit <= data_i[LIMIT_W-1:0];
+        SREG_LATE_LIMIT:     cfg_q[stream_i].late_limit <= data_i[LIMIT_W-1:0];
+        SREG_TIMING_ADVANCE: cfg_q[stream_i].timing_advance <= data_i[TA_W-1:0];
+        SREG_ARM_FRAME:      cfg_q[stream_i].arm_frame <= data_i[FRAME_W-1:0];
+        SREG_GAIN:           cfg_q[stream_i].gain <= data_i[GAIN_W-1:0];
+        default:             ;
       endcase
     end
   end
@@ -170,12 +185,13 @@ module bby_csr_streams
       for (int s = 0; s < NUM_STREAMS; s++) begin
         if (radio_reset_rise || arm_missed_event_q[s]) begin
           enable_q[s] <= 1'b0;
-        end else if (stream_write[s] && (offset_i == 3'(SREG_ENABLE))) begin
-          enable_q[s] <= data_i[0];
+        end else if (stream_write[s] && (offset_i == SREG_ENABLE)) begin
+          enable_q[s] <= data_i[ENABLE_BIT];
         end
-        if (stream_write[s] && (offset_i == 3'(SREG_STATUS))) begin
-          align_error_q[s] <= (align_error_q[s] && !data_i[1]) || align_event_q[s];
-          arm_missed_q[s]  <= (arm_missed_q[s] && !data_i[2]) || arm_missed_event_q[s];
+        if (stream_write[s] && (offset_i == SREG_STATUS)) begin
+          align_error_q[s] <= (align_error_q[s] && !data_i[STATUS_ALIGN_ERROR]) || align_event_q[s];
+          arm_missed_q[s] <= (arm_missed_q[s] && !data_i[STATUS_ARM_MISSED])
+              || arm_missed_event_q[s];
         end else begin
           align_error_q[s] <= align_error_q[s] || align_event_q[s];
           arm_missed_q[s]  <= arm_missed_q[s] || arm_missed_event_q[s];
@@ -199,7 +215,7 @@ module bby_csr_streams
 
   // Read stage 1, the stream
   stream_view_t pick_q;
-  logic [2:0] offset_q;
+  logic [STREAM_REG_W-1:0] offset_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -218,27 +234,31 @@ module bby_csr_streams
   end
 
   // Read stage 2, the word
-  logic [31:0] word_d;
-  logic [31:0] word_q;
+  logic [APB_DATA_W-1:0] word_d;
+  logic [APB_DATA_W-1:0] word_q;
 
   always_comb begin
     word_d = '0;
     case (offset_q)
-      3'(SREG_CFG): begin
-        word_d[1:0]   = pick_q.cfg.rate;
-        word_d[3:2]   = pick_q.cfg.packing;
-        word_d[7:4]   = pick_q.cfg.interp;
-        word_d[11:8]  = pick_q.cfg.decim;
-        word_d[14:12] = pick_q.cfg.coef_set;
-        word_d[21:16] = pick_q.cfg.delay_drop;
+      SREG_CFG: begin
+        word_d[CFG_RATE_LSB+:RATE_W]         = pick_q.cfg.rate;
+        word_d[CFG_PACKING_LSB+:PACKING_W]   = pick_q.cfg.packing;
+        word_d[CFG_INTERP_LSB+:RATIO_W]      = pick_q.cfg.interp;
+        word_d[CFG_DECIM_LSB+:RATIO_W]       = pick_q.cfg.decim;
+        word_d[CFG_COEF_SET_LSB+:COEF_SET_W] = pick_q.cfg.coef_set;
+        word_d[CFG_DELAY_DROP_LSB+:K_W]      = pick_q.cfg.delay_drop;
       end
-      3'(SREG_EARLY_LIMIT): word_d = 32'(pick_q.cfg.early_limit);
-      3'(SREG_LATE_LIMIT): word_d = 32'(pick_q.cfg.late_limit);
-      3'(SREG_TIMING_ADVANCE): word_d = 32'(pick_q.cfg.timing_advance);
-      3'(SREG_ARM_FRAME): word_d = 32'(pick_q.cfg.arm_frame);
-      3'(SREG_GAIN): word_d = 32'(pick_q.cfg.gain);
-      3'(SREG_ENABLE): word_d = 32'(pick_q.enable);
-      default: word_d = {29'b0, pick_q.arm_missed, pick_q.align_error, pick_q.stopped};
+      SREG_EARLY_LIMIT: word_d = APB_DATA_W'(pick_q.cfg.early_limit);
+      SREG_LATE_LIMIT: word_d = APB_DATA_W'(pick_q.cfg.late_limit);
+      SREG_TIMING_ADVANCE: word_d = APB_DATA_W'(pick_q.cfg.timing_advance);
+      SREG_ARM_FRAME: word_d = APB_DATA_W'(pick_q.cfg.arm_frame);
+      SREG_GAIN: word_d = APB_DATA_W'(pick_q.cfg.gain);
+      SREG_ENABLE: word_d[ENABLE_BIT] = pick_q.enable;
+      default: begin
+        word_d[STATUS_STOPPED]     = pick_q.stopped;
+        word_d[STATUS_ALIGN_ERROR] = pick_q.align_error;
+        word_d[STATUS_ARM_MISSED]  = pick_q.arm_missed;
+      end
     endcase
   end
 

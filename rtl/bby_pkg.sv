@@ -49,7 +49,7 @@ package bby_pkg;
   localparam int unsigned TOD_SEC_W = 48;
   localparam int unsigned TOD_NSEC_W = 32;
 
-  // Timing rules of the specification, in radio cycles
+  // Timing rules, in radio cycles
   localparam int unsigned D_ALIGN = 64;
   localparam int unsigned ZERO_FILL_GUARD = 128;
   localparam int unsigned LATE_MIN = 2048;
@@ -80,7 +80,12 @@ package bby_pkg;
   localparam int unsigned SRC_LATENCY = 8;
   localparam int unsigned CDC_FIFO_WORDS = 16;
 
-  // Counters
+  // Registers
+  localparam int unsigned APB_ADDR_W = 16;
+  localparam int unsigned APB_DATA_W = 32;
+  localparam int unsigned APB_STRB_W = APB_DATA_W / 8;
+  localparam int unsigned APB_PROT_W = 3;
+  localparam int unsigned STREAM_REG_W = 3;
   localparam int unsigned COUNTER_W = 48;
 
   typedef logic [CELL_W-1:0] cell_t;
@@ -122,13 +127,13 @@ package bby_pkg;
 
   // Parser outcome per frame
   typedef enum logic [2:0] {
-    RX_ACCEPTED      = 3'd0,
-    RX_BAD_FCS       = 3'd1,
-    RX_MALFORMED     = 3'd2,
-    RX_UNKNOWN_EAXC  = 3'd3,
-    RX_FRAGMENTED    = 3'd4,
-    RX_NO_CELL       = 3'd5,
-    RX_NOT_ECPRI     = 3'd6
+    RX_ACCEPTED     = 3'd0,
+    RX_BAD_FCS      = 3'd1,
+    RX_MALFORMED    = 3'd2,
+    RX_UNKNOWN_EAXC = 3'd3,
+    RX_FRAGMENTED   = 3'd4,
+    RX_NO_CELL      = 3'd5,
+    RX_NOT_ECPRI    = 3'd6
   } rx_outcome_e;
   localparam int unsigned RX_OUTCOMES = 7;
 
@@ -191,19 +196,19 @@ package bby_pkg;
 
   // Playout to reorder, decide what fills the cursor
   typedef struct packed {
-    stream_t                 stream;
-    frame_t                  frame;
-    index_t                  index;
-    logic [INDEX_W-1:0]      ready_count;
-    logic                    stopping;
+    stream_t            stream;
+    frame_t             frame;
+    index_t             index;
+    logic [INDEX_W-1:0] ready_count;
+    logic               stopping;
   } decide_req_t;
 
   typedef struct packed {
-    stream_t             stream;
-    decide_e             outcome;
-    logic [INDEX_W-1:0]  zero_count;
-    msg_body_t           body;
-    logic                empty;
+    stream_t            stream;
+    decide_e            outcome;
+    logic [INDEX_W-1:0] zero_count;
+    msg_body_t          body;
+    logic               empty;
   } decide_rsp_t;
 
   // Playout to unpack
@@ -231,7 +236,7 @@ package bby_pkg;
 
   // Four samples across the crossing
   typedef struct packed {
-    logic [LANES-1:0]          start_of_frame;
+    logic [LANES-1:0]               start_of_frame;
     logic [LANES-1:0][SAMPLE_W-1:0] i_sample;
     logic [LANES-1:0][SAMPLE_W-1:0] q_sample;
   } sample_word_t;
@@ -263,17 +268,17 @@ package bby_pkg;
 
   // Per-stream configuration held by the registers
   typedef struct packed {
-    rate_e                  rate;
-    packing_e               packing;
-    ratio_t                 interp;
-    ratio_t                 decim;
-    logic [COEF_SET_W-1:0]  coef_set;
-    logic [K_W-1:0]         delay_drop;
-    logic [LIMIT_W-1:0]     early_limit;
-    logic [LIMIT_W-1:0]     late_limit;
-    logic [TA_W-1:0]        timing_advance;
-    frame_t                 arm_frame;
-    logic [GAIN_W-1:0]      gain;
+    rate_e                 rate;
+    packing_e              packing;
+    ratio_t                interp;
+    ratio_t                decim;
+    logic [COEF_SET_W-1:0] coef_set;
+    logic [K_W-1:0]        delay_drop;
+    logic [LIMIT_W-1:0]    early_limit;
+    logic [LIMIT_W-1:0]    late_limit;
+    logic [TA_W-1:0]       timing_advance;
+    frame_t                arm_frame;
+    logic [GAIN_W-1:0]     gain;
   } stream_cfg_t;
 
   // Latest frame epoch as seen by the packet side
@@ -292,8 +297,8 @@ package bby_pkg;
     endcase
   endfunction
 
-  // Round-robin pick in ascending stream order from the one after last.
-  // The top bit flags a pick.
+  // Round-robin pick in ascending stream order from the one after last, with
+  // the top bit set for a pick
   function automatic logic [STREAM_W:0] round_robin(logic [NUM_STREAMS-1:0] request, stream_t last);
     logic    [STREAM_W:0] result;
     stream_t              candidate;
