@@ -515,6 +515,10 @@ aligner. ``duc_valid_o`` is low while it is asserted. The packet side sees it
 through a synchronizer, stops every running stream, frees their cells and sets
 the radio-reset interrupt status. ``STATUS.BUSY`` is set and enables are
 refused while the radio side is in reset and until every stream has stopped.
+This holds also when the packet side is reset during a radio reset. Because
+the packet side takes the radio side to be in reset until its synchronizer has
+seen otherwise, ``STATUS.BUSY`` can read 1 in the first four packet cycles
+after a packet reset alone.
 A radio reset that is already asserted when the packet reset ends is not
 reported, so a reset of both domains together raises no interrupt. Until the first pulse after the radio
 reset the packet side keeps its last epoch. The packet side sends the current

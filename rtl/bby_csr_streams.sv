@@ -202,11 +202,13 @@ module bby_csr_streams
     end
   end
 
-  // Busy until the radio side is out of reset and every stream has stopped
+  // Busy until the radio side is out of reset and every stream has stopped.
+  // Busy follows the synchronized level, not only its rise, because a packet
+  // reset inside a radio reset leaves the level high with no rise to see.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       busy_q <= 1'b0;
-    end else if (radio_reset_rise) begin
+    end else if (radio_in_reset_i) begin
       busy_q <= 1'b1;
     end else if (&stopped && !radio_in_reset_q) begin
       busy_q <= 1'b0;

@@ -1,3 +1,4 @@
+import os
 import random
 import sys
 
@@ -20,13 +21,15 @@ from ecpri import PACK_16, PACK_BFP9, PACK_BFP12, IqMessage
 from env import PKT_PERIOD_PS, BbyEnv
 from frames import iq_packet, other_packet
 from mac import READY_EDGES
-from playout import LATE_MIN, StreamConfig
-from resampler import D_ALIGN, design_taps, prefix_delay
-from stimulus import (EARLY, LATE, US, StreamPlan, air, build_messages, check_port_counters, compare_outputs,
-                      counter_faults, gate, lead_choice, packet_of, program_stream, read_stream_counters)
+from playout import CLASS_DELAY, LATE_MIN, StreamConfig
+from resampler import CPS, D_ALIGN, design_taps, output_offset, prefix_delay
+from stimulus import (COUNTER_SLACK, EARLY, LATE, US, StreamPlan, air, build_messages, check_port_counters,
+                      compare_outputs, counter_faults, gate, lead_choice, packet_of, program_stream,
+                      read_stream_counters)
 
 P = 13440
 TIMEOUT_US = 2000
+READ_CYCLES = 256
 
 
 async def bring_up(dut, period=P):
@@ -180,37 +183,68 @@ async def test_registers(dut):
 
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def test_bring_up(dut):
-    """Stream 3, 122.88 Msps, BFP9, 3/2 on set 2, window 25 to 100 us; zeros until the first on-time message."""
-    env, first, faults = await bring_up(dut)
+    """Stream 3, 122.88 Msps, BFP9, 3/2 on set 2; zeros until the first on-time message.
+
+    The frame period comes from BBY_FRAME_PERIOD (default 13,440, window 25 to 100 us). The window, leads,
+    jitter, timing advance and message size shrink with the late limit, which follows the period down to
+    LATE_MIN + 256, so a short period gives a short run of the same shape."""
+    period = int(os.environ.get("BBY_FRAME_PERIOD", P))
+    # a multiple of cps x M that also splits into whole BFP groups
+    assert period >= 1024 and period % 48 == 0 and period < 1 << 24, f"BBY_FRAME_PERIOD {period} not usable"
+    env, first, faults = await bring_up(dut, period)
     rng = random.Random(3)
-    now = await env.frame_now()
-    cfg = StreamConfig(rate=0, packing=PACK_BFP9, L=3, M=2, coef_set=2, K=4, early=EARLY, late=LATE, ta=700,
-                       arm=now + 2)
+    late = max(LATE * period // P, LATE_MIN + 256)
+    scale = late / LATE
+    lead = round(50 * US * scale)
+    jitter = round(2000 * scale)
+    late_lead = late - round(2500 * scale)
+    ta = round(700 * scale)
+    size = 12 * max(1, round(20 * scale))
     await env.set_coefficients(2, design_taps(3, 2, 48))
     await env.set_eaxc(0, 2, 0x0A03, 7, valid=False)
-    plan = StreamPlan(3, cfg, 0, 0x0A03, 5, 240)
+
+    # arm far enough ahead that the first message sent comes after the enable
+    now = await env.frame_now()
+    ready = env.radio_cycle() + 500
+    earliest = max(lead + jitter - 5 * size * CPS[0], late_lead) - ta
+    arm = max(now + 2, -(-(ready + earliest - first) // period))
+    cfg = StreamConfig(rate=0, packing=PACK_BFP9, L=3, M=2, coef_set=2, K=4, early=round(EARLY * scale), late=late,
+                       ta=ta, arm=arm)
+    plan = StreamPlan(3, cfg, 0, 0x0A03, 5, size)
     await program_stream(env, plan)
 
-    # seq 0 comes late, seq 1 to 4 never come, the rest arrive about 50 us ahead
-    messages = build_messages(plan, [cfg.arm, cfg.arm + 1, cfg.arm + 2], rng, P)
-    schedule = schedule_plan(plan, messages, first, P, rng, skip={1, 2, 3, 4}, late={0},
-                             leads={m.seq: int(50 * US) + rng.randint(-2000, 2000) for m in messages})
+    # seq 0 comes late, seq 1 to 4 never come, the rest arrive about 50 us (scaled) ahead
+    frames = [cfg.arm, cfg.arm + 1, cfg.arm + 2]
+    messages = build_messages(plan, frames, rng, period)
+    leads = {m.seq: lead + rng.randint(-jitter, jitter) for m in messages}
+    leads[0] = late_lead
+    schedule = schedule_plan(plan, messages, first, period, rng, skip={1, 2, 3, 4}, leads=leads)
     cocotb.start_soon(env.send_at(schedule))
 
     # ToD of the latest pulse
-    await env.wait_radio(first + P + 500)
-    sec, nsec = env.timing.tod_at(first + P)
+    pulse = env.timing.next_pulse(env.radio_cycle())
+    await env.wait_radio(pulse + 500)
+    sec, nsec = env.timing.tod_at(pulse)
     tod = (await env.read(regs.TOD_SEC_LO), await env.read(regs.TOD_SEC_HI), await env.read(regs.TOD_NSEC))
     if tod != (sec & 0xFFFFFFFF, sec >> 32, nsec):
         faults.append(f"ToD registers {tod}, expected {(sec & 0xFFFFFFFF, sec >> 32, nsec)}")
 
-    # counters while frame arm + 2 is playing data
-    await env.wait_radio(gate(first, P, cfg, cfg.arm + 2, 2500))
+    # counters once the leading zeros are certainly decided and every arrival is classed, and before the
+    # gate of the trailing zeros
+    need = max(cfg.K, -(-((5 * size - 1) * cfg.L + prefix_delay(cfg.L, cfg.M)) // cfg.M))
+    rel, k = divmod(need - cfg.K, cfg.n_out(period))
+    decided = first + (arm + rel) * period + ta + D_ALIGN + output_offset(k, cfg.L, cfg.M, cfg.cps)
+    classed = max(item[0] for item in schedule) + 2 * CLASS_DELAY
+    quiet = max(decided, classed) + COUNTER_SLACK
+    trailing = gate(first, period, cfg, cfg.arm + 3, 0)
+    assert trailing - quiet >= READ_CYCLES, f"period {period} leaves {trailing - quiet} cycles to read the counters"
+    await env.wait_radio((quiet + trailing - READ_CYCLES) // 2)
     values, start, end = await read_stream_counters(env, 3)
+    cocotb.log.info(f"counters read from cycle {start} to {end}, quiet from {quiet} to {trailing}")
     if await env.read(regs.STREAM_STOPPED) != 0xF7:
         faults.append("STREAM_STOPPED does not show stream 3 running")
 
-    await env.wait_radio(end_of_frames(first, P, cfg, 3))
+    await env.wait_radio(end_of_frames(first, period, cfg, 3))
     model = env.model()
     faults += model.warnings
     faults += compare_outputs(env, model, 3, 3)
