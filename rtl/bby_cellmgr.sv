@@ -1,4 +1,4 @@
-// Cell manager: owns the 8,192 cells of the shared buffer and their links.
+// The cell manager owns the 8,192 cells of the shared buffer and their links.
 // Cells live in two bank groups (cell c is row c >> 1 of group c[0]) and links
 // in one single-port link RAM. Unpack link reads and the rest (link writes
 // first, then free-list pops and splices) take turns at the link RAM. Free
@@ -52,11 +52,6 @@ module bby_cellmgr
   localparam int unsigned LINK_SPLICE = NUM_PORTS + 1;
   localparam int unsigned LINK_REQUESTERS = NUM_PORTS + 2;
 
-  typedef struct packed {
-    cell_t id;
-    cell_t next;
-  } link_write_t;
-
   // Bank groups
   // Each port's write is registered whole every cycle, so the groups steer a
   // granted write into their banks from flops one cycle after the grant.
@@ -109,7 +104,8 @@ module bby_cellmgr
   logic [NUM_PORTS-1:0] link_queue_empty;
   logic [NUM_PORTS-1:0] link_queue_pop;
   logic [NUM_PORTS-1:0][LINK_LEVEL_W-1:0] link_queue_level;
-  link_write_t [NUM_PORTS-1:0] link_queue_head;
+  cell_t [NUM_PORTS-1:0] link_queue_id;
+  cell_t [NUM_PORTS-1:0] link_queue_next;
   logic [NUM_PORTS-1:0][LINK_LEVEL_W-1:0] link_owed;
   cell_t read_link_cell;
   logic [NUM_PORTS-1:0] link_lookup_hit;
@@ -127,8 +123,8 @@ module bby_cellmgr
         .push_id_i    (wr_i[port].cell_id),
         .push_next_i  (wr_i[port].next),
         .pop_i        (link_queue_pop[port]),
-        .head_id_o    (link_queue_head[port].id),
-        .head_next_o  (link_queue_head[port].next),
+        .head_id_o    (link_queue_id[port]),
+        .head_next_o  (link_queue_next[port]),
         .empty_o      (link_queue_empty[port]),
         .full_o       (link_queue_full[port]),
         .level_o      (link_queue_level[port]),
@@ -241,6 +237,7 @@ module bby_cellmgr
   // splices because the ports cannot wait.
   logic link_write_waiting;
   logic maintenance_request;
+  logic read_link_turn;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -254,9 +251,15 @@ module bby_cellmgr
   assign maintenance_request = link_write_waiting || pop_request || splice_request;
   assign read_link_grant = read_link_request && (read_turn_q || !maintenance_request);
 
+  // The others only ask when there is maintenance to do, and then a read wins
+  // exactly on its turn. We mask them with the turn rather than with the read
+  // grant, so the pop and splice requests reach the arbiter without first
+  // passing through the read grant.
+  assign read_link_turn = read_link_request && read_turn_q;
+
   always_comb begin
     link_request = '0;
-    if (!read_link_grant) begin
+    if (!read_link_turn) begin
       for (int unsigned port = 0; port < NUM_PORTS; port++) begin
         link_request[LINK_WRITE0+port] = !link_queue_empty[port];
       end
@@ -295,8 +298,8 @@ module bby_cellmgr
   always_ff @(posedge clk_i) begin
     for (int unsigned port = 0; port < NUM_PORTS; port++) begin
       if (link_grant[LINK_WRITE0+port]) begin
-        link_address_q <= link_queue_head[port].id;
-        link_wdata_q   <= link_queue_head[port].next;
+        link_address_q <= link_queue_id[port];
+        link_wdata_q   <= link_queue_next[port];
       end
     end
     if (link_grant[LINK_POP]) begin
@@ -379,6 +382,9 @@ module bby_cellmgr
   // A read that takes its link from a link-write queue
   c_read_forwarded :
   cover property (@(posedge clk_i) disable iff (!rst_ni) read_link_grant && link_forward_hit);
+
+  a_read_mask_exact :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) link_request != '0 |-> !read_link_grant);
 
   a_link_one_access :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0({read_link_grant, link_grant}));

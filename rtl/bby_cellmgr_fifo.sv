@@ -2,20 +2,22 @@
 module bby_cellmgr_fifo #(
     parameter  int unsigned WIDTH   = 13,
     parameter  int unsigned DEPTH   = 4,
-    localparam int unsigned LEVEL_W = $clog2(DEPTH + 1)
+    localparam int unsigned LEVEL_W = $clog2(DEPTH + 1),
+    localparam int unsigned INDEX_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
-    input  logic               clk_i,
-    input  logic               rst_ni,
-    input  logic               push_i,
-    input  logic [  WIDTH-1:0] push_data_i,
-    input  logic               pop_i,
-    output logic [  WIDTH-1:0] head_o,
-    output logic               empty_o,
-    output logic               full_o,
-    output logic [LEVEL_W-1:0] level_o
+    input  logic                          clk_i,
+    input  logic                          rst_ni,
+    input  logic                          push_i,
+    input  logic [  WIDTH-1:0]            push_data_i,
+    input  logic                          pop_i,
+    output logic [  WIDTH-1:0]            head_o,
+    output logic                          empty_o,
+    output logic                          full_o,
+    output logic [LEVEL_W-1:0]            level_o,
+    // Storage, for a search beside the queue
+    output logic [  DEPTH-1:0][WIDTH-1:0] entry_o,
+    output logic [INDEX_W-1:0]            read_index_o
 );
-
-  localparam int unsigned INDEX_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
 
   logic [DEPTH-1:0][WIDTH-1:0] entry_q;
   logic [INDEX_W-1:0] read_index_q, read_index_d;
@@ -61,10 +63,12 @@ module bby_cellmgr_fifo #(
     end
   end
 
-  assign head_o  = entry_q[read_index_q];
+  assign head_o = entry_q[read_index_q];
   assign empty_o = level_q == '0;
-  assign full_o  = 32'(level_q) == DEPTH;
+  assign full_o = 32'(level_q) == DEPTH;
   assign level_o = level_q;
+  assign entry_o = entry_q;
+  assign read_index_o = read_index_q;
 
   // Assertions
 `ifndef SYNTHESIS

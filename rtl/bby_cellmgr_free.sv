@@ -103,22 +103,27 @@ module bby_cellmgr_free
   logic [NUM_PORTS-1:0] alloc_take;
   cell_t refill_cell;
 
+  // A prefetch queue is never searched, so its storage outputs stay open
+  /* verilator lint_off PINCONNECTEMPTY */
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_prefetch
     bby_cellmgr_fifo #(
         .WIDTH(CELL_W),
         .DEPTH(PREFETCH_DEPTH)
     ) u_queue (
-        .clk_i      (clk_i),
-        .rst_ni     (rst_ni),
-        .push_i     (prefetch_push[port]),
-        .push_data_i(refill_cell),
-        .pop_i      (alloc_take[port]),
-        .head_o     (alloc_cell_o[port]),
-        .empty_o    (prefetch_empty[port]),
-        .full_o     (prefetch_full[port]),
-        .level_o    (prefetch_level[port])
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .push_i      (prefetch_push[port]),
+        .push_data_i (refill_cell),
+        .pop_i       (alloc_take[port]),
+        .head_o      (alloc_cell_o[port]),
+        .empty_o     (prefetch_empty[port]),
+        .full_o      (prefetch_full[port]),
+        .level_o     (prefetch_level[port]),
+        .entry_o     (),
+        .read_index_o()
     );
   end
+  /* verilator lint_on PINCONNECTEMPTY */
 
   assign alloc_valid_o = ~prefetch_empty;
   assign alloc_take = alloc_valid_o & alloc_ready_i;
@@ -150,35 +155,33 @@ module bby_cellmgr_free
 
   // Lengths compared two cycles early, which keeps the comparison off the
   // link arbiter's path. A stale choice only costs balance between the lists.
-  logic pop_prefer_q;
+  logic pop_prefer;
   logic splice_prefer_q;
+
+  assign pop_prefer = count_q[1] > count_q[0];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pop_prefer_q    <= 1'b0;
       splice_prefer_q <= 1'b0;
     end else begin
-      pop_prefer_q    <= count_q[1] > count_q[0];
       splice_prefer_q <= count_q[1] < count_q[0];
     end
   end
 
   // Pop from the longer list that has no pop in flight
-  logic [LISTS-1:0] poppable;
+  // We make this choice a cycle ahead from the next list flags and register
+  // it, so the pop request to the link arbiter starts at flops.
+  logic [LISTS-1:0] poppable_q, poppable_d;
+  logic pop_list_q, pop_list_d;
+  logic pop_single_q, pop_single_d;
   logic pop_list;
   logic pop_single;
   logic pop_wanted;
   logic pop_fire;
 
-  always_comb begin
-    for (int unsigned list = 0; list < LISTS; list++) begin
-      poppable[list] = !empty_q[list] && !pending_q[list];
-    end
-  end
-
-  assign pop_list = poppable[1] && (!poppable[0] || pop_prefer_q);
-  assign pop_single = single_q[pop_list];
-  assign pop_wanted = refill_wanted && !fresh_left && poppable[pop_list];
+  assign pop_list = pop_list_q;
+  assign pop_single = pop_single_q;
+  assign pop_wanted = refill_wanted && !fresh_left && |poppable_q;
   assign pop_request_o = pop_wanted && !pop_single;
   assign pop_cell_o = head_q[pop_list];
   assign pop_fire = pop_wanted && (pop_single || pop_grant_i);
@@ -226,7 +229,8 @@ module bby_cellmgr_free
   // List lengths
   // The pops and splices of a cycle are added in the next cycle, so the grants
   // never reach an adder. The empty and single flags are kept up to date
-  // instead, and they are all that the pops and splices look at.
+  // instead, and they and the pop choice taken from them are all that the
+  // pops and splices look at.
   logic [LISTS-1:0] count_double;
   logic chain_single;
 
@@ -274,6 +278,25 @@ module bby_cellmgr_free
           head_d[list] = hold_chain_q.head;
         end
       end
+    end
+  end
+
+  // Next pop choice
+  always_comb begin
+    poppable_d   = ~empty_d & ~pending_d;
+    pop_list_d   = poppable_d[1] && (!poppable_d[0] || pop_prefer);
+    pop_single_d = single_d[pop_list_d];
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      poppable_q   <= '0;
+      pop_list_q   <= 1'b0;
+      pop_single_q <= 1'b0;
+    end else begin
+      poppable_q   <= poppable_d;
+      pop_list_q   <= pop_list_d;
+      pop_single_q <= pop_single_d;
     end
   end
 
@@ -381,10 +404,10 @@ module bby_cellmgr_free
 `ifndef SYNTHESIS
   cell_count_t free_inside;
   cell_count_t taken_now;
+  cell_t [LINK_LATENCY-1:0] flight_cell_q;
+  logic pop_prefer_q;
 
-  assign taken_now = cell_count_t'($countones(alloc_take));
-  logic [LINK_LATENCY-1:0][CELL_W-1:0] flight_cell_q;
-
+  // Free cells held inside the unit
   always_comb begin
     free_inside = count_now[0] + count_now[1] + (cell_count_t'(CELL_COUNT) - fresh_q);
     for (int unsigned port = 0; port < NUM_PORTS; port++) begin
@@ -395,8 +418,20 @@ module bby_cellmgr_free
     end
   end
 
+  assign taken_now = cell_count_t'($countones(alloc_take));
+
+  // Cells of the pops in flight
   always_ff @(posedge clk_i) begin
     flight_cell_q <= {flight_cell_q[LINK_LATENCY-2:0], pop_cell_o};
+  end
+
+  // Length comparison that the registered pop choice used
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pop_prefer_q <= 1'b0;
+    end else begin
+      pop_prefer_q <= pop_prefer;
+    end
   end
 
   // Testbenches read this to see that the case was reached
@@ -434,6 +469,16 @@ module bby_cellmgr_free
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       empty_q == {count_now[1] == '0, count_now[0] == '0} &&
       single_q == {count_now[1] == cell_count_t'(1), count_now[0] == cell_count_t'(1)});
+
+  a_poppable_current :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) poppable_q == (~empty_q & ~pending_q));
+
+  a_pop_list_current :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pop_list_q == (poppable_q[1] && (!poppable_q[0] || pop_prefer_q)));
+
+  a_pop_single_current :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pop_single_q == single_q[pop_list_q]);
 
   a_pending_has_cells :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -1,9 +1,9 @@
-// One bank group of the cell buffer: four banks side by side hold the even or
-// the odd cells, so a whole cell is written or read in one cycle. A round-robin
-// arbiter picks one of the two port writers or the unpack reader each cycle.
-// The grant is registered as a select, one copy per bank, and the select then
-// steers the registered port writes into each bank's command register, so no
-// handshake input reaches the wide data path.
+// One bank group of the cell buffer. Its four banks side by side hold the even
+// or the odd cells, so a whole cell is written or read in one cycle. A
+// round-robin arbiter picks one of the two port writers or the unpack reader
+// each cycle. The grant is registered as a select, one copy per bank, and the
+// select then steers the registered port writes into each bank's command
+// register, so no handshake input reaches the wide data path.
 module bby_cellmgr_group
   import bby_pkg::*;
 (

@@ -26,101 +26,77 @@ module bby_cellmgr_link
 
   localparam int unsigned POINTER_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
 
-  cell_t [DEPTH-1:0] id_q;
-  cell_t [DEPTH-1:0] next_q;
-  logic [DEPTH-1:0] valid_q, valid_d;
-  logic [POINTER_W-1:0] read_index_q, read_index_d;
-  logic [POINTER_W-1:0] write_index_q, write_index_d;
-  logic [LEVEL_W-1:0] level_q, level_d;
+  typedef struct packed {
+    cell_t id;
+    cell_t next;
+  } link_entry_t;
 
-  function automatic logic [POINTER_W-1:0] next_index(logic [POINTER_W-1:0] index);
-    return (32'(index) == DEPTH - 1) ? '0 : index + 1'b1;
-  endfunction
+  link_entry_t push_entry;
+  link_entry_t head_entry;
+  link_entry_t [DEPTH-1:0] entry;
+  logic [POINTER_W-1:0] read_index;
+
+  assign push_entry.id   = push_id_i;
+  assign push_entry.next = push_next_i;
+
+  bby_cellmgr_fifo #(
+      .WIDTH($bits(link_entry_t)),
+      .DEPTH(DEPTH)
+  ) u_fifo (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_i      (push_i),
+      .push_data_i (push_entry),
+      .pop_i       (pop_i),
+      .head_o      (head_entry),
+      .empty_o     (empty_o),
+      .full_o      (full_o),
+      .level_o     (level_o),
+      .entry_o     (entry),
+      .read_index_o(read_index)
+  );
+
+  assign head_id_o   = head_entry.id;
+  assign head_next_o = head_entry.next;
+
+  // Entries in use, counted from the read index
+  logic [DEPTH-1:0] entry_valid;
 
   always_comb begin
-    read_index_d = read_index_q;
-    write_index_d = write_index_q;
-    level_d = level_q;
-    valid_d = valid_q;
-    if (pop_i) begin
-      read_index_d = next_index(read_index_q);
-      valid_d[read_index_q] = 1'b0;
-    end
-    if (push_i) begin
-      write_index_d = next_index(write_index_q);
-      valid_d[write_index_q] = 1'b1;
-    end
-    if (push_i && !pop_i) begin
-      level_d = level_q + 1'b1;
-    end else if (pop_i && !push_i) begin
-      level_d = level_q - 1'b1;
+    for (int unsigned slot = 0; slot < DEPTH; slot++) begin
+      if (slot >= 32'(read_index)) begin
+        entry_valid[slot] = slot - 32'(read_index) < 32'(level_o);
+      end else begin
+        entry_valid[slot] = slot + DEPTH - 32'(read_index) < 32'(level_o);
+      end
     end
   end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      read_index_q <= '0;
-      write_index_q <= '0;
-      level_q <= '0;
-      valid_q <= '0;
-    end else begin
-      read_index_q <= read_index_d;
-      write_index_q <= write_index_d;
-      level_q <= level_d;
-      valid_q <= valid_d;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (push_i) begin
-      id_q[write_index_q]   <= push_id_i;
-      next_q[write_index_q] <= push_next_i;
-    end
-  end
-
-  assign head_id_o   = id_q[read_index_q];
-  assign head_next_o = next_q[read_index_q];
-  assign empty_o     = level_q == '0;
-  assign full_o      = 32'(level_q) == DEPTH;
-  assign level_o     = level_q;
 
   // Lookup
   always_comb begin
     lookup_hit_o  = 1'b0;
     lookup_next_o = '0;
-    for (int unsigned entry = 0; entry < DEPTH; entry++) begin
-      if (valid_q[entry] && id_q[entry] == lookup_id_i) begin
+    for (int unsigned slot = 0; slot < DEPTH; slot++) begin
+      if (entry_valid[slot] && entry[slot].id == lookup_id_i) begin
         lookup_hit_o  = 1'b1;
-        lookup_next_o = next_q[entry];
+        lookup_next_o = entry[slot].next;
       end
     end
   end
 
   // Assertions
 `ifndef SYNTHESIS
-  logic [LEVEL_W-1:0] valid_count;
   logic push_queued;
 
   always_comb begin
-    valid_count = '0;
     push_queued = 1'b0;
-    for (int unsigned entry = 0; entry < DEPTH; entry++) begin
-      valid_count = valid_count + LEVEL_W'(valid_q[entry]);
-      if (valid_q[entry] && id_q[entry] == push_id_i &&
-          !(pop_i && 32'(read_index_q) == entry)) begin
+    for (int unsigned slot = 0; slot < DEPTH; slot++) begin
+      if (entry_valid[slot] && entry[slot].id == push_id_i &&
+          !(pop_i && 32'(read_index) == slot)) begin
         push_queued = 1'b1;
       end
     end
   end
-
-  a_no_overflow :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) push_i |-> !full_o || pop_i);
-
-  a_no_underflow :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) pop_i |-> !empty_o);
-
-  a_valid_matches_level :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_count == level_q);
 
   a_cell_queued_once :
   assert property (@(posedge clk_i) disable iff (!rst_ni) push_i |-> !push_queued);

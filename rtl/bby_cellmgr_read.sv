@@ -1,8 +1,8 @@
-// Cell reads for unpack. A request waits in one of a few slots, reads its link
-// and then its cell, so the link is always back when the cell data leaves the
-// banks and the response needs no data buffer. A link that is still queued for
-// writing is taken from the queue in the cycle of the link read. Requests
-// complete in order.
+// Cell reads for unpack, completed in order. A request waits in one of a few
+// slots, reads its link and then its cell, so the link is always back when the
+// cell data leaves the banks and the response needs no data buffer. A link
+// that is still queued for writing is taken from the queue in the cycle of the
+// link read.
 module bby_cellmgr_read
   import bby_pkg::*;
 #(

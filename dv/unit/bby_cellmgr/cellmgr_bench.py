@@ -440,7 +440,7 @@ class Bench:
     def measure_parser_queues(self, ret_ready):
         """Entries the parser's write and drop queues would hold this cycle."""
         for port in range(NUM_PORTS):
-            level = int(self.dut.g_link_queue[port].u_queue.level_q.value)
+            level = int(self.dut.g_link_queue[port].u_queue.u_fifo.level_q.value)
             self.max_link_queue[port] = max(self.max_link_queue[port], level)
             queued = int(self.write[port] is not None)
             queued += sum(1 for due in self.message_due[port] if due <= self.cycle)
