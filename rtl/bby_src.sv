@@ -6,7 +6,7 @@
 // has room for L more outputs. The engine returns the block of L exact sums
 // SRC_LATENCY cycles after the grant.
 
-// The history line and the engine datapath carry no reset
+// The reset also disables the assertions, which lint takes for a synchronous use
 // verilator lint_off SYNCASYNCNET
 module bby_src
   import bby_pkg::*;
@@ -95,7 +95,7 @@ module bby_src
   bby_src_engine u_engine (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
-      .grant_valid_i   (grant_valid),
+      .grant_i         (grant),
       .grant_stream_i  (grant_stream),
       .start_tag_i     (start_tag),
       .interp_i        (interp),
@@ -123,25 +123,23 @@ module bby_src
   // The history of a granted stream shifts again two cycles after its grant at
   // the earliest, so the window is read from the registered grant.
   bby_src_route u_route (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .grant_valid_i (grant_valid),
-      .grant_i       (grant),
-      .grant_stream_i(grant_stream),
-      .interp_i      (interp),
-      .decim_i       (decim),
-      .coef_set_i    (coef_set),
-      .clear_i       (stream_clear_i),
-      .window_i_i    (window_i),
-      .window_q_i    (window_q),
-      .fill_i        (fill),
-      .coef_i        (coef_i),
-      .tap_count_i   (tap_count_i),
-      .operand_i_o   (operand_i),
-      .operand_q_o   (operand_q),
-      .digit_neg_o   (digit_neg),
-      .digit_one_o   (digit_one),
-      .digit_two_o   (digit_two)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .grant_i    (grant),
+      .interp_i   (interp),
+      .decim_i    (decim),
+      .coef_set_i (coef_set),
+      .clear_i    (stream_clear_i),
+      .window_i_i (window_i),
+      .window_q_i (window_q),
+      .fill_i     (fill),
+      .coef_i     (coef_i),
+      .tap_count_i(tap_count_i),
+      .operand_i_o(operand_i),
+      .operand_q_o(operand_q),
+      .digit_neg_o(digit_neg),
+      .digit_one_o(digit_one),
+      .digit_two_o(digit_two)
   );
 
   bby_src_multiply u_multiply (

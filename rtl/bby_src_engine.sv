@@ -12,7 +12,7 @@ module bby_src_engine
 (
     input  logic                      clk_i,
     input  logic                      rst_ni,
-    input  logic                      grant_valid_i,
+    input  logic    [NUM_STREAMS-1:0] grant_i,
     input  stream_t                   grant_stream_i,
     input  logic    [NUM_STREAMS-1:0] start_tag_i,
     input  ratio_t  [NUM_STREAMS-1:0] interp_i,
@@ -38,6 +38,27 @@ module bby_src_engine
   localparam int unsigned STAGE_PARTS = 3;
   localparam int unsigned STAGE_SUMS = STAGE_PARTS + REDUCE_STAGES;
 
+  // Granted stream's block, from the one-hot grant
+  logic   granted;
+  ratio_t granted_interp;
+  ratio_t granted_decim;
+  logic   granted_tag;
+
+  always_comb begin
+    granted        = 1'b0;
+    granted_interp = '0;
+    granted_decim  = '0;
+    granted_tag    = 1'b0;
+    for (int s = 0; s < NUM_STREAMS; s++) begin
+      if (grant_i[s]) begin
+        granted |= !clear_i[s];
+        granted_interp |= interp_i[s];
+        granted_decim |= decim_i[s];
+        granted_tag |= start_tag_i[s];
+      end
+    end
+  end
+
   // Block control along the pipeline, stage k registered k cycles after the grant
   logic [LATENCY:1] valid_q;
   stream_t [LATENCY:1] stream_q;
@@ -53,11 +74,11 @@ module bby_src_engine
       decim_q  <= '0;
       start_q  <= '0;
     end else begin
-      valid_q[1]  <= grant_valid_i && !clear_i[grant_stream_i];
+      valid_q[1]  <= granted;
       stream_q[1] <= grant_stream_i;
-      interp_q[1] <= interp_i[grant_stream_i];
-      decim_q[1]  <= decim_i[grant_stream_i];
-      start_q[1]  <= start_tag_i[grant_stream_i];
+      interp_q[1] <= granted_interp;
+      decim_q[1]  <= granted_decim;
+      start_q[1]  <= granted_tag;
       for (int k = 2; k <= LATENCY; k++) begin
         valid_q[k]  <= valid_q[k-1] && !clear_i[stream_q[k-1]];
         stream_q[k] <= stream_q[k-1];

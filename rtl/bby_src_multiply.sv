@@ -6,7 +6,7 @@
 // the routing registers, so each partial product is a short sum of selected
 // sample copies with no recoding logic ahead of it.
 
-// Partial product registers carry no reset
+// The reset also disables the assertions, which lint takes for a synchronous use
 // verilator lint_off SYNCASYNCNET
 module bby_src_multiply
   import bby_pkg::*;
@@ -26,6 +26,7 @@ module bby_src_multiply
 );
 
   typedef logic signed [SAMPLE_PIECE_W:0] sample_piece_t;
+  typedef logic [PIECE_DIGITS-1:0] piece_digits_t;
 
   // Pieces below the top one are unsigned and get a zero sign bit
   function automatic sample_piece_t sample_piece(sample_t sample, int piece);
@@ -38,35 +39,44 @@ module bby_src_multiply
   endfunction
 
   // A negative digit adds the complement of its multiple and a one at its weight
-  function automatic part_t piece_product(sample_piece_t sample, digits_t neg, digits_t one,
-                                          digits_t two, int piece);
+  function automatic part_t piece_product(sample_piece_t sample, piece_digits_t neg,
+                                          piece_digits_t one, piece_digits_t two);
     part_t product;
     product = '0;
     for (int k = 0; k < PIECE_DIGITS; k++) begin
       part_t multiple;
-      multiple = (one[piece*PIECE_DIGITS+k] ? PART_W'(sample) : '0) | (two[piece*PIECE_DIGITS+k] ? PART_W'(sample) <<< 1 : '0);
-      product += (neg[piece*PIECE_DIGITS+k] ? ~multiple : multiple) <<< (2 * k);
-      product += PART_W'(neg[piece*PIECE_DIGITS+k]) <<< (2 * k);
+      multiple = (one[k] ? PART_W'(sample) : '0) | (two[k] ? PART_W'(sample) <<< 1 : '0);
+      product += (neg[k] ? ~multiple : multiple) <<< (2 * k);
+      product += PART_W'(neg[k]) <<< (2 * k);
     end
     return product;
   endfunction
 
-  part_t [SLOTS-1:0][PARTS-1:0] part_i_d, part_q_d;
-  part_t [SLOTS-1:0][PARTS-1:0] part_i_q, part_q_q;
+  part_t [SLOTS-1:0][PARTS-1:0] part_i_d;
+  part_t [SLOTS-1:0][PARTS-1:0] part_q_d;
+  part_t [SLOTS-1:0][PARTS-1:0] part_i_q;
+  part_t [SLOTS-1:0][PARTS-1:0] part_q_q;
 
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
       for (int c = 0; c < COEF_PIECES; c++) begin
+        piece_digits_t neg;
+        piece_digits_t one;
+        piece_digits_t two;
+        neg = digit_neg_i[s][c*PIECE_DIGITS+:PIECE_DIGITS];
+        one = digit_one_i[s][c*PIECE_DIGITS+:PIECE_DIGITS];
+        two = digit_two_i[s][c*PIECE_DIGITS+:PIECE_DIGITS];
         for (int x = 0; x < SAMPLE_PIECES; x++) begin
-          part_i_d[s][c*SAMPLE_PIECES+x] = piece_product(
-              sample_piece(operand_i_i[s], x), digit_neg_i[s], digit_one_i[s], digit_two_i[s], c);
-          part_q_d[s][c*SAMPLE_PIECES+x] = piece_product(
-              sample_piece(operand_q_i[s], x), digit_neg_i[s], digit_one_i[s], digit_two_i[s], c);
+          part_i_d[s][c*SAMPLE_PIECES+x] =
+              piece_product(sample_piece(operand_i_i[s], x), neg, one, two);
+          part_q_d[s][c*SAMPLE_PIECES+x] =
+              piece_product(sample_piece(operand_q_i[s], x), neg, one, two);
         end
       end
     end
   end
 
+  // Partial products, without reset
   always_ff @(posedge clk_i) begin
     part_i_q <= part_i_d;
     part_q_q <= part_q_d;

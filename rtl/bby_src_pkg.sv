@@ -72,14 +72,18 @@ package bby_src_pkg;
 
   function automatic int segment_start(int interp, int residue);
     int start = 0;
-    for (int r = 0; r < residue; r++) start += residue_taps(interp, r);
+    for (int r = 0; r < residue; r++) begin
+      start += residue_taps(interp, r);
+    end
     return start;
   endfunction
 
   function automatic int slot_residue(int interp, int slot);
     int residue = 0;
     for (int r = 1; r < interp; r++) begin
-      if (slot >= segment_start(interp, r)) residue = r;
+      if (slot >= segment_start(interp, r)) begin
+        residue = r;
+      end
     end
     return residue;
   endfunction
@@ -92,7 +96,9 @@ package bby_src_pkg;
   function automatic int residue_output(int interp, int decim, int residue);
     int branch = 0;
     for (int l = 0; l < interp; l++) begin
-      if ((l * decim) % interp == residue) branch = l;
+      if ((l * decim) % interp == residue) begin
+        branch = l;
+      end
     end
     return branch;
   endfunction
@@ -116,7 +122,9 @@ package bby_src_pkg;
     logic found = 1'b0;
     for (int interp = 2; interp <= RATIO_MAX; interp++) begin
       for (int residue = 1; residue < interp; residue++) begin
-        if (segment_start(interp, residue) == slot) found = 1'b1;
+        if (segment_start(interp, residue) == slot) begin
+          found = 1'b1;
+        end
       end
     end
     return found;
@@ -160,7 +168,9 @@ package bby_src_pkg;
   function automatic position_table_t position_table();
     position_table_t table_bits;
     for (int slot = 0; slot < SLOTS; slot++) begin
-      for (int position = 0; position < WINDOW; position++) table_bits[slot][position] = '0;
+      for (int position = 0; position < WINDOW; position++) begin
+        table_bits[slot][position] = '0;
+      end
     end
     for (int interp = 1; interp <= RATIO_MAX; interp++) begin
       for (int decim = 1; decim <= RATIO_MAX; decim++) begin
@@ -177,7 +187,9 @@ package bby_src_pkg;
   function automatic tap_table_t tap_table();
     tap_table_t table_bits;
     for (int slot = 0; slot < SLOTS; slot++) begin
-      for (int tap = 0; tap < TAPS_MAX; tap++) table_bits[slot][tap] = '0;
+      for (int tap = 0; tap < TAPS_MAX; tap++) begin
+        table_bits[slot][tap] = '0;
+      end
     end
     for (int interp = 1; interp <= RATIO_MAX; interp++) begin
       for (int slot = 0; slot < SLOTS; slot++) begin
@@ -236,7 +248,9 @@ package bby_src_pkg;
 
   function automatic ratio_mask_t decode_ratio(ratio_t interp);
     ratio_mask_t ratio = '0;
-    for (int l = 1; l <= RATIO_MAX; l++) ratio[l-1] = (interp == ratio_t'(l));
+    for (int l = 1; l <= RATIO_MAX; l++) begin
+      ratio[l-1] = (interp == ratio_t'(l));
+    end
     return ratio;
   endfunction
 

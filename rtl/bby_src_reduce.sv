@@ -10,7 +10,7 @@
 // channels have a tree each, and each tree decodes its own run selects and
 // output order, which keeps the fan-out of those registers low.
 
-// Datapath registers carry no reset, only the ordered sums do
+// The reset also disables the assertions, which lint takes for a synchronous use
 // verilator lint_off SYNCASYNCNET
 module bby_src_reduce
   import bby_pkg::*;
@@ -68,7 +68,9 @@ module bby_src_reduce
     int first = 0;
     for (int a = 0; a < GROUP_ATOMS; a++) begin
       for (int b = a; b < GROUP_ATOMS; b++) begin
-        if (index == run) first = a;
+        if (index == run) begin
+          first = a;
+        end
         index++;
       end
     end
@@ -80,7 +82,9 @@ module bby_src_reduce
     int last = 0;
     for (int a = 0; a < GROUP_ATOMS; a++) begin
       for (int b = a; b < GROUP_ATOMS; b++) begin
-        if (index == run) last = b;
+        if (index == run) begin
+          last = b;
+        end
         index++;
       end
     end
@@ -100,12 +104,16 @@ module bby_src_reduce
           int last = -1;
           for (int k = 0; k < GROUP_ATOMS && g * GROUP_ATOMS + k < ATOMS; k++) begin
             if (LANE_RATIOS[r][g*GROUP_ATOMS+k][l]) begin
-              if (k < first) first = k;
+              if (k < first) begin
+                first = k;
+              end
               last = k;
             end
           end
           for (int u = 0; u < RUNS; u++) begin
-            if (run_first(u) == first && run_last(u) == last) table_bits[r][g][u][l] = 1'b1;
+            if (run_first(u) == first && run_last(u) == last) begin
+              table_bits[r][g][u][l] = 1'b1;
+            end
           end
         end
       end
@@ -115,15 +123,21 @@ module bby_src_reduce
 
   localparam run_table_t RUN_RATIOS = run_table();
 
+  // Ratio alongside the products, atoms and groups in turn
+  localparam int unsigned STEP_PRODUCTS = 0;
+  localparam int unsigned STEP_GROUPS = 2;
+
+  ratio_t [STEP_GROUPS:0] interp_q;
+  ratio_t [STEP_GROUPS:0] decim_q;
+
   // Run selects and output order, decoded a stage ahead of their use
-  ratio_t [2:0] interp_q, decim_q;
   logic [RATIO_MAX-1:0][GROUPS-1:0][RUNS-1:0] run_select_d, run_select_q;
   logic [RATIO_MAX-1:0][RATIO_MAX-1:0] order_d, order_q;
 
   always_comb begin
     ratio_mask_t lane_ratio;
     pair_mask_t  output_pair;
-    lane_ratio = decode_ratio(interp_q[0]);
+    lane_ratio = decode_ratio(interp_q[STEP_PRODUCTS]);
     for (int r = 0; r < RATIO_MAX; r++) begin
       for (int g = 0; g < GROUPS; g++) begin
         for (int u = 0; u < RUNS; u++) begin
@@ -131,7 +145,7 @@ module bby_src_reduce
         end
       end
     end
-    output_pair = decode_pair(interp_q[2], decim_q[2]);
+    output_pair = decode_pair(interp_q[STEP_GROUPS], decim_q[STEP_GROUPS]);
     for (int l = 0; l < RATIO_MAX; l++) begin
       for (int r = 0; r < RATIO_MAX; r++) begin
         order_d[l][r] = (output_pair & OUTPUT_PAIRS[l][r]) != '0;
@@ -139,7 +153,6 @@ module bby_src_reduce
     end
   end
 
-  // Products, atoms and groups in turn
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       interp_q     <= '0;
@@ -147,14 +160,16 @@ module bby_src_reduce
       run_select_q <= '0;
       order_q      <= '0;
     end else begin
-      interp_q     <= {interp_q[1:0], interp_i};
-      decim_q      <= {decim_q[1:0], decim_i};
+      interp_q     <= {interp_q[STEP_GROUPS-1:0], interp_i};
+      decim_q      <= {decim_q[STEP_GROUPS-1:0], decim_i};
       run_select_q <= run_select_d;
       order_q      <= order_d;
     end
   end
 
   // Products
+  //
+  // The datapath registers carry no reset, only the ordered sums do.
   low_t [SLOTS-1:0][LOWS-1:0] product_low_d, product_low_q;
   product_top_t [SLOTS-1:0] product_top_d, product_top_q;
 

@@ -5,15 +5,8 @@
 // the block's L and M. Entries past the stream's fill count read as zero, and
 // so do taps past the set's tap count. The samples leave in registers and the
 // coefficients as radix-4 digits, recoded here for the multipliers.
-//
-// The grant is registered here as a one-hot select rather than taken from the
-// engine control, because it selects some 1,800 window bits and must sit in the
-// same module as the multiplexers it drives. The coefficient set is registered
-// as one select per set and group of four taps, set only where the group holds
-// a tap within the set's tap count. The selects therefore differ, synthesis
-// keeps them apart, and each drives four coefficients instead of all 48.
 
-// Operand registers carry no reset
+// The reset also disables the assertions, which lint takes for a synchronous use
 // verilator lint_off SYNCASYNCNET
 module bby_src_route
   import bby_pkg::*;
@@ -21,9 +14,7 @@ module bby_src_route
 (
     input  logic                                      clk_i,
     input  logic                                      rst_ni,
-    input  logic                                      grant_valid_i,
     input  logic    [NUM_STREAMS-1:0]                 grant_i,
-    input  stream_t                                   grant_stream_i,
     input  ratio_t  [NUM_STREAMS-1:0]                 interp_i,
     input  ratio_t  [NUM_STREAMS-1:0]                 decim_i,
     input  logic    [NUM_STREAMS-1:0][COEF_SET_W-1:0] coef_set_i,
@@ -59,15 +50,36 @@ module bby_src_route
     end
   end
 
-  // Set of the granted stream, from the one-hot grant, for every group of taps
+  // Ratio and set of the granted stream, from the one-hot grant
+  //
+  // The grant is registered here as a one-hot select rather than taken from
+  // the engine control, because it selects some 1,800 window bits and must sit
+  // in the same module as the multiplexers it drives. The coefficient set is
+  // registered as one select per set and group of four taps, set only where
+  // the group holds a tap within the set's tap count. The selects therefore
+  // differ, synthesis keeps them apart, and each drives four coefficients
+  // instead of all 48.
+  logic granted;
+  ratio_t granted_interp;
+  ratio_t granted_decim;
   logic [COEF_SETS-1:0] set_hit;
   logic [TAP_GROUPS-1:0][COEF_SETS-1:0] group_select_d;
 
   always_comb begin
-    set_hit = '0;
+    granted        = 1'b0;
+    granted_interp = '0;
+    granted_decim  = '0;
+    set_hit        = '0;
     for (int s = 0; s < NUM_STREAMS; s++) begin
+      if (grant_i[s]) begin
+        granted |= !clear_i[s];
+        granted_interp |= interp_i[s];
+        granted_decim |= decim_i[s];
+      end
       for (int c = 0; c < COEF_SETS; c++) begin
-        if (grant_i[s] && coef_set_i[s] == COEF_SET_W'(c)) set_hit[c] = 1'b1;
+        if (grant_i[s] && coef_set_i[s] == COEF_SET_W'(c)) begin
+          set_hit[c] = 1'b1;
+        end
       end
     end
     for (int k = 0; k < TAP_GROUPS; k++) begin
@@ -92,10 +104,10 @@ module bby_src_route
       decim_q        <= '0;
       group_select_q <= '0;
     end else begin
-      valid_q        <= grant_valid_i && !clear_i[grant_stream_i];
+      valid_q        <= granted;
       select_q       <= grant_i;
-      interp_q       <= interp_i[grant_stream_i];
-      decim_q        <= decim_i[grant_stream_i];
+      interp_q       <= granted_interp;
+      decim_q        <= granted_decim;
       group_select_q <= group_select_d;
     end
   end
@@ -106,15 +118,22 @@ module bby_src_route
   logic [FILL_W-1:0] fill;
   pair_mask_t route_pair;
   ratio_mask_t route_ratio;
-  sample_t [SLOTS-1:0] operand_i_d, operand_q_d;
+  sample_t [SLOTS-1:0] operand_i_d;
+  sample_t [SLOTS-1:0] operand_q_d;
   coef_t [SLOTS-1:0] operand_coef_d;
-  sample_t [SLOTS-1:0] operand_i_q, operand_q_q;
-  digits_t [SLOTS-1:0] digit_neg_d, digit_one_d, digit_two_d;
-  digits_t [SLOTS-1:0] digit_neg_q, digit_one_q, digit_two_q;
+  sample_t [SLOTS-1:0] operand_i_q;
+  sample_t [SLOTS-1:0] operand_q_q;
+  digits_t [SLOTS-1:0] digit_neg_d;
+  digits_t [SLOTS-1:0] digit_one_d;
+  digits_t [SLOTS-1:0] digit_two_d;
+  digits_t [SLOTS-1:0] digit_neg_q;
+  digits_t [SLOTS-1:0] digit_one_q;
+  digits_t [SLOTS-1:0] digit_two_q;
 
   // Granted history and coefficient set
   always_comb begin
-    sample_t [WINDOW-1:0] line_i, line_q;
+    sample_t [WINDOW-1:0] line_i;
+    sample_t [WINDOW-1:0] line_q;
     fill   = '0;
     line_i = '0;
     line_q = '0;
@@ -135,7 +154,9 @@ module bby_src_route
     for (int t = 0; t < TAPS_MAX; t++) begin
       set_coef[t] = '0;
       for (int c = 0; c < COEF_SETS; c++) begin
-        if (group_select_q[t/TAP_GROUP][c]) set_coef[t] |= used_coef[c][t];
+        if (group_select_q[t/TAP_GROUP][c]) begin
+          set_coef[t] |= used_coef[c][t];
+        end
       end
     end
   end
@@ -177,6 +198,7 @@ module bby_src_route
     end
   end
 
+  // Operands and digits, without reset
   always_ff @(posedge clk_i) begin
     operand_i_q <= operand_i_d;
     operand_q_q <= operand_q_d;
@@ -216,7 +238,9 @@ module bby_src_route
 
   always_comb begin
     sets_read = '0;
-    for (int k = 0; k < TAP_GROUPS; k++) sets_read |= group_select_q[k];
+    for (int k = 0; k < TAP_GROUPS; k++) begin
+      sets_read |= group_select_q[k];
+    end
   end
 
   property p_one_set;

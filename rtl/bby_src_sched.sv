@@ -2,7 +2,9 @@
 //
 // Each cycle one stream with a ready block and room for L more outputs in its
 // output buffer is granted, starting the search after the last granted stream.
-// Outstanding outputs count up by L on a grant and down by the releases.
+// Outstanding outputs count up by L on a grant and down by the releases. The
+// room is decided a cycle ahead from the next outstanding count, so the grant
+// cycle only masks the requests and picks the first one.
 module bby_src_sched
   import bby_pkg::*;
 (
@@ -18,58 +20,97 @@ module bby_src_sched
 );
 
   localparam int unsigned CREDIT_W = $clog2(OBUF_DEPTH + 1);
+  localparam int unsigned ROOM_W = CREDIT_W + 1;
 
-  logic [NUM_STREAMS-1:0][CREDIT_W-1:0] outstanding_d, outstanding_q;
-  logic [NUM_STREAMS-1:0] eligible;
-  stream_t pointer_d, pointer_q;
+  typedef logic [CREDIT_W-1:0] credit_t;
+  typedef logic [NUM_STREAMS-1:0] streams_t;
 
-  // Credit check
-  always_comb begin
+  // Streams below a stream
+  function automatic streams_t below(int stream);
+    return streams_t'((1 << stream) - 1);
+  endfunction
+
+  // Lowest stream of a set
+  function automatic streams_t first_one(streams_t bits);
+    streams_t first;
     for (int s = 0; s < NUM_STREAMS; s++) begin
-      eligible[s] = request_i[s] && !clear_i[s] &&
-          ({1'b0, outstanding_q[s]} + (CREDIT_W + 1)'(interp_i[s]) <= (CREDIT_W + 1)'(OBUF_DEPTH));
+      first[s] = bits[s] && ((bits & below(s)) == '0);
     end
-  end
+    return first;
+  endfunction
 
-  // Arbitration
+  // Room for L more outputs
+  function automatic logic fits(credit_t outstanding, ratio_t interp);
+    return ROOM_W'(outstanding) + ROOM_W'(interp) <= ROOM_W'(OBUF_DEPTH);
+  endfunction
+
+  credit_t [NUM_STREAMS-1:0] outstanding_d, outstanding_q;
+  streams_t room_d, room_q;
+  streams_t after_d, after_q;
+  streams_t eligible;
+  streams_t masked;
+
+  // Arbitration, streams after the last grant first
+  assign eligible = request_i & room_q & ~clear_i;
+  assign masked   = eligible & after_q;
+
   always_comb begin
-    logic    found;
-    stream_t candidate;
-    found          = 1'b0;
-    grant_o        = '0;
+    grant_o = (masked != '0) ? first_one(masked) : first_one(eligible);
+    grant_valid_o = (eligible != '0);
     grant_stream_o = '0;
-    for (int k = 0; k < NUM_STREAMS; k++) begin
-      candidate = pointer_q + stream_t'(k);
-      if (!found && eligible[candidate]) begin
-        found              = 1'b1;
-        grant_o[candidate] = 1'b1;
-        grant_stream_o     = candidate;
+    for (int s = 0; s < NUM_STREAMS; s++) begin
+      if (grant_o[s]) begin
+        grant_stream_o |= stream_t'(s);
       end
     end
-    grant_valid_o = found;
-    pointer_d     = found ? grant_stream_o + stream_t'(1) : pointer_q;
   end
 
-  // Outstanding outputs
+  // The search starts after the granted stream
+  always_comb begin
+    after_d = after_q;
+    if (grant_valid_o) begin
+      for (int s = 0; s < NUM_STREAMS; s++) begin
+        after_d[s] = (grant_o & below(s)) != '0;
+      end
+    end
+  end
+
+  // Outstanding outputs and room for the next block
+  //
+  // The room for the next cycle is found for both outcomes of the grant, and
+  // the grant only picks one. It is taken with this cycle's L, so L must hold
+  // while the stream has outputs outstanding. The aligner changes the
+  // configuration only while it clears the stream.
   always_comb begin
     for (int s = 0; s < NUM_STREAMS; s++) begin
-      outstanding_d[s] = outstanding_q[s] - CREDIT_W'(release_i[s]);
+      credit_t kept;
+      credit_t added;
+      kept  = outstanding_q[s] - CREDIT_W'(release_i[s]);
+      added = kept + CREDIT_W'(interp_i[s]);
       if (grant_o[s]) begin
-        outstanding_d[s] = outstanding_d[s] + CREDIT_W'(interp_i[s]);
+        outstanding_d[s] = added;
+        room_d[s]        = fits(added, interp_i[s]);
+      end else begin
+        outstanding_d[s] = kept;
+        room_d[s]        = fits(kept, interp_i[s]);
       end
       if (clear_i[s]) begin
         outstanding_d[s] = '0;
+        room_d[s]        = fits('0, interp_i[s]);
       end
     end
   end
 
+  // An empty output buffer has room for every L
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       outstanding_q <= '0;
-      pointer_q     <= '0;
+      room_q        <= '1;
+      after_q       <= '0;
     end else begin
       outstanding_q <= outstanding_d;
-      pointer_q     <= pointer_d;
+      room_q        <= room_d;
+      after_q       <= after_d;
     end
   end
 
@@ -83,12 +124,31 @@ module bby_src_sched
   assert property (p_one_grant)
   else $error("sched: more than one grant in a cycle");
 
+  // The search mask is empty or covers every stream above the last grant
+  streams_t behind;
+
+  assign behind = ~after_q;
+
+  property p_after_shape;
+    @(posedge clk_i) disable iff (!rst_ni) behind[0] && (behind & (behind + 1'b1)) == '0;
+  endproperty
+  assert property (p_after_shape)
+  else $error("sched: search mask is not a run of upper streams");
+
   for (genvar s = 0; s < NUM_STREAMS; s++) begin : g_assert
     property p_credit;
       @(posedge clk_i) disable iff (!rst_ni) outstanding_q[s] <= CREDIT_W'(OBUF_DEPTH);
     endproperty
     assert property (p_credit)
     else $error("sched: output buffer credit exceeded on stream %0d", s);
+
+    property p_room;
+      @(posedge clk_i) disable iff (!rst_ni) room_q[s] == fits(
+          outstanding_q[s], interp_i[s]
+      );
+    endproperty
+    assert property (p_room)
+    else $error("sched: stream %0d changed L with outputs outstanding", s);
 
     property p_release_bound;
       @(posedge clk_i) disable iff (!rst_ni) !clear_i[s] |-> CREDIT_W'(release_i[s]) <= outstanding_q[s];
@@ -102,6 +162,10 @@ module bby_src_sched
     assert property (p_grant_request)
     else $error("sched: grant without a request on stream %0d", s);
   end
+
+  // A ready block that waits for room in its output buffer
+  c_waits_for_room :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) (request_i & ~room_q & ~clear_i) != '0);
 `endif
 
 endmodule
