@@ -24,6 +24,7 @@ module bby_airtime
 );
 
   localparam int unsigned ROWS = FRAME_DELTA_W + 3;
+  localparam int unsigned FIRST_LEVEL = ROWS / 3;
   localparam int unsigned LOW_W = TIME_W / 2;
   localparam int unsigned HIGH_W = TIME_W - LOW_W;
   localparam logic signed [FRAME_DELTA_W-1:0] DELTA_MAX = {1'b0, {(FRAME_DELTA_W - 1) {1'b1}}};
@@ -87,7 +88,7 @@ module bby_airtime
   // complement plus one. Adding all rows in carry-save form keeps every carry
   // chain out of this stage.
   time_t [ROWS-1:0] row;
-  csa_t level1[5];
+  csa_t level1[FIRST_LEVEL];
   csa_t level2[3];
   csa_t level3[2];
   csa_t level4;
@@ -108,7 +109,7 @@ module bby_airtime
     row[FRAME_DELTA_W+2] = index_time_q;
   end
 
-  for (genvar i = 0; i < 5; i++) begin : g_level1
+  for (genvar i = 0; i < FIRST_LEVEL; i++) begin : g_level1
     assign level1[i] = compress(row[3*i], row[3*i+1], row[3*i+2]);
   end
 
@@ -192,7 +193,8 @@ module bby_airtime
 
   assign plain_product = delta_d * $signed({1'b0, epoch_i.period});
   assign plain_index_time = time_t'(index_i) << rate_shift(rate_i);
-  assign plain_air_time = epoch_i.epoch + time_t'(offset_i) + plain_index_time + time_t'(plain_product);
+  assign plain_air_time = epoch_i.epoch + time_t'(offset_i) + plain_index_time +
+      time_t'(plain_product);
 
   always_ff @(posedge clk_i) begin
     plain_q <= {plain_q[AIRTIME_LATENCY-2:0], plain_air_time};

@@ -7,8 +7,6 @@
 // every crossing to idle on its own clock. Each side announces its reset for
 // SETTLE_STAGES cycles beyond the reset itself, so the peer always sees it.
 
-// The reset also disables the assertions, which lint takes for a synchronous use.
-// verilator lint_off SYNCASYNCNET
 module bby_cdc
   import bby_pkg::*;
 #(
@@ -63,11 +61,12 @@ module bby_cdc
     output frame_t                                                   frame_load_radio_o,
     output logic                                                     frame_load_radio_valid_o
 );
-  // verilator lint_on SYNCASYNCNET
 
   localparam int unsigned TOD_W = TOD_SEC_W + TOD_NSEC_W;
   localparam int unsigned EPOCH_W = $bits(epoch_t) + TOD_W;
   localparam int unsigned EVENT_BITS = NUM_STREAMS * RADIO_EVENTS;
+  localparam int unsigned PEER_RESET_STAGES = SYNC_STAGES - 1;
+  localparam int unsigned LEVEL_STAGES = 2;
   localparam period_t PERIOD_RESET = period_t'(4_915_200);
   localparam epoch_t EPOCH_RESET = '{frame: '1, epoch: '0, period: PERIOD_RESET};
 
@@ -93,12 +92,12 @@ module bby_cdc
       .rst_no(radio_ready)
   );
 
-  // Peer resets use two stages against three on the data, so a side always
+  // Peer resets use one stage fewer than the data, so a side always
   // learns of the reset no later than it sees the first disturbed value.
   // While a side is in reset it takes the peer to be in reset too, so a
   // reset of both domains together raises no peer-reset event afterwards.
   bby_sync_bit #(
-      .STAGES(2),
+      .STAGES     (PEER_RESET_STAGES),
       .RESET_VALUE(1'b1)
   ) u_sync_radio_reset (
       .clk_i  (clk_pkt_i),
@@ -108,7 +107,7 @@ module bby_cdc
   );
 
   bby_sync_bit #(
-      .STAGES(2),
+      .STAGES     (PEER_RESET_STAGES),
       .RESET_VALUE(1'b1)
   ) u_sync_pkt_reset (
       .clk_i  (clk_radio_i),
@@ -148,7 +147,7 @@ module bby_cdc
 
   for (genvar s = 0; s < NUM_STREAMS; s++) begin : g_run
     bby_sync_bit #(
-        .STAGES(2)
+        .STAGES(LEVEL_STAGES)
     ) u_sync_run (
         .clk_i  (clk_radio_i),
         .rst_ni (rst_radio_ni),
@@ -157,7 +156,7 @@ module bby_cdc
     );
 
     bby_sync_bit #(
-        .STAGES(2)
+        .STAGES(LEVEL_STAGES)
     ) u_sync_run_ack (
         .clk_i  (clk_pkt_i),
         .rst_ni (rst_pkt_ni),
@@ -348,7 +347,8 @@ module bby_cdc
   else $error("cdc: radio time Gray code moved by more than one bit");
 
   a_valid_after_reset :
-  assert property (@(posedge clk_radio_i) disable iff (!rst_radio_ni) pkt_in_reset_o |-> run_radio_o == '0)
+  assert property (@(posedge clk_radio_i) disable iff (!rst_radio_ni)
+      pkt_in_reset_o |-> run_radio_o == '0)
   else $error("cdc: run level crossed while the packet side is in reset");
 
   a_epoch_moves_on_valid :

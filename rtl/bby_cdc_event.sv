@@ -5,8 +5,6 @@
 // count one step per cycle and pulses once per step. Because the packet
 // clock is the faster one, it never falls behind by more than a step.
 
-// The reset also disables the assertions, which lint takes for a synchronous use.
-// verilator lint_off SYNCASYNCNET
 module bby_cdc_event #(
     parameter int unsigned EVENTS  = 32,
     parameter int unsigned COUNT_W = 3,
@@ -21,7 +19,6 @@ module bby_cdc_event #(
     input  logic              pkt_clear_i,
     output logic [EVENTS-1:0] event_o
 );
-  // verilator lint_on SYNCASYNCNET
 
   // Radio counts
   logic [EVENTS-1:0][COUNT_W-1:0] count_d, count_q;

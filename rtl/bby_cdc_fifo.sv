@@ -7,8 +7,6 @@
 // a single Gray step. While a side's block input is high, that side refuses
 // access and returns its pointer to zero.
 
-// The reset also disables the assertions, which lint takes for a synchronous use.
-// verilator lint_off SYNCASYNCNET
 module bby_cdc_fifo
   import bby_pkg::*;
 #(
@@ -33,7 +31,6 @@ module bby_cdc_fifo
     output sample_word_t            rd_word_o,
     input  logic                    rd_ready_i
 );
-  // verilator lint_on SYNCASYNCNET
 
   sample_word_t [DEPTH-1:0] mem_q;
   logic [PTR_W-1:0] rd_ptr_d, rd_ptr_q;
@@ -132,7 +129,8 @@ module bby_cdc_fifo
 `ifndef SYNTHESIS
   // Assertions
   a_no_overflow :
-  assert property (@(posedge clk_wr_i) disable iff (!rst_wr_ni) wr_valid_i && !wr_block_i |-> free_q != '0)
+  assert property (@(posedge clk_wr_i) disable iff (!rst_wr_ni)
+      wr_valid_i && !wr_block_i |-> free_q != '0)
   else $error("cdc_fifo: write to a full FIFO");
 
   a_free_bound :

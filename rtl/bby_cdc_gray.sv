@@ -1,7 +1,5 @@
 // Gray-coded value synchronized into another clock and turned back to binary
 
-// The reset also disables the assertions, which lint takes for a synchronous use.
-// verilator lint_off SYNCASYNCNET
 module bby_cdc_gray #(
     parameter int unsigned WIDTH  = 5,
     parameter int unsigned STAGES = 3
@@ -11,7 +9,6 @@ module bby_cdc_gray #(
     input  logic [WIDTH-1:0] gray_i,
     output logic [WIDTH-1:0] bin_o
 );
-  // verilator lint_on SYNCASYNCNET
 
   logic [WIDTH-1:0] gray_sync;
 

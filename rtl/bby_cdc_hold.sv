@@ -6,8 +6,6 @@
 // Each side's clear input returns its half to idle on the clock, while the
 // peer is in reset.
 
-// The reset also disables the assertions, which lint takes for a synchronous use.
-// verilator lint_off SYNCASYNCNET
 module bby_cdc_hold #(
     parameter int unsigned WIDTH = 8,
     parameter logic [WIDTH-1:0] RESET_DATA = '0,
@@ -27,7 +25,6 @@ module bby_cdc_hold #(
     output logic             valid_o,
     output logic [WIDTH-1:0] data_o
 );
-  // verilator lint_on SYNCASYNCNET
 
   // Source
   logic [WIDTH-1:0] latest_d, latest_q;

@@ -9,8 +9,6 @@
 // radio stop before it shows stopped again. Configuration, enables, epoch and
 // radio time are registered where they enter.
 
-// verilator lint_off SYNCASYNCNET
-// The reset also disables the assertions, which looks synchronous to lint.
 module bby_playout
   import bby_pkg::*;
 (
@@ -45,15 +43,11 @@ module bby_playout
     output logic        [NUM_STREAMS-1:0] stream_active_o,
     output logic        [NUM_STREAMS-1:0] stream_stopped_o
 );
-  // verilator lint_on SYNCASYNCNET
 
   localparam int unsigned RETURN_DEPTH = NUM_STREAMS;
-  localparam int unsigned RETURN_PTR_W = $clog2(RETURN_DEPTH);
-  localparam int unsigned RETURN_COUNT_W = RETURN_PTR_W + 1;
+  localparam int unsigned RETURN_COUNT_W = $clog2(RETURN_DEPTH) + 1;
   localparam int unsigned RUN_W = $clog2(ZERO_RUN_MAX) + 1;
   localparam int unsigned GATE_OFFSET_W = TA_W + 2;
-  localparam int unsigned LOW_W = TIME_W / 2;
-  localparam int unsigned HIGH_W = TIME_W - LOW_W;
   localparam int unsigned INDEX_HALF_W = INDEX_W / 2;
 
   typedef enum logic [2:0] {
@@ -63,13 +57,6 @@ module bby_playout
     STATE_FLUSHING   = 3'd3,
     STATE_RADIO_STOP = 3'd4
   } stream_state_e;
-
-  // Values carried alongside the air-time pipeline
-  typedef struct packed {
-    stream_t            stream;
-    rate_e              rate;
-    logic [INDEX_W-1:0] remaining;
-  } gate_side_t;
 
   typedef logic signed [GATE_OFFSET_W-1:0] gate_offset_t;
 
@@ -146,12 +133,8 @@ module bby_playout
   end
 
   // Return queue
-  chain_t [RETURN_DEPTH-1:0] return_entry_q;
-  logic [RETURN_PTR_W-1:0] return_head_q, return_tail_q;
-  logic [RETURN_COUNT_W-1:0] return_count_q;
+  logic [RETURN_COUNT_W-1:0] return_count;
   logic [RETURN_COUNT_W-1:0] return_reserved_d, return_reserved_q;
-  logic return_push;
-  chain_t return_push_chain;
   logic return_pop;
 
   // Issue
@@ -229,113 +212,35 @@ module bby_playout
     end
   end
 
-  // Gate: air time shifted to the gate
-  gate_side_t side_in;
-  gate_side_t [AIRTIME_LATENCY-1:0] side_q;
-  logic air_valid;
-  time_t gate_time;
-
-  assign side_in.stream = gate_stream_q;
-  assign side_in.rate = rate_q[gate_stream_q];
-  assign side_in.remaining = remaining_q[gate_stream_q];
-
-  bby_airtime #(
-      .OFFSET_W(GATE_OFFSET_W)
-  ) u_airtime (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .valid_i   (gate_issue_q),
-      .frame_i   (gate_frame_q),
-      .index_i   (gate_index_q),
-      .rate_i    (rate_q[gate_stream_q]),
-      .offset_i  (gate_offset_q[gate_stream_q]),
-      .epoch_i   (epoch_q),
-      .valid_o   (air_valid),
-      .air_time_o(gate_time)
-  );
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      side_q <= '0;
-    end else begin
-      side_q <= {side_q[AIRTIME_LATENCY-2:0], side_in};
-    end
-  end
-
-  // Gate: distance to now, low half first
-  logic distance_low_valid_q;
-  gate_side_t distance_low_side_q;
-  logic [LOW_W:0] distance_low_q;
-  logic [HIGH_W-1:0] now_high_q;
-  logic [HIGH_W-1:0] gate_high_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      distance_low_valid_q <= 1'b0;
-      distance_low_side_q  <= '0;
-      distance_low_q       <= '0;
-      now_high_q           <= '0;
-      gate_high_q          <= '0;
-    end else begin
-      distance_low_valid_q <= air_valid;
-      if (air_valid) begin
-        distance_low_side_q <= side_q[AIRTIME_LATENCY-1];
-        distance_low_q      <= {1'b0, time_now_q[LOW_W-1:0]} - {1'b0, gate_time[LOW_W-1:0]};
-        now_high_q          <= time_now_q[TIME_W-1:LOW_W];
-        gate_high_q         <= gate_time[TIME_W-1:LOW_W];
-      end
-    end
-  end
-
-  // Gate: high half, and the run that time allows from the low half
-  logic distance_valid_q;
-  stream_t distance_stream_q;
-  logic [HIGH_W-1:0] distance_high_q;
-  logic [RUN_W-1:0] run_low_q;
-  logic [RUN_W-1:0] remaining_clip_q;
-  logic [LOW_W-1:0] samples_low;
-
-  assign samples_low = distance_low_q[LOW_W-1:0] >> rate_shift(distance_low_side_q.rate);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      distance_valid_q  <= 1'b0;
-      distance_stream_q <= '0;
-      distance_high_q   <= '0;
-      run_low_q         <= '0;
-      remaining_clip_q  <= '0;
-    end else begin
-      distance_valid_q <= distance_low_valid_q;
-      if (distance_low_valid_q) begin
-        distance_stream_q <= distance_low_side_q.stream;
-        distance_high_q   <= now_high_q - gate_high_q - HIGH_W'(distance_low_q[LOW_W]);
-        if (samples_low >= LOW_W'(ZERO_RUN_MAX - 1)) begin
-          run_low_q <= RUN_W'(ZERO_RUN_MAX);
-        end else begin
-          run_low_q <= RUN_W'(samples_low) + RUN_W'(1);
-        end
-        if (distance_low_side_q.remaining > INDEX_W'(ZERO_RUN_MAX)) begin
-          remaining_clip_q <= RUN_W'(ZERO_RUN_MAX);
-        end else begin
-          remaining_clip_q <= RUN_W'(distance_low_side_q.remaining);
-        end
-      end
-    end
-  end
-
-  // Gate: ready count
+  // Gate
+  logic distance_valid;
+  stream_t distance_stream;
   logic gate_open;
   logic gate_reject;
-  logic [RUN_W-1:0] run_by_time;
   logic [RUN_W-1:0] ready_count;
 
-  assign gate_open = !distance_high_q[HIGH_W-1];
-  assign gate_reject = distance_valid_q && !(gate_open &&
-      state_q[distance_stream_q] == STATE_RUNNING);
+  bby_playout_gate #(
+      .OFFSET_W(GATE_OFFSET_W),
+      .RUN_W   (RUN_W)
+  ) u_gate (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .valid_i      (gate_issue_q),
+      .stream_i     (gate_stream_q),
+      .frame_i      (gate_frame_q),
+      .index_i      (gate_index_q),
+      .rate_i       (rate_q[gate_stream_q]),
+      .offset_i     (gate_offset_q[gate_stream_q]),
+      .remaining_i  (remaining_q[gate_stream_q]),
+      .epoch_i      (epoch_q),
+      .time_now_i   (time_now_q),
+      .valid_o      (distance_valid),
+      .stream_o     (distance_stream),
+      .open_o       (gate_open),
+      .ready_count_o(ready_count)
+  );
 
-  // A distance of 2^20 cycles or more is past any run's limit
-  assign run_by_time = distance_high_q != '0 ? RUN_W'(ZERO_RUN_MAX) : run_low_q;
-  assign ready_count = remaining_clip_q < run_by_time ? remaining_clip_q : run_by_time;
+  assign gate_reject = distance_valid && !(gate_open && state_q[distance_stream] == STATE_RUNNING);
 
   // Decide request
   logic [STREAM_W:0] send_pick;
@@ -488,40 +393,30 @@ module bby_playout
     end
   end
 
-  assign cmd_valid_o       = cmd_valid_q;
-  assign cmd_stream_o      = cmd_stream_q;
-  assign cmd_o             = cmd_q;
-  assign zero_valid_o      = zero_valid_q;
-  assign zero_stream_o     = done_stream_q;
-  assign zero_count_o      = zero_count_q;
-  assign discard_valid_o   = discard_valid_q;
-  assign discard_stream_o  = done_stream_q;
+  assign cmd_valid_o      = cmd_valid_q;
+  assign cmd_stream_o     = cmd_stream_q;
+  assign cmd_o            = cmd_q;
+  assign zero_valid_o     = zero_valid_q;
+  assign zero_stream_o    = done_stream_q;
+  assign zero_count_o     = zero_count_q;
+  assign discard_valid_o  = discard_valid_q;
+  assign discard_stream_o = done_stream_q;
 
   // Return queue
-  assign return_push       = push_return;
-  assign return_push_chain = response_q.body.chain;
-  assign return_pop        = return_count_q != '0 && ret_ready_i;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      return_entry_q <= '0;
-      return_head_q  <= '0;
-      return_tail_q  <= '0;
-      return_count_q <= '0;
-    end else begin
-      if (return_push) begin
-        return_entry_q[return_tail_q] <= return_push_chain;
-        return_tail_q <= return_tail_q + RETURN_PTR_W'(1);
-      end
-      if (return_pop) begin
-        return_head_q <= return_head_q + RETURN_PTR_W'(1);
-      end
-      return_count_q <= return_count_q + RETURN_COUNT_W'(return_push) - RETURN_COUNT_W'(return_pop);
-    end
-  end
-
-  assign ret_valid_o = return_count_q != '0;
-  assign ret_chain_o = return_entry_q[return_head_q];
+  bby_playout_return #(
+      .DEPTH (RETURN_DEPTH),
+      .FILL_W(RETURN_COUNT_W)
+  ) u_return (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_i      (push_return),
+      .push_chain_i(response_q.body.chain),
+      .pop_o       (return_pop),
+      .count_o     (return_count),
+      .ret_valid_o (ret_valid_o),
+      .ret_chain_o (ret_chain_o),
+      .ret_ready_i (ret_ready_i)
+  );
 
   // Every decide holds a return slot until it retires, so a burst of discards
   // never finds the queue full.
@@ -560,13 +455,13 @@ module bby_playout
       pending_count_d[flush_stream_q]    = RUN_W'(1);
     end
 
-    if (distance_valid_q) begin
+    if (distance_valid) begin
       if (gate_reject) begin
-        busy_d[distance_stream_q] = 1'b0;
+        busy_d[distance_stream] = 1'b0;
       end else begin
-        pending_d[distance_stream_q]          = 1'b1;
-        pending_stopping_d[distance_stream_q] = 1'b0;
-        pending_count_d[distance_stream_q]    = ready_count;
+        pending_d[distance_stream]          = 1'b1;
+        pending_stopping_d[distance_stream] = 1'b0;
+        pending_count_d[distance_stream]    = ready_count;
       end
     end
 
@@ -611,7 +506,7 @@ module bby_playout
           end
         end
         STATE_RADIO_STOP: begin
-          if (unpack_idle_i[s] && !radio_run_ack_i[s] && !busy_q[s] && return_count_q == '0) begin
+          if (unpack_idle_i[s] && !radio_run_ack_i[s] && !busy_q[s] && return_count == '0) begin
             state_d[s] = STATE_STOPPED;
           end
         end
@@ -711,12 +606,9 @@ module bby_playout
   a_advance_wrap :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       advance_valid_q |-> advance_wrap_q == (advance_index_q >= frame_length_q[done_stream_q]));
-  a_return_no_overflow :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      return_push |-> return_count_q < RETURN_COUNT_W'(RETURN_DEPTH) || return_pop);
   a_return_reserved :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      return_reserved_q <= RETURN_COUNT_W'(RETURN_DEPTH) && return_count_q <= return_reserved_q);
+      return_reserved_q <= RETURN_COUNT_W'(RETURN_DEPTH) && return_count <= return_reserved_q);
   a_ready_count :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       dec_valid_o |-> dec_o.ready_count != '0 && dec_o.ready_count <= INDEX_W'(ZERO_RUN_MAX));
@@ -725,11 +617,6 @@ module bby_playout
       dec_valid_o && !dec_ready_i |=> dec_valid_o && $stable(
       dec_o
   ));
-  a_ret_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      ret_valid_o && !ret_ready_i |=> ret_valid_o && $stable(
-      ret_chain_o
-  ));
   a_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
       {dec_valid_o, cmd_valid_o, ret_valid_o, zero_valid_o, discard_valid_o}
@@ -737,15 +624,13 @@ module bby_playout
 
   // Decision time
   //
-  // The interface specification bounds each decision of a stream that is not
-  // held back by max(gate + 64, previous decision + 56) radio cycles. We check
-  // it in packet cycles from the response of the previous decision, or from
-  // the last poll that still found the gate closed. That poll sees radio time
-  // at most nine cycles late, so it came no later than nine radio cycles after
-  // the gate. 56 packet cycles plus six for the counters are 51 radio cycles.
-  // Reorder waits beyond its own timing (a request held more than three
-  // cycles, an answer later than seven) are added, since they are reorder's
-  // to bound.
+  // Each decision of a stream that is not held back must come within
+  // max(gate + 64, previous decision + 56) radio cycles. We count packet
+  // cycles from the previous decision's response or from the last poll that
+  // still found the gate closed, and that poll sees radio time at most nine
+  // cycles late. 56 packet cycles plus six for the counters are 51 radio
+  // cycles. Waits that reorder adds beyond its nominal timing (a request held
+  // more than three cycles, an answer later than seven) extend the bound.
   localparam int unsigned NEXT_DECISION_CYCLES = 56;
   localparam int unsigned GATE_DECISION_CYCLES = 56;
   localparam int unsigned DEC_HOLD_NOMINAL = 3;
@@ -791,7 +676,7 @@ module bby_playout
         end else begin
           extra_q[s] <= extra_q[s] + int'(dec_valid_o && !dec_ready_i
               && dec_hold_q >= DEC_HOLD_NOMINAL) + int'(answer_age_q[s] > DEC_ANSWER_NOMINAL);
-          if (distance_valid_q && gate_reject && distance_stream_q == stream_t'(s)) begin
+          if (distance_valid && gate_reject && distance_stream == stream_t'(s)) begin
             last_closed_q[s] <= cycle_q - 2;
             closed_seen_q[s] <= 1'b1;
           end

@@ -28,7 +28,6 @@ module bby_reorder
   localparam int unsigned RAM_ADDR_W = STREAM_W + SLOT_W;
   localparam int unsigned RAM_WIDTH = 128;
   localparam int unsigned BODY_W = $bits(msg_body_t);
-  localparam int unsigned OFFSET_W = SEQ_W;
 
   typedef logic [WINDOW_SLOTS-1:0] map_t;
   typedef logic [SLOT_W-1:0] slot_t;
@@ -135,7 +134,7 @@ module bby_reorder
   map_t s1_rotated;
 
   assign s1_offset    = s1_seq_q - s1_ins_head_q;
-  assign s1_in_window = (s1_offset < OFFSET_W'(WINDOW_SLOTS));
+  assign s1_in_window = (s1_offset < seq_t'(WINDOW_SLOTS));
   assign s1_occupied  = s1_ins_map_q[s1_seq_q[SLOT_W-1:0]];
   assign s1_anchored  = s1_decide_q ? s1_dec_anchored_q : s1_ins_anchored_q;
   assign s1_rotated   = map_t'({s1_dec_map_q, s1_dec_map_q} >> s1_dec_head_q[SLOT_W-1:0]);
@@ -499,10 +498,7 @@ module bby_reorder
     end
   end
 
-  // Assertions
 `ifndef SYNTHESIS
-  // The checks sample the reset through disable iff
-  // verilator lint_off SYNCASYNCNET
   initial begin
     assert (BODY_W <= RAM_WIDTH)
     else $fatal(1, "bby_reorder: message body does not fit the RAM word");
@@ -662,7 +658,8 @@ module bby_reorder
 
   a_ram_read_held_slot :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    s3_ram_en_q && !s3_ram_we_q |-> occupancy_q[s3_addr_q[RAM_ADDR_W-1:SLOT_W]][s3_addr_q[SLOT_W-1:0]]);
+    s3_ram_en_q && !s3_ram_we_q |->
+    occupancy_q[s3_addr_q[RAM_ADDR_W-1:SLOT_W]][s3_addr_q[SLOT_W-1:0]]);
 
   // Insert verdicts and anchoring
   c_verdict_duplicate :
@@ -686,7 +683,6 @@ module bby_reorder
     s6_frees && seq_t'(s6_seq_q + seq_t'(1)) < head_q[s6_stream_q]);
   c_decide_stopping :
   cover property (@(posedge clk_i) disable iff (!rst_ni) s6_valid_q && s6_stopping_q && s6_found_q);
-  // verilator lint_on SYNCASYNCNET
 `endif
 
 endmodule

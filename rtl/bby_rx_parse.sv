@@ -6,8 +6,6 @@
 // the header verdict is ready, and the pack unit turns them into cell writes,
 // a descriptor or a dropped chain. The MAC is never held off.
 
-// The assertions read rst_ni in disable iff, which lint counts as a synchronous use.
-// verilator lint_off SYNCASYNCNET
 module bby_rx_parse
   import bby_pkg::*;
 (
@@ -118,7 +116,7 @@ module bby_rx_parse
   frame_t hdr_frame;
   index_t hdr_index;
   count_t hdr_count;
-  logic [1:0] hdr_packing;
+  packing_e hdr_packing;
   logic [BYTES_W-1:0] hdr_bytes;
 
   bby_rx_parse_header #(

@@ -5,8 +5,6 @@
 // judge the header, so the verdict trails the fields by two cycles. Nothing
 // is cleared between frames because the parser checks the frame length.
 
-// The assertions read rst_ni in disable iff, which lint counts as a synchronous use.
-// verilator lint_off SYNCASYNCNET
 module bby_rx_parse_header
   import bby_pkg::*;
 #(
@@ -38,7 +36,7 @@ module bby_rx_parse_header
     output frame_t                               frame_o,
     output index_t                               index_o,
     output count_t                               count_o,
-    output logic        [                   1:0] packing_o,
+    output packing_e                             packing_o,
     output logic        [           BYTES_W-1:0] bytes_o
 );
 
@@ -295,7 +293,7 @@ module bby_rx_parse_header
     frame_o   <= check_frame_q;
     index_o   <= check_index_q;
     count_o   <= check_count_q;
-    packing_o <= check_packing_q;
+    packing_o <= packing_e'(check_packing_q);
     bytes_o   <= check_bytes_q;
   end
 

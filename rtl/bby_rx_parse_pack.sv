@@ -6,8 +6,6 @@
 // but the last already links to its successor. The end token of a frame
 // settles the outcome and hands over the chain.
 
-// The assertions read rst_ni in disable iff, which lint counts as a synchronous use.
-// verilator lint_off SYNCASYNCNET
 module bby_rx_parse_pack
   import bby_pkg::*;
 #(
@@ -35,7 +33,7 @@ module bby_rx_parse_pack
     input  frame_t                        hdr_frame_i,
     input  index_t                        hdr_index_i,
     input  count_t                        hdr_count_i,
-    input  logic        [            1:0] hdr_packing_i,
+    input  packing_e                      hdr_packing_i,
     input  logic        [    BYTES_W-1:0] hdr_bytes_i,
     // Free cells
     input  logic                          alloc_valid_i,
@@ -69,7 +67,7 @@ module bby_rx_parse_pack
   frame_t ctx_frame_q;
   index_t ctx_index_q;
   count_t ctx_count_q;
-  logic [1:0] ctx_packing_q;
+  packing_e ctx_packing_q;
   logic [BYTES_W-1:0] ctx_bytes_q;
 
   logic storing_q, no_cell_q, shift_bad_q;
@@ -82,7 +80,7 @@ module bby_rx_parse_pack
 
   logic first;
   logic malformed_now, fragment_now, hit_now, storing_now, no_cell_now, shift_bad_now;
-  logic [1:0] packing_now;
+  packing_e packing_now;
   logic [BYTES_W-1:0] remaining_now, bytes_now;
   logic [CELL_SLOT_W-1:0] slot_now;
   logic [GROUP_W-1:0] group_now;
@@ -109,8 +107,8 @@ module bby_rx_parse_pack
 
   assign word = token_valid_i && token_word_valid_i;
   assign in_message = remaining_now != '0;
-  assign bfp9 = packing_now == 2'(PACK_BFP9);
-  assign bfp12 = packing_now == 2'(PACK_BFP12);
+  assign bfp9 = packing_now == PACK_BFP9;
+  assign bfp12 = packing_now == PACK_BFP12;
   assign group_here = group_now < WORD_BYTES && BYTES_W'(group_now) < remaining_now;
   assign shift_value = token_word_i[8*group_now[2:0]+:4];
   assign shift_bad_word = word && in_message && group_here
@@ -146,7 +144,8 @@ module bby_rx_parse_pack
     cell_merged[slot_now] = token_word_i;
   end
 
-  assign write_valid_o = store_word && (last_word || cell_full) && !(alloc_ready_o && !alloc_valid_i);
+  assign write_valid_o = store_word && (last_word || cell_full) &&
+      !(alloc_ready_o && !alloc_valid_i);
   assign write_o.cell_id = current_cell;
   assign write_o.has_next = need_next;
   assign write_o.next = alloc_cell_i;
@@ -227,7 +226,7 @@ module bby_rx_parse_pack
       ctx_malformed_q <= 1'b0;
       ctx_fragment_q  <= 1'b0;
       ctx_hit_q       <= 1'b0;
-      ctx_packing_q   <= '0;
+      ctx_packing_q   <= PACK_16BIT;
       ctx_bytes_q     <= '0;
     end else if (first) begin
       ctx_malformed_q <= hdr_malformed_i;
@@ -275,7 +274,7 @@ module bby_rx_parse_pack
   assign end_desc_o.body.frame = first ? hdr_frame_i : ctx_frame_q;
   assign end_desc_o.body.index = first ? hdr_index_i : ctx_index_q;
   assign end_desc_o.body.count = first ? hdr_count_i : ctx_count_q;
-  assign end_desc_o.body.packing = packing_e'(packing_now);
+  assign end_desc_o.body.packing = packing_now;
   assign end_desc_o.body.chain.head = head_next;
   assign end_desc_o.body.chain.tail = tail_next;
   assign end_desc_o.body.chain.length = length_next;

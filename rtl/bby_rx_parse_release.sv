@@ -5,8 +5,6 @@
 // offered only when its count has reached zero. Writes leave in order, so the
 // count of an entry never exceeds that of a later one.
 
-// The assertions read rst_ni in disable iff, which lint counts as a synchronous use.
-// verilator lint_off SYNCASYNCNET
 module bby_rx_parse_release #(
     parameter int unsigned DEPTH  = 2,
     parameter int unsigned WIDTH  = 8,

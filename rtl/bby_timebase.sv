@@ -4,8 +4,6 @@
 // pulse, frame_start_o pulses and the frame number and period take their new
 // values: a pending load or the next frame, and a pending period if one came.
 
-// The reset also disables the assertions, which lint takes for a synchronous use.
-// verilator lint_off SYNCASYNCNET
 module bby_timebase
   import bby_pkg::*;
 (
@@ -21,7 +19,6 @@ module bby_timebase
     output period_t period_o,
     output logic    frame_start_o
 );
-  // verilator lint_on SYNCASYNCNET
 
   localparam period_t PERIOD_RESET = period_t'(4_915_200);
   localparam frame_t FRAME_RESET = '1;

@@ -7,8 +7,6 @@
 // to 3 samples that do not fill a FIFO word wait in its residual, so any run
 // length packs without a slip.
 
-// verilator lint_off SYNCASYNCNET
-// The reset also disables the assertions, which looks synchronous to lint.
 module bby_unpack
   import bby_pkg::*;
 (
@@ -33,18 +31,16 @@ module bby_unpack
     output sample_word_t                                               fifo_wr_word_o,
     input  logic           [NUM_STREAMS-1:0][$clog2(CDC_FIFO_WORDS):0] fifo_free_i
 );
-  // verilator lint_on SYNCASYNCNET
 
   localparam int unsigned STEP_DEPTH = 4;
-  localparam int unsigned STEP_PTR_W = 2;
-  localparam int unsigned STEP_COUNT_W = 3;
+  localparam int unsigned STEP_PTR_W = $clog2(STEP_DEPTH);
+  localparam int unsigned STEP_COUNT_W = STEP_PTR_W + 1;
   localparam int unsigned CARRY_BYTES = 36;
   localparam int unsigned CARRY_W = CARRY_BYTES * 8;
   localparam int unsigned WINDOW_BYTES = CARRY_BYTES + CELL_BYTES;
   localparam int unsigned WINDOW_W = WINDOW_BYTES * 8;
-  localparam int unsigned OFFSET_W = 7;
+  localparam int unsigned OFFSET_W = $clog2(WINDOW_BYTES);
   localparam int unsigned FREE_W = $clog2(CDC_FIFO_WORDS) + 1;
-  localparam int unsigned STEP_SAMPLES_W = 6;
   localparam int unsigned RESIDUAL_LANES = LANES - 1;
   localparam int unsigned ZERO_STEP = 32;
   localparam int unsigned PLAIN_STEP = CELL_BYTES / 4;
@@ -55,6 +51,14 @@ module bby_unpack
   localparam int unsigned BFP12_CHUNK = 12;
   localparam int unsigned PLAIN_CHUNK = 16;
   localparam int unsigned EXPONENT_W = 4;
+  localparam int unsigned STEP_GROUPS = 3;
+  localparam int unsigned STEP_SAMPLES_MAX = ZERO_STEP > STEP_GROUPS * GROUP_SAMPLES ? ZERO_STEP :
+      STEP_GROUPS * GROUP_SAMPLES;
+  localparam int unsigned STEP_SAMPLES_W = $clog2(STEP_SAMPLES_MAX + 1);
+  localparam int unsigned GROUPS_W = $clog2(STEP_GROUPS + 1);
+  localparam int unsigned GROUP_CHUNKS = GROUP_SAMPLES / LANES;
+  localparam int unsigned CHUNK_INDEX_W = $clog2(GROUP_CHUNKS);
+  localparam int unsigned CHUNK_COUNT_W = LANE_W + 1;
 
   typedef struct packed {
     stream_t stream;
@@ -149,6 +153,7 @@ module bby_unpack
   logic pick_valid_q;
   stream_t pick_stream_q;
   logic pick_read;
+  cell_t pick_cell;
   logic steps_full;
 
   assign steps_full = step_count_q == STEP_COUNT_W'(STEP_DEPTH) ||
@@ -187,23 +192,24 @@ module bby_unpack
 
   // Step queue entry and read of the registered pick
   assign pick_read = head_kind[pick_stream_q] == RUN_DATA;
+  assign pick_cell = started_q[pick_stream_q] ? cell_q[pick_stream_q] :
+      head_cmd[pick_stream_q].chain.head;
   assign step_push = pick_valid_q;
 
   bby_unpack_read u_read (
-      .clk_i(clk_i),
-      .rst_ni(rst_ni),
-      .issue_i(pick_valid_q && pick_read),
-      .issue_cell_i  (started_q[pick_stream_q] ? cell_q[pick_stream_q] :
-                      head_cmd[pick_stream_q].chain.head),
-      .issue_room_o(read_room),
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .issue_i       (pick_valid_q && pick_read),
+      .issue_cell_i  (pick_cell),
+      .issue_room_o  (read_room),
       .rd_req_valid_o(rd_req_valid_o),
-      .rd_req_cell_o(rd_req_cell_o),
+      .rd_req_cell_o (rd_req_cell_o),
       .rd_req_ready_i(rd_req_ready_i),
       .rd_rsp_valid_i(rd_rsp_valid_i),
-      .rd_rsp_i(rd_rsp_i),
-      .head_valid_o(data_valid),
-      .head_o(data_head),
-      .pop_i(data_pop)
+      .rd_rsp_i      (rd_rsp_i),
+      .head_valid_o  (data_valid),
+      .head_o        (data_head),
+      .pop_i         (data_pop)
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -276,9 +282,9 @@ module bby_unpack
   logic build;
   logic engine_bfp;
   logic [OFFSET_W-1:0] bytes_available;
-  logic [1:0] groups_fit;
-  logic [1:0] groups_needed;
-  logic [1:0] groups;
+  logic [GROUPS_W-1:0] groups_fit;
+  logic [GROUPS_W-1:0] groups_needed;
+  logic [GROUPS_W-1:0] groups;
   logic [OFFSET_W-1:0] group_bytes;
   logic [OFFSET_W-1:0] groups_bytes;
   logic [STEP_SAMPLES_W-1:0] step_limit;
@@ -294,21 +300,21 @@ module bby_unpack
 
   always_comb begin
     if (engine_packing_q == PACK_BFP12) begin
-      groups_fit = bytes_available >= OFFSET_W'(2 * BFP12_GROUP) ? 2'd2 : 2'd1;
+      groups_fit = bytes_available >= OFFSET_W'(2 * BFP12_GROUP) ? GROUPS_W'(2) : GROUPS_W'(1);
     end else begin
-      groups_fit = bytes_available >= OFFSET_W'(3 * BFP9_GROUP) ? 2'd3 : 2'd2;
+      groups_fit = bytes_available >= OFFSET_W'(3 * BFP9_GROUP) ? GROUPS_W'(3) : GROUPS_W'(2);
     end
     if (engine_left_q > count_t'(2 * GROUP_SAMPLES)) begin
-      groups_needed = 2'd3;
+      groups_needed = GROUPS_W'(3);
     end else if (engine_left_q > count_t'(GROUP_SAMPLES)) begin
-      groups_needed = 2'd2;
+      groups_needed = GROUPS_W'(2);
     end else begin
-      groups_needed = 2'd1;
+      groups_needed = GROUPS_W'(1);
     end
     groups = groups_fit < groups_needed ? groups_fit : groups_needed;
     unique case (groups)
-      2'd1:    groups_bytes = group_bytes;
-      2'd2:    groups_bytes = OFFSET_W'(2 * group_bytes);
+      GROUPS_W'(1): groups_bytes = group_bytes;
+      GROUPS_W'(2): groups_bytes = OFFSET_W'(2 * group_bytes);
       default: groups_bytes = OFFSET_W'(3 * group_bytes);
     endcase
 
@@ -342,14 +348,14 @@ module bby_unpack
   logic [OFFSET_W-1:0] run_offset_q;
   logic [OFFSET_W-1:0] run_exponent_q;
   logic [EXPONENT_W-1:0] exponent_q;
-  logic [1:0] run_sub_q;
+  logic [CHUNK_INDEX_W-1:0] run_sub_q;
   logic first_chunk_q;
-  logic [2:0] chunk_samples;
+  logic [CHUNK_COUNT_W-1:0] chunk_samples;
   logic engine_return;
   logic [OFFSET_W-1:0] chunk_bytes;
 
   assign last_chunk = run_left_q <= STEP_SAMPLES_W'(LANES);
-  assign chunk_samples = last_chunk ? 3'(run_left_q) : 3'(LANES);
+  assign chunk_samples = last_chunk ? CHUNK_COUNT_W'(run_left_q) : CHUNK_COUNT_W'(LANES);
   assign engine_return = engine_state_q == ENGINE_RUN && last_chunk && message_end_q &&
       engine_read_q;
   assign run_advance = engine_state_q == ENGINE_RUN && !(engine_return && return_full);
@@ -400,13 +406,13 @@ module bby_unpack
       end else if (run_advance) begin
         run_left_q    <= run_left_q - STEP_SAMPLES_W'(chunk_samples);
         first_chunk_q <= 1'b0;
-        if (engine_bfp && run_sub_q == 2'd2) begin
+        if (engine_bfp && run_sub_q == CHUNK_INDEX_W'(GROUP_CHUNKS - 1)) begin
           run_sub_q      <= '0;
           run_exponent_q <= run_exponent_q + group_bytes;
           exponent_q     <= EXPONENT_W'(window_q >> ((run_exponent_q + group_bytes) * 8));
           run_offset_q   <= run_offset_q + chunk_bytes + OFFSET_W'(1);
         end else begin
-          run_sub_q    <= run_sub_q + 2'd1;
+          run_sub_q    <= run_sub_q + CHUNK_INDEX_W'(1);
           run_offset_q <= run_offset_q + chunk_bytes;
         end
       end
@@ -416,7 +422,7 @@ module bby_unpack
   // Chunk decode, two stages, with the chunk's tags alongside
   logic decoded_valid;
   stream_t decoded_stream;
-  logic [2:0] decoded_count;
+  logic [CHUNK_COUNT_W-1:0] decoded_count;
   logic decoded_zero;
   logic decoded_sof;
   logic decoded_last;
@@ -641,6 +647,10 @@ module bby_unpack
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         fifo_wr_valid_o && fifo_wr_stream_o == stream_t'(s) |-> room_q[s] != '0);
   end
+
+  a_step_no_overflow :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      step_push |-> step_count_q < STEP_COUNT_W'(STEP_DEPTH) || step_pop);
 
   a_chain_once :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !chain_unknown_q);

@@ -1,7 +1,6 @@
 // Four samples of one packing from a byte window, in two register stages,
 // with the chunk's tags carried alongside
 
-// verilator lint_off SYNCASYNCNET
 // The reset also disables the assertions, which looks synchronous to lint.
 module bby_unpack_decode
   import bby_pkg::*;
@@ -31,7 +30,6 @@ module bby_unpack_decode
     output sample_t  [         LANES-1:0] i_sample_o,
     output sample_t  [         LANES-1:0] q_sample_o
 );
-  // verilator lint_on SYNCASYNCNET
 
   localparam int unsigned CHUNK_BYTES = 16;
   localparam int unsigned CHUNK_W = CHUNK_BYTES * 8;
@@ -173,7 +171,8 @@ module bby_unpack_decode
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       valid_i && !zero_i |-> offset_i < OFFSET_W'(WINDOW_BYTES));
   a_packing_known :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_i && !zero_i |-> packing_i != 2'd3);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      valid_i && !zero_i |-> packing_i inside {PACK_16BIT, PACK_BFP9, PACK_BFP12});
   a_count_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       valid_i |-> count_i != '0 && count_i <= 3'(LANES));

@@ -1,6 +1,5 @@
 // Chunks merged with each stream's residual into FIFO words
 
-// verilator lint_off SYNCASYNCNET
 // The reset also disables the assertions, which looks synchronous to lint.
 module bby_unpack_merge
   import bby_pkg::*;
@@ -24,7 +23,6 @@ module bby_unpack_merge
     output logic                           step_done_o,
     output stream_t                        step_done_stream_o
 );
-  // verilator lint_on SYNCASYNCNET
 
   localparam int unsigned RESIDUAL_W = LANE_W;
   localparam int unsigned RESIDUAL_LANES = LANES - 1;

@@ -1,7 +1,6 @@
 // Two run commands per stream, in order, with a registered copy of the head's
 // kind and packing for the scheduler
 
-// verilator lint_off SYNCASYNCNET
 // The reset also disables the assertions, which looks synchronous to lint.
 module bby_unpack_queue
   import bby_pkg::*;
@@ -18,7 +17,6 @@ module bby_unpack_queue
     output logic      [NUM_STREAMS-1:0] filled_o,
     output logic      [NUM_STREAMS-1:0] room_o
 );
-  // verilator lint_on SYNCASYNCNET
 
   localparam int unsigned DEPTH = 2;
   localparam int unsigned ENTRY_COUNT_W = 2;

@@ -1,6 +1,5 @@
 // Cell read requests and the buffer of their responses
 
-// verilator lint_off SYNCASYNCNET
 // The reset also disables the assertions, which looks synchronous to lint.
 module bby_unpack_read
   import bby_pkg::*;
@@ -19,7 +18,6 @@ module bby_unpack_read
     output cell_read_rsp_t head_o,
     input  logic           pop_i
 );
-  // verilator lint_on SYNCASYNCNET
 
   localparam int unsigned DEPTH = 4;
   localparam int unsigned PTR_W = 2;

@@ -1,6 +1,5 @@
 // Chains waiting for the cell manager
 
-// verilator lint_off SYNCASYNCNET
 // The reset also disables the assertions, which looks synchronous to lint.
 module bby_unpack_return
   import bby_pkg::*;
@@ -15,7 +14,6 @@ module bby_unpack_return
     output chain_t ret_chain_o,
     input  logic   ret_ready_i
 );
-  // verilator lint_on SYNCASYNCNET
 
   localparam int unsigned DEPTH = 2;
   localparam int unsigned FILL_W = 2;

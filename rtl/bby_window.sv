@@ -159,8 +159,10 @@ module bby_window
   logic [LOW_W:0] early_low;
   logic [LOW_W:0] late_low;
 
-  assign early_low = {1'b0, side_q[1].desc.arrival[LOW_W-1:0]} + {1'b0, side_q[1].early_limit[LOW_W-1:0]};
-  assign late_low = {1'b0, side_q[1].desc.arrival[LOW_W-1:0]} + {1'b0, side_q[1].late_limit[LOW_W-1:0]};
+  assign early_low = {1'b0, side_q[1].desc.arrival[LOW_W-1:0]} +
+      {1'b0, side_q[1].early_limit[LOW_W-1:0]};
+  assign late_low = {1'b0, side_q[1].desc.arrival[LOW_W-1:0]} +
+      {1'b0, side_q[1].late_limit[LOW_W-1:0]};
 
   always_comb begin
     side_1 = side_q[1];
@@ -462,8 +464,6 @@ module bby_window
 
   // Assertions
 `ifndef SYNTHESIS
-  // The checks sample the reset through disable iff
-  // verilator lint_off SYNCASYNCNET
   initial begin
     assert (AIRTIME_LATENCY >= 3)
     else $fatal(1, "bby_window: the side pipeline needs an air time latency of at least 3");
@@ -564,7 +564,6 @@ module bby_window
   c_class_misplaced :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
     class_valid_o && class_o == CLASS_MISPLACED);
-  // verilator lint_on SYNCASYNCNET
 `endif
 
 endmodule

@@ -1,3 +1,5 @@
 ../../../rtl/bby_pkg.sv
 ../../../rtl/bby_airtime.sv
+../../../rtl/bby_playout_gate.sv
+../../../rtl/bby_playout_return.sv
 ../../../rtl/bby_playout.sv
