@@ -139,11 +139,16 @@ module bby_playout
 
   // Issue
   logic [NUM_STREAMS-1:0] issue_request;
-  logic [STREAM_W:0] issue_pick;
   logic issue_fire;
   stream_t issue_stream;
   stream_t issue_last_q;
   logic issue_flush;
+  logic [NUM_STREAMS-1:0] issue_after_q;
+  logic [NUM_STREAMS-1:0] issue_after;
+  logic [NUM_STREAMS-1:0] issue_eligible;
+  logic [NUM_STREAMS-1:0] issue_grant;
+  frame_t issue_frame;
+  index_t issue_index;
 
   always_comb begin
     for (int s = 0; s < NUM_STREAMS; s++) begin
@@ -155,10 +160,42 @@ module bby_playout
     end
   end
 
-  assign issue_pick   = round_robin(issue_request, issue_last_q);
-  assign issue_fire   = issue_pick[STREAM_W];
-  assign issue_stream = issue_pick[STREAM_W-1:0];
-  assign issue_flush  = issue_fire && state_q[issue_stream] == STATE_FLUSHING;
+  // Round-robin from a registered mask of the streams after the last one
+  // issued, as for the decide request below
+  always_comb begin
+    logic [NUM_STREAMS-1:0] earlier;
+    issue_eligible = (issue_request & issue_after_q) != '0 ? issue_request & issue_after_q :
+        issue_request;
+    earlier = '0;
+    for (int s = 1; s < NUM_STREAMS; s++) begin
+      earlier[s] = earlier[s-1] || issue_eligible[s-1];
+    end
+    issue_grant  = issue_eligible & ~earlier;
+    issue_stream = '0;
+    issue_frame  = '0;
+    issue_index  = '0;
+    issue_flush  = 1'b0;
+    for (int s = 0; s < NUM_STREAMS; s++) begin
+      if (issue_grant[s]) begin
+        issue_stream |= stream_t'(s);
+        issue_frame |= cursor_frame_q[s];
+        issue_index |= cursor_index_q[s];
+        issue_flush |= state_q[s] == STATE_FLUSHING;
+      end
+    end
+  end
+
+  assign issue_fire = issue_request != '0;
+
+  always_comb begin
+    for (int s = 0; s < NUM_STREAMS; s++) begin
+      if (issue_fire) begin
+        issue_after[s] = (issue_grant & ((NUM_STREAMS'(1) << s) - NUM_STREAMS'(1))) != '0;
+      end else begin
+        issue_after[s] = stream_t'(s) > issue_last_q;
+      end
+    end
+  end
 
   // A flush decide skips the gate and waits one cycle to be queued
   logic flush_q;
@@ -182,17 +219,19 @@ module bby_playout
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       issue_last_q  <= '0;
+      issue_after_q <= {{(NUM_STREAMS - 1) {1'b1}}, 1'b0};
       gate_issue_q  <= 1'b0;
       gate_stream_q <= '0;
       gate_frame_q  <= '0;
       gate_index_q  <= '0;
     end else begin
-      gate_issue_q <= issue_fire && !issue_flush;
+      issue_after_q <= issue_after;
+      gate_issue_q  <= issue_fire && !issue_flush;
       if (issue_fire) begin
         issue_last_q  <= issue_stream;
         gate_stream_q <= issue_stream;
-        gate_frame_q  <= cursor_frame_q[issue_stream];
-        gate_index_q  <= cursor_index_q[issue_stream];
+        gate_frame_q  <= issue_frame;
+        gate_index_q  <= issue_index;
       end
     end
   end
@@ -243,33 +282,70 @@ module bby_playout
   assign gate_reject = distance_valid && !(gate_open && state_q[distance_stream] == STATE_RUNNING);
 
   // Decide request
-  logic [STREAM_W:0] send_pick;
+  //
+  // The round-robin keeps a registered mask of the streams after the last one
+  // sent, and the one-hot grant selects the request fields by AND-OR. The
+  // mask is reloaded from the last stream whenever nothing is sent, so it
+  // never drifts from it.
+  logic [NUM_STREAMS-1:0] send_after_q;
+  logic [NUM_STREAMS-1:0] send_after;
+  logic [NUM_STREAMS-1:0] send_request;
+  logic [NUM_STREAMS-1:0] send_grant;
   logic send_load;
   stream_t send_stream;
   stream_t send_last_q;
   logic dec_valid_q;
   decide_req_t dec_q;
+  decide_req_t send_fields;
 
-  assign send_pick   = round_robin(pending_q, send_last_q);
+  always_comb begin
+    logic [NUM_STREAMS-1:0] earlier;
+    send_request = (pending_q & send_after_q) != '0 ? pending_q & send_after_q : pending_q;
+    earlier = '0;
+    for (int s = 1; s < NUM_STREAMS; s++) begin
+      earlier[s] = earlier[s-1] || send_request[s-1];
+    end
+    send_grant  = send_request & ~earlier;
+    send_stream = '0;
+    send_fields = '0;
+    for (int s = 0; s < NUM_STREAMS; s++) begin
+      if (send_grant[s]) begin
+        send_stream |= stream_t'(s);
+        send_fields.frame |= cursor_frame_q[s];
+        send_fields.index |= cursor_index_q[s];
+        send_fields.ready_count |= INDEX_W'(pending_count_q[s]);
+        send_fields.stopping |= pending_stopping_q[s];
+      end
+    end
+    send_fields.stream = send_stream;
+  end
+
   // The request register is loaded only when empty, which keeps reorder's
   // ready out of its enables at the cost of one idle cycle per decide.
-  assign send_load   = send_pick[STREAM_W] && !dec_valid_q;
-  assign send_stream = send_pick[STREAM_W-1:0];
+  assign send_load = pending_q != '0 && !dec_valid_q;
+
+  always_comb begin
+    for (int s = 0; s < NUM_STREAMS; s++) begin
+      if (send_load) begin
+        send_after[s] = (send_grant & ((NUM_STREAMS'(1) << s) - NUM_STREAMS'(1))) != '0;
+      end else begin
+        send_after[s] = stream_t'(s) > send_last_q;
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      dec_valid_q <= 1'b0;
-      dec_q       <= '0;
-      send_last_q <= '0;
+      dec_valid_q  <= 1'b0;
+      dec_q        <= '0;
+      send_last_q  <= '0;
+      send_after_q <= {{(NUM_STREAMS - 1) {1'b1}}, 1'b0};
     end else begin
+      send_after_q <= send_after;
       if (send_load) begin
-        dec_valid_q       <= 1'b1;
-        send_last_q       <= send_stream;
-        dec_q.stream      <= send_stream;
-        dec_q.frame       <= cursor_frame_q[send_stream];
-        dec_q.index       <= cursor_index_q[send_stream];
-        dec_q.ready_count <= INDEX_W'(pending_count_q[send_stream]);
-        dec_q.stopping    <= pending_stopping_q[send_stream];
+        dec_valid_q <= 1'b1;
+        send_last_q <= send_stream;
+        dec_q       <= send_fields;
       end else if (dec_ready_i) begin
         dec_valid_q <= 1'b0;
       end
@@ -466,7 +542,7 @@ module bby_playout
     end
 
     if (send_load) begin
-      pending_d[send_stream] = 1'b0;
+      pending_d &= ~send_grant;
     end
 
     if (advance_valid_q) begin

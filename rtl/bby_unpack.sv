@@ -423,37 +423,43 @@ module bby_unpack
   logic decoded_valid;
   stream_t decoded_stream;
   logic [CHUNK_COUNT_W-1:0] decoded_count;
-  logic decoded_zero;
   logic decoded_sof;
   logic decoded_last;
   sample_t [LANES-1:0] decoded_i;
   sample_t [LANES-1:0] decoded_q;
+  logic ahead_valid;
+  stream_t ahead_stream;
+  logic [CHUNK_COUNT_W-1:0] ahead_count;
+  logic ahead_zero;
 
   bby_unpack_decode #(
       .WINDOW_BYTES(WINDOW_BYTES),
       .OFFSET_W    (OFFSET_W),
       .EXPONENT_W  (EXPONENT_W)
   ) u_decode (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .valid_i   (run_advance),
-      .stream_i  (engine_stream_q),
-      .count_i   (chunk_samples),
-      .zero_i    (engine_zero_q),
-      .sof_i     (first_chunk_q && engine_sof_q),
-      .last_i    (last_chunk),
-      .window_i  (window_q),
-      .packing_i (engine_packing_q),
-      .offset_i  (run_offset_q),
-      .exponent_i(exponent_q),
-      .valid_o   (decoded_valid),
-      .stream_o  (decoded_stream),
-      .count_o   (decoded_count),
-      .zero_o    (decoded_zero),
-      .sof_o     (decoded_sof),
-      .last_o    (decoded_last),
-      .i_sample_o(decoded_i),
-      .q_sample_o(decoded_q)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .valid_i       (run_advance),
+      .stream_i      (engine_stream_q),
+      .count_i       (chunk_samples),
+      .zero_i        (engine_zero_q),
+      .sof_i         (first_chunk_q && engine_sof_q),
+      .last_i        (last_chunk),
+      .window_i      (window_q),
+      .packing_i     (engine_packing_q),
+      .offset_i      (run_offset_q),
+      .exponent_i    (exponent_q),
+      .valid_o       (decoded_valid),
+      .stream_o      (decoded_stream),
+      .count_o       (decoded_count),
+      .sof_o         (decoded_sof),
+      .last_o        (decoded_last),
+      .ahead_valid_o (ahead_valid),
+      .ahead_stream_o(ahead_stream),
+      .ahead_count_o (ahead_count),
+      .ahead_zero_o  (ahead_zero),
+      .i_sample_o    (decoded_i),
+      .q_sample_o    (decoded_q)
   );
 
   // Merge with the residual into FIFO words
@@ -466,11 +472,14 @@ module bby_unpack
       .chunk_valid_i     (decoded_valid),
       .chunk_stream_i    (decoded_stream),
       .chunk_count_i     (decoded_count),
-      .chunk_zero_i      (decoded_zero),
       .chunk_sof_i       (decoded_sof),
       .chunk_last_i      (decoded_last),
       .chunk_i_sample_i  (decoded_i),
       .chunk_q_sample_i  (decoded_q),
+      .ahead_valid_i     (ahead_valid),
+      .ahead_stream_i    (ahead_stream),
+      .ahead_count_i     (ahead_count),
+      .ahead_zero_i      (ahead_zero),
       .drop_i            (drop_i),
       .clear_i           (clear),
       .residual_empty_o  (residual_empty),

@@ -24,9 +24,12 @@ module bby_unpack_decode
     output logic                          valid_o,
     output stream_t                       stream_o,
     output logic     [               2:0] count_o,
-    output logic                          zero_o,
     output logic                          sof_o,
     output logic                          last_o,
+    output logic                          ahead_valid_o,
+    output stream_t                       ahead_stream_o,
+    output logic     [               2:0] ahead_count_o,
+    output logic                          ahead_zero_o,
     output sample_t  [         LANES-1:0] i_sample_o,
     output sample_t  [         LANES-1:0] q_sample_o
 );
@@ -157,14 +160,19 @@ module bby_unpack_decode
     end
   end
 
-  assign valid_o    = out_valid_q;
-  assign stream_o   = out_stream_q;
-  assign count_o    = out_count_q;
-  assign zero_o     = out_zero_q;
-  assign sof_o      = out_sof_q;
-  assign last_o     = out_last_q;
-  assign i_sample_o = i_sample_q;
-  assign q_sample_o = q_sample_q;
+  assign valid_o        = out_valid_q;
+  assign stream_o       = out_stream_q;
+  assign count_o        = out_count_q;
+  assign sof_o          = out_sof_q;
+  assign last_o         = out_last_q;
+  assign i_sample_o     = i_sample_q;
+  assign q_sample_o     = q_sample_q;
+
+  // Tags the outputs will hold next cycle
+  assign ahead_valid_o  = valid_q;
+  assign ahead_stream_o = valid_q ? stream_q : out_stream_q;
+  assign ahead_count_o  = valid_q ? count_q : out_count_q;
+  assign ahead_zero_o   = valid_q ? zero_q : out_zero_q;
 
 `ifndef SYNTHESIS
   a_offset_in_window :
