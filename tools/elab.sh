@@ -15,7 +15,11 @@ expand() {
   local list=$1 dir
   dir=$(dirname "$list")
   sed -e 's://.*$::' -e 's:#.*$::' -e '/^[[:space:]]*$/d' "$list" | while read -r file; do
-    printf '%s/%s\n' "$dir" "$file"
+    case $file in
+      +incdir+/*) printf '%s\n' "$file" ;;
+      +incdir+*) printf '+incdir+%s/%s\n' "$dir" "${file#+incdir+}" ;;
+      *) printf '%s/%s\n' "$dir" "$file" ;;
+    esac
   done
 }
 

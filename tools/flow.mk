@@ -30,11 +30,13 @@ synth:
 PNR_UNITS ?= bby_src bby_csr bby_align bby_cdc bby_unpack bby_cellmgr bby_rx_parse \
   bby_playout bby_reorder bby_window bby_timebase
 PNR_NETLIST := $(FLOW_BUILD)/synth/$(TOP).v
-PNR_SOURCES := $(addprefix $(dir $(RTL_F)),$(shell sed -e 's/\#.*//' $(RTL_F)))
+PNR_SOURCES := $(addprefix $(dir $(RTL_F)),$(filter-out +%,$(shell sed -e 's/\#.*//' $(RTL_F)))) \
+  $(wildcard $(dir $(RTL_F))*.svh)
 
 # Budgets in seconds: one layout, one equivalence job, all jobs of one unit
 # and the gate-level test
 PNR_JOBS ?= 2
+PNR_THREADS ?= $(shell nproc)
 PNR_BUDGET_S ?= 3600
 EQ_BUDGET_S ?= 1800
 EQ_UNIT_BUDGET_S ?= 5400
@@ -44,7 +46,7 @@ GATE_TEST_THREADS ?= 4
 # PNR_REUSE=1 keeps a unit's finished layout where its netlist and the layout's
 # settings and scripts are unchanged
 PNR_REUSE ?= 0
-PNR_ENV := SPLIT_UNITS="$(SPLIT_UNITS)" PNR_JOBS=$(PNR_JOBS) PNR_BUDGET_S=$(PNR_BUDGET_S) PNR_REUSE=$(PNR_REUSE) \
+PNR_ENV := SPLIT_UNITS="$(SPLIT_UNITS)" PNR_JOBS=$(PNR_JOBS) PNR_THREADS=$(PNR_THREADS) PNR_BUDGET_S=$(PNR_BUDGET_S) PNR_REUSE=$(PNR_REUSE) \
   EQ_BUDGET_S=$(EQ_BUDGET_S) EQ_UNIT_BUDGET_S=$(EQ_UNIT_BUDGET_S) EQ_THREADS=$(EQ_THREADS)
 
 .PHONY: pnr $(addprefix pnr-,$(PNR_UNITS))
@@ -64,9 +66,12 @@ $(addprefix pnr-,$(PNR_UNITS)): pnr-%: $(PNR_NETLIST)
 reset-check: $(PNR_NETLIST)
 	bash $(TOOLS_DIR)/reset_check.sh $(FLOW_BUILD)/reset_check $(PNR_NETLIST) $(SIM_MACROS_F) $(TOP)
 
-# One top-level test on the synthesized netlist, outside CI
+# One top-level test on the synthesized netlist, outside CI. The test takes
+# its frame period in radio cycles from BBY_FRAME_PERIOD, and 13,440 cycles
+# did not finish at gate level within 55 minutes.
 GATE_TEST_ARGS ?= --top $(TOP) --module test_top --pythonpath dv/top --pythonpath dv/tb --testcase test_bring_up
+GATE_FRAME_PERIOD ?= 1344
 .PHONY: gate-test
 gate-test: $(PNR_NETLIST)
-	GATE_TEST_BUDGET_S=$(GATE_TEST_BUDGET_S) GATE_TEST_THREADS=$(GATE_TEST_THREADS) bash $(TOOLS_DIR)/gate_test.sh $(FLOW_BUILD)/gate_test \
-	  $(PNR_NETLIST) $(SIM_MACROS_F) $(GATE_TEST_ARGS)
+	GATE_TEST_BUDGET_S=$(GATE_TEST_BUDGET_S) GATE_TEST_THREADS=$(GATE_TEST_THREADS) BBY_FRAME_PERIOD=$(GATE_FRAME_PERIOD) \
+	  bash $(TOOLS_DIR)/gate_test.sh $(FLOW_BUILD)/gate_test $(PNR_NETLIST) $(SIM_MACROS_F) $(GATE_TEST_ARGS)

@@ -7,7 +7,8 @@
 # models and the macro models of MACRO_LIST stand in for the RTL. The test
 # runs without timing checks from unknown flops on GATE_TEST_THREADS threads,
 # GATE_TEST_BUDGET_S bounds its wall-clock time, and status.txt in BUILD_DIR
-# tells how far it got.
+# tells how far it got. BBY_FRAME_PERIOD, where set, is the test's frame
+# period in radio cycles.
 set -euo pipefail
 
 build=$1
@@ -28,6 +29,21 @@ cells=$FLOW_HOME/platforms/asap7/verilog/stdcell
 models=("$cells"/*RVT*.v "$cells/empty.v")
 [ -f "${models[0]}" ] || { echo "gate_test: no cell models in $cells"; exit 1; }
 grep -q -- '--testcase' <<<"${run[*]}" || { echo "gate_test: no test case given"; exit 1; }
+
+# A period that the test module never reads would run the full frame unnoticed
+if [ -n "${BBY_FRAME_PERIOD:-}" ]; then
+  module=""
+  folders=()
+  for ((i = 0; i + 1 < ${#run[@]}; i++)); do
+    case ${run[i]} in
+      --module) module=${run[i + 1]} ;;
+      --pythonpath) folders+=("${run[i + 1]}") ;;
+    esac
+  done
+  readers=$(cd "$root" && grep -l -s BBY_FRAME_PERIOD "${folders[@]/%//$module.py}" || true)
+  [ -n "$readers" ] || { echo "gate_test: $module does not read BBY_FRAME_PERIOD"; exit 1; }
+  echo "gate_test: frame period $BBY_FRAME_PERIOD radio cycles"
+fi
 
 mkdir -p "$build"
 build=$(realpath "$build")

@@ -89,7 +89,7 @@ status=0
 # The flow's make must not inherit the options of a calling make, such as -k
 MAKEFLAGS= MAKELEVEL= make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$config" WORK_HOME="$work" \
   DESIGN_NAME="$module" DESIGN_NICKNAME="$unit" SYNTH_NETLIST_FILES="$work/$unit.v" \
-  OPENROAD_EXE="$laypnr" NUM_CORES="$(nproc)" "${hook[@]}" "$target" >"$log" 2>&1 || status=$?
+  OPENROAD_EXE="$laypnr" NUM_CORES="${PNR_THREADS:-$(nproc)}" "${hook[@]}" "$target" >"$log" 2>&1 || status=$?
 seconds=$(($(date +%s) - start))
 if [ "$status" -ne 0 ]; then
   tail -n 30 "$log"

@@ -30,15 +30,30 @@ build=$(realpath "$build")
 # Sources, each counted from the list's folder
 list_dir=$(dirname "$list")
 sources=()
+includes=()
 while read -r word; do
   case $word in
     '' | '#'* | '//'*) continue ;;
+    +incdir+*)
+      for folder in $(tr '+' ' ' <<<"${word#+incdir+}"); do
+        case $folder in
+          /*) includes+=("$folder") ;;
+          *) includes+=("$list_dir/$folder") ;;
+        esac
+      done
+      ;;
+    +* | -*) echo "synth: option $word of $list not understood"; exit 1 ;;
     /*) sources+=("$word") ;;
     *) sources+=("$list_dir/$word") ;;
   esac
 done < <(sed -e 's/#.*//' -e 's,//.*,,' "$list" | tr -s ' \t' '\n\n')
 for file in "${sources[@]}"; do
   [ -f "$file" ] || { echo "synth: $file of $list not found"; exit 1; }
+done
+include_options=""
+for folder in "${includes[@]}"; do
+  [ -d "$folder" ] || { echo "synth: include folder $folder of $list not found"; exit 1; }
+  include_options+=" -include $folder"
 done
 
 # Units: the modules of the list that the top instantiates
@@ -84,7 +99,7 @@ set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
 set_tie_cells -high {TIEHIx1_ASAP7_75t_R H} -low {TIELOx1_ASAP7_75t_R L}
 set_design_rules -same_polarity
 set_thread_count $(nproc)
-read_rtl -top $top {${sources[*]}}
+read_rtl -top $top$include_options {${sources[*]}}
 set_keep_hierarchy -in_place {$(echo $units $submodules)}
 set_reset_inputs {$(sed -n -E 's/^\s*input\s+(logic\s+)?(rst_\w*ni)\b.*/\2/p' "$top_file" | tr '\n' ' ')}
 read_sdc $sdc
