@@ -6,6 +6,8 @@
 // per-stream constant at no cost. All operands meet in one carry-save tree
 // and the result is resolved in two 20-bit halves, which gives a fixed
 // latency of AIRTIME_LATENCY cycles with one request per cycle and no stall.
+`include "bby_assert.svh"
+
 module bby_airtime
   import bby_pkg::*;
 #(
@@ -179,13 +181,12 @@ module bby_airtime
   assign valid_o    = valid_q[AIRTIME_LATENCY-1];
   assign air_time_o = air_time_q;
 
-`ifndef SYNTHESIS
-  initial begin
-    assert (AIRTIME_LATENCY == 4 && ROWS == 15)
-    else $fatal(1, "bby_airtime: the tree is wired for 15 rows and four stages");
-  end
+  // verilog_format: off
+  `BBY_ASSERT_INIT(a_tree_shape, AIRTIME_LATENCY == 4 && ROWS == 15,
+      "bby_airtime: the tree is wired for 15 rows and four stages")
 
   // The same sum with a plain multiply, carried beside the pipeline
+`ifndef SYNTHESIS
   logic signed [FRAME_DELTA_W+PERIOD_W:0] plain_product;
   time_t plain_index_time;
   time_t plain_air_time;
@@ -199,13 +200,11 @@ module bby_airtime
   always_ff @(posedge clk_i) begin
     plain_q <= {plain_q[AIRTIME_LATENCY-2:0], plain_air_time};
   end
-
-  a_valid_known :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(valid_i));
-
-  a_air_time_exact :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    valid_o |-> air_time_o == plain_q[AIRTIME_LATENCY-1]);
 `endif
+
+  `BBY_ASSERT(a_valid_known, !$isunknown(valid_i))
+
+  `BBY_ASSERT(a_air_time_exact, valid_o |-> air_time_o == plain_q[AIRTIME_LATENCY-1])
+  // verilog_format: on
 
 endmodule

@@ -8,6 +8,8 @@
 
 // The reset also disables the assertions, which lint takes for a synchronous use.
 // verilator lint_off SYNCASYNCNET
+`include "bby_assert.svh"
+
 module bby_align
   import bby_pkg::*;
 #(
@@ -171,26 +173,22 @@ module bby_align
   // moment the reset asserts even where no flop has seen a reset edge yet.
   assign duc_valid_o = stream_valid & {NUM_STREAMS{rst_ni}};
 
-`ifndef SYNTHESIS
+  // verilog_format: off
   // Assertions
-  a_block_known :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(block_valid_i))
-  else $error("align: block valid unknown");
+  `BBY_ASSERT_MESSAGE(a_block_known, !$isunknown(block_valid_i), "align: block valid unknown")
 
-  a_block_count :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      block_valid_i |-> block_i.count != '0 && block_i.count <= ratio_t'(RATIO_MAX))
-  else $error("align: block count out of range");
+  `BBY_ASSERT_MESSAGE(a_block_count,
+      block_valid_i |-> block_i.count != '0 && block_i.count <= ratio_t'(RATIO_MAX),
+      "align: block count out of range")
 
-  a_strobes_in_reset :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) pkt_in_reset_i |-> duc_valid_o == '0)
-  else $error("align: strobe while the packet side is in reset");
+  `BBY_ASSERT_MESSAGE(a_strobes_in_reset, pkt_in_reset_i |-> duc_valid_o == '0,
+      "align: strobe while the packet side is in reset")
 
+`ifndef SYNTHESIS
   for (genvar s = 0; s < NUM_STREAMS; s++) begin : g_check
-    a_skip_known :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(skip_done_i[s]))
-    else $error("align: skip done unknown");
+    `BBY_ASSERT_MESSAGE(a_skip_known, !$isunknown(skip_done_i[s]), "align: skip done unknown")
   end
 `endif
+  // verilog_format: on
 
 endmodule

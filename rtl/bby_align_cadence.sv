@@ -9,6 +9,8 @@
 
 // The reset also disables the assertions, which lint takes for a synchronous use.
 // verilator lint_off SYNCASYNCNET
+`include "bby_assert.svh"
+
 module bby_align_cadence
   import bby_pkg::*;
 #(
@@ -265,33 +267,24 @@ module bby_align_cadence
   assign early_o        = early;
   assign late_o         = late;
 
-`ifndef SYNTHESIS
+  // verilog_format: off
   // Assertions
-  a_ack_follows_run :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !run_i && (state_q == ST_IDLE) |-> !run_ack_o)
-  else $error("align_cadence: acknowledge without run");
+  `BBY_ASSERT_MESSAGE(a_ack_follows_run, !run_i && (state_q == ST_IDLE) |-> !run_ack_o,
+      "align_cadence: acknowledge without run")
 
-  a_strobe_only_running :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) strobe |-> state_q == ST_RUN)
-  else $error("align_cadence: strobe outside a run");
+  `BBY_ASSERT_MESSAGE(a_strobe_only_running, strobe |-> state_q == ST_RUN,
+      "align_cadence: strobe outside a run")
 
-  a_state_copies :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  `BBY_ASSERT_MESSAGE(a_state_copies,
       (active_q == ((state_q == ST_ARMED) || (state_q == ST_RUN)))
-      && (running_q == (state_q == ST_RUN)))
-  else $error("align_cadence: state flags differ from the state");
+      && (running_q == (state_q == ST_RUN)), "align_cadence: state flags differ from the state")
 
-  a_window_at_zero :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      window_q == (counting_q && (countdown_q == '0)))
-  else $error("align_cadence: frame window out of step with its countdown");
+  `BBY_ASSERT_MESSAGE(a_window_at_zero, window_q == (counting_q && (countdown_q == '0)),
+      "align_cadence: frame window out of step with its countdown")
 
   // Frame pulses
-  c_early_pulse :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) window_start && early);
-  c_late_pulse :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) window_start && late);
-`endif
+  `BBY_COVER(c_early_pulse, window_start && early)
+  `BBY_COVER(c_late_pulse, window_start && late)
+  // verilog_format: on
 
 endmodule

@@ -10,6 +10,8 @@
 
 // The reset also disables the assertions, which lint takes for a synchronous use.
 // verilator lint_off SYNCASYNCNET
+`include "bby_assert.svh"
+
 module bby_align_stream
   import bby_pkg::*;
 #(
@@ -627,86 +629,65 @@ module bby_align_stream
   assign q_o          = q_q;
   assign event_o      = event_q;
 
-`ifndef SYNTHESIS
+  // verilog_format: off
   // Assertions
-  a_buffer_bound :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (tail_q - head_q) <= PTR_W'(OBUF_DEPTH))
-  else $error("align_stream: output buffer overflow");
+  `BBY_ASSERT_MESSAGE(a_buffer_bound, (tail_q - head_q) <= PTR_W'(OBUF_DEPTH),
+      "align_stream: output buffer overflow")
 
-  a_block_fits :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      write |-> (tail_q - head_q) + PTR_W'(block_count_i) <= PTR_W'(OBUF_DEPTH))
-  else $error("align_stream: block arrived without room");
+  `BBY_ASSERT_MESSAGE(a_block_fits,
+      write |-> (tail_q - head_q) + PTR_W'(block_count_i) <= PTR_W'(OBUF_DEPTH),
+      "align_stream: block arrived without room")
 
-  a_block_or_skip :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(block_valid_i && skip_i))
-  else $error("align_stream: block and skip on one cycle");
+  `BBY_ASSERT_MESSAGE(a_block_or_skip, !(block_valid_i && skip_i),
+      "align_stream: block and skip on one cycle")
 
-  a_no_strobe_unless_running :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_q |-> $past(active))
-  else $error("align_stream: strobe outside a run");
+  `BBY_ASSERT_MESSAGE(a_no_strobe_unless_running, valid_q |-> $past(active),
+      "align_stream: strobe outside a run")
 
-  a_inflight_bound :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) skip_i && active |-> inflight_q != '0)
-  else $error("align_stream: skip retired that was never issued");
+  `BBY_ASSERT_MESSAGE(a_inflight_bound, skip_i && active |-> inflight_q != '0,
+      "align_stream: skip retired that was never issued")
 
-  a_pointer_copies :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  `BBY_ASSERT_MESSAGE(a_pointer_copies,
       (tail_neg_q == -tail_q[ADDR_W-1:0]) && (head_neg_q == -head_q[ADDR_W-1:0])
-      && (empty_q == (tail_q == head_q)))
-  else $error("align_stream: negated pointer copy differs from its pointer");
+      && (empty_q == (tail_q == head_q)),
+      "align_stream: negated pointer copy differs from its pointer")
 
   // Debt, gap and flush invariants
-  a_debt_waits_on_empty :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !flushing_q && (debt_q != '0) |-> fill == '0)
-  else $error("align_stream: samples left in the buffer while debt is owed");
+  `BBY_ASSERT_MESSAGE(a_debt_waits_on_empty, !flushing_q && (debt_q != '0) |-> fill == '0,
+      "align_stream: samples left in the buffer while debt is owed")
 
-  a_gap_without_debt :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (gap_q != '0) |-> (debt_q == '0) && !flushing_q)
-  else $error("align_stream: gap with debt or during a flush");
+  `BBY_ASSERT_MESSAGE(a_gap_without_debt, (gap_q != '0) |-> (debt_q == '0) && !flushing_q,
+      "align_stream: gap with debt or during a flush")
 
-  a_found_in_buffer :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  `BBY_ASSERT_MESSAGE(a_found_in_buffer,
       flushing_q && found_q |-> ((found_ptr_q - head_q) < fill)
-      && entry_mark_q[found_ptr_q[ADDR_W-1:0]] && (found_fill_q == tail_q - found_ptr_q))
-  else $error("align_stream: flush found a mark outside the buffer");
+      && entry_mark_q[found_ptr_q[ADDR_W-1:0]] && (found_fill_q == tail_q - found_ptr_q),
+      "align_stream: flush found a mark outside the buffer")
 
-  a_prepared_pay :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  `BBY_ASSERT_MESSAGE(a_prepared_pay,
       (!found_q || (found_pay_q == found_fill_q + PTR_W'(interp)))
-      && (!mark_pending_q || (mark_pay_q == interp - ratio_t'(mark_distance_q))))
-  else $error("align_stream: prepared skip payment out of step");
+      && (!mark_pending_q || (mark_pay_q == interp - ratio_t'(mark_distance_q))),
+      "align_stream: prepared skip payment out of step")
 
-  a_payment_bound :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (skip_payable < PAY_W'(1 << (PAY_W - 1))) && (PAY_W'(write_avail) < PAY_W'(1 << (PAY_W - 1))))
-  else $error("align_stream: payment too large for the short compare");
+  `BBY_ASSERT_MESSAGE(a_payment_bound,
+      (skip_payable < PAY_W'(1 << (PAY_W - 1))) && (PAY_W'(write_avail) < PAY_W'(1 << (PAY_W - 1))),
+      "align_stream: payment too large for the short compare")
 
-  a_search_end_reached :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      flushing_q && !found_q |-> (search_end_q - head_q) <= fill)
-  else $error("align_stream: flush would drop past the tail");
+  `BBY_ASSERT_MESSAGE(a_search_end_reached,
+      flushing_q && !found_q |-> (search_end_q - head_q) <= fill,
+      "align_stream: flush would drop past the tail")
 
-  a_sent_owes_nothing :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) sent |-> debt_now == '0 && !seeking)
-  else $error("align_stream: sample sent while samples are owed");
+  `BBY_ASSERT_MESSAGE(a_sent_owes_nothing, sent |-> debt_now == '0 && !seeking,
+      "align_stream: sample sent while samples are owed")
 
   // Frame pulses, guards and saturation
-  c_last_guard_zero :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) valid_q && event_q.last_guard);
-  c_saturated_sample :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) valid_q && event_q.saturated);
+  `BBY_COVER(c_last_guard_zero, valid_q && event_q.last_guard)
+  `BBY_COVER(c_saturated_sample, valid_q && event_q.saturated)
 
   // Flush endings and skips past the debt
-  c_found_mark_held :
-  cover property (@(posedge clk_i) disable iff (!rst_ni)
-      flushing_q && found_q && write && !restart);
-  c_found_mark_with_skip :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) settle && skip);
-  c_skip_past_debt :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) skip && !seeking && (excess != '0));
-`endif
+  `BBY_COVER(c_found_mark_held, flushing_q && found_q && write && !restart)
+  `BBY_COVER(c_found_mark_with_skip, settle && skip)
+  `BBY_COVER(c_skip_past_debt, skip && !seeking && (excess != '0))
+  // verilog_format: on
 
 endmodule

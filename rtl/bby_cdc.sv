@@ -7,6 +7,8 @@
 // every crossing to idle on its own clock. Each side announces its reset for
 // SETTLE_STAGES cycles beyond the reset itself, so the peer always sees it.
 
+`include "bby_assert.svh"
+
 module bby_cdc
   import bby_pkg::*;
 #(
@@ -326,36 +328,22 @@ module bby_cdc
 
   assign radio_event_o = event_pkt;
 
-`ifndef SYNTHESIS
+  // verilog_format: off
   // Assertions
-  a_write_stream_known :
-  assert property (@(posedge clk_pkt_i) disable iff (!rst_pkt_ni) fifo_wr_valid_i |-> !$isunknown(
-      fifo_wr_stream_i
-  ))
-  else $error("cdc: write to an unknown stream");
+  `BBY_ASSERT_MESSAGE(a_write_stream_known, fifo_wr_valid_i |-> !$isunknown(fifo_wr_stream_i),
+      "cdc: write to an unknown stream", clk_pkt_i, rst_pkt_ni)
 
-  a_update_held :
-  assert property (@(posedge clk_pkt_i) disable iff (!rst_pkt_ni) period_update_i |-> !$isunknown(
-      period_value_i
-  ))
-  else $error("cdc: period update with an unknown value");
+  `BBY_ASSERT_MESSAGE(a_update_held, period_update_i |-> !$isunknown(period_value_i),
+      "cdc: period update with an unknown value", clk_pkt_i, rst_pkt_ni)
 
-  a_time_gray_step :
-  assert property (@(posedge clk_radio_i) disable iff (!rst_radio_ni) $countones(
-      cycle_gray_q ^ $past(cycle_gray_q)
-  ) <= 1)
-  else $error("cdc: radio time Gray code moved by more than one bit");
+  `BBY_ASSERT_MESSAGE(a_time_gray_step, $countones(cycle_gray_q ^ $past(cycle_gray_q)) <= 1,
+      "cdc: radio time Gray code moved by more than one bit", clk_radio_i, rst_radio_ni)
 
-  a_valid_after_reset :
-  assert property (@(posedge clk_radio_i) disable iff (!rst_radio_ni)
-      pkt_in_reset_o |-> run_radio_o == '0)
-  else $error("cdc: run level crossed while the packet side is in reset");
+  `BBY_ASSERT_MESSAGE(a_valid_after_reset, pkt_in_reset_o |-> run_radio_o == '0,
+      "cdc: run level crossed while the packet side is in reset", clk_radio_i, rst_radio_ni)
 
-  a_epoch_moves_on_valid :
-  assert property (@(posedge clk_pkt_i) disable iff (!rst_pkt_ni) !epoch_valid |-> $stable(
-      epoch_held
-  ))
-  else $error("cdc: epoch changed without a transfer");
-`endif
+  `BBY_ASSERT_MESSAGE(a_epoch_moves_on_valid, !epoch_valid |-> $stable(epoch_held),
+      "cdc: epoch changed without a transfer", clk_pkt_i, rst_pkt_ni)
+  // verilog_format: on
 
 endmodule

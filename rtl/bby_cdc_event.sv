@@ -5,6 +5,8 @@
 // count one step per cycle and pulses once per step. Because the packet
 // clock is the faster one, it never falls behind by more than a step.
 
+`include "bby_assert.svh"
+
 module bby_cdc_event #(
     parameter int unsigned EVENTS  = 32,
     parameter int unsigned COUNT_W = 3,
@@ -87,31 +89,22 @@ module bby_cdc_event #(
 
   assign event_o = event_q;
 
-`ifndef SYNTHESIS
+  // verilog_format: off
   // Assertions
+`ifndef SYNTHESIS
   for (genvar e = 0; e < EVENTS; e++) begin : g_check
-    a_radio_step :
-    assert property (@(posedge clk_radio_i) disable iff (!rst_radio_ni)
-        !radio_clear_i |=> count_q[e] - $past(
-        count_q[e]
-    ) <= COUNT_W'(1) || $past(
-        radio_clear_i
-    ))
-    else $error("cdc_event: radio count stepped by more than one");
+    `BBY_ASSERT_MESSAGE(a_radio_step,
+        !radio_clear_i |=> count_q[e] - $past(count_q[e]) <= COUNT_W'(1) || $past(radio_clear_i),
+        "cdc_event: radio count stepped by more than one", clk_radio_i, rst_radio_ni)
 
-    a_radio_gray_step :
-    assert property (@(posedge clk_radio_i) disable iff (!rst_radio_ni) !radio_clear_i && !$past(
-        radio_clear_i
-    ) |-> $countones(
-        gray_q[e] ^ $past(gray_q[e])
-    ) <= 1)
-    else $error("cdc_event: Gray count moved by more than one bit");
+    `BBY_ASSERT_MESSAGE(a_radio_gray_step,
+        !radio_clear_i && !$past(radio_clear_i) |-> $countones(gray_q[e] ^ $past(gray_q[e])) <= 1,
+        "cdc_event: Gray count moved by more than one bit", clk_radio_i, rst_radio_ni)
 
-    a_pkt_keeps_up :
-    assert property (@(posedge clk_pkt_i) disable iff (!rst_pkt_ni)
-        pkt_clear_i || count_sync[e] - seen_q[e] <= COUNT_W'(1))
-    else $error("cdc_event: packet side fell more than one step behind");
+    `BBY_ASSERT_MESSAGE(a_pkt_keeps_up, pkt_clear_i || count_sync[e] - seen_q[e] <= COUNT_W'(1),
+        "cdc_event: packet side fell more than one step behind", clk_pkt_i, rst_pkt_ni)
   end
 `endif
+  // verilog_format: on
 
 endmodule

@@ -7,6 +7,8 @@
 // a single Gray step. While a side's block input is high, that side refuses
 // access and returns its pointer to zero.
 
+`include "bby_assert.svh"
+
 module bby_cdc_fifo
   import bby_pkg::*;
 #(
@@ -126,62 +128,40 @@ module bby_cdc_fifo
 
   assign rd_word_o = mem_q[rd_ptr_q[ADDR_W-1:0]];
 
-`ifndef SYNTHESIS
+  // verilog_format: off
   // Assertions
-  a_no_overflow :
-  assert property (@(posedge clk_wr_i) disable iff (!rst_wr_ni)
-      wr_valid_i && !wr_block_i |-> free_q != '0)
-  else $error("cdc_fifo: write to a full FIFO");
+  `BBY_ASSERT_MESSAGE(a_no_overflow, wr_valid_i && !wr_block_i |-> free_q != '0,
+      "cdc_fifo: write to a full FIFO", clk_wr_i, rst_wr_ni)
 
-  a_free_bound :
-  assert property (@(posedge clk_wr_i) disable iff (!rst_wr_ni) free_q <= (ADDR_W + 1)'(DEPTH))
-  else $error("cdc_fifo: free count above depth");
+  `BBY_ASSERT_MESSAGE(a_free_bound, free_q <= (ADDR_W + 1)'(DEPTH),
+      "cdc_fifo: free count above depth", clk_wr_i, rst_wr_ni)
 
-  a_read_bound :
-  assert property (@(posedge clk_rd_i) disable iff (!rst_rd_ni)
-      rd_block_i || (wr_ptr_sync - rd_ptr_q) <= PTR_W'(DEPTH))
-  else $error("cdc_fifo: read pointer passed the write pointer or lags by more than the depth");
+  `BBY_ASSERT_MESSAGE(a_read_bound, rd_block_i || (wr_ptr_sync - rd_ptr_q) <= PTR_W'(DEPTH),
+      "cdc_fifo: read pointer passed the write pointer or lags by more than the depth",
+      clk_rd_i, rst_rd_ni)
 
-  a_write_bound :
-  assert property (@(posedge clk_wr_i) disable iff (!rst_wr_ni)
-      wr_block_i || (wr_ptr_q - rd_ptr_sync) <= PTR_W'(DEPTH))
-  else $error("cdc_fifo: write pointer ahead of the read pointer by more than the depth");
+  `BBY_ASSERT_MESSAGE(a_write_bound, wr_block_i || (wr_ptr_q - rd_ptr_sync) <= PTR_W'(DEPTH),
+      "cdc_fifo: write pointer ahead of the read pointer by more than the depth",
+      clk_wr_i, rst_wr_ni)
 
-  a_read_step :
-  assert property (@(posedge clk_rd_i) disable iff (!rst_rd_ni) !rd_block_i |=> rd_ptr_q - $past(
-      rd_ptr_q
-  ) <= PTR_W'(1) || $past(
-      rd_block_i
-  ))
-  else $error("cdc_fifo: read pointer moved by more than one word");
+  `BBY_ASSERT_MESSAGE(a_read_step,
+      !rd_block_i |=> rd_ptr_q - $past(rd_ptr_q) <= PTR_W'(1) || $past(rd_block_i),
+      "cdc_fifo: read pointer moved by more than one word", clk_rd_i, rst_rd_ni)
 
-  a_write_gray_step :
-  assert property (@(posedge clk_wr_i) disable iff (!rst_wr_ni) !wr_block_i && !$past(
-      wr_block_i
-  ) |-> $countones(
-      wr_gray_q ^ $past(wr_gray_q)
-  ) <= 1)
-  else $error("cdc_fifo: write pointer Gray code moved by more than one bit");
+  `BBY_ASSERT_MESSAGE(a_write_gray_step,
+      !wr_block_i && !$past(wr_block_i) |-> $countones(wr_gray_q ^ $past(wr_gray_q)) <= 1,
+      "cdc_fifo: write pointer Gray code moved by more than one bit", clk_wr_i, rst_wr_ni)
 
-  a_read_gray_step :
-  assert property (@(posedge clk_rd_i) disable iff (!rst_rd_ni) !rd_block_i && !$past(
-      rd_block_i
-  ) |-> $countones(
-      rd_gray_q ^ $past(rd_gray_q)
-  ) <= 1)
-  else $error("cdc_fifo: read pointer Gray code moved by more than one bit");
+  `BBY_ASSERT_MESSAGE(a_read_gray_step,
+      !rd_block_i && !$past(rd_block_i) |-> $countones(rd_gray_q ^ $past(rd_gray_q)) <= 1,
+      "cdc_fifo: read pointer Gray code moved by more than one bit", clk_rd_i, rst_rd_ni)
 
-  a_write_step :
-  assert property (@(posedge clk_wr_i) disable iff (!rst_wr_ni) !wr_block_i |=> wr_ptr_q - $past(
-      wr_ptr_q
-  ) <= PTR_W'(1) || $past(
-      wr_block_i
-  ))
-  else $error("cdc_fifo: write pointer moved by more than one word");
+  `BBY_ASSERT_MESSAGE(a_write_step,
+      !wr_block_i |=> wr_ptr_q - $past(wr_ptr_q) <= PTR_W'(1) || $past(wr_block_i),
+      "cdc_fifo: write pointer moved by more than one word", clk_wr_i, rst_wr_ni)
 
   // Flush
-  c_flush :
-  cover property (@(posedge clk_rd_i) disable iff (!rst_rd_ni) flush_i && pop);
-`endif
+  `BBY_COVER(c_flush, flush_i && pop, clk_rd_i, rst_rd_ni)
+  // verilog_format: on
 
 endmodule

@@ -1,5 +1,7 @@
 // Gray-coded value synchronized into another clock and turned back to binary
 
+`include "bby_assert.svh"
+
 module bby_cdc_gray #(
     parameter int unsigned WIDTH  = 5,
     parameter int unsigned STAGES = 3
@@ -30,11 +32,10 @@ module bby_cdc_gray #(
     end
   end
 
-`ifndef SYNTHESIS
+  // verilog_format: off
   // Assertions, the one-bit rule is checked where each Gray value is made
-  a_known_after_reset :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(gray_sync))
-  else $error("cdc_gray: synchronized value unknown");
-`endif
+  `BBY_ASSERT_MESSAGE(a_known_after_reset, !$isunknown(gray_sync),
+      "cdc_gray: synchronized value unknown")
+  // verilog_format: on
 
 endmodule

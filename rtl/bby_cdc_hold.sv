@@ -6,6 +6,8 @@
 // Each side's clear input returns its half to idle on the clock, while the
 // peer is in reset.
 
+`include "bby_assert.svh"
+
 module bby_cdc_hold #(
     parameter int unsigned WIDTH = 8,
     parameter logic [WIDTH-1:0] RESET_DATA = '0,
@@ -121,21 +123,16 @@ module bby_cdc_hold #(
   assign valid_o = valid_q;
   assign data_o  = data_q;
 
-`ifndef SYNTHESIS
+  // verilog_format: off
   // Assertions
-  a_send_held :
-  assert property (@(posedge clk_src_i) disable iff (!rst_src_ni) !idle && !src_clear_i |=> $stable(
-      send_q
-  ))
-  else $error("cdc_hold: value changed while a transfer was open");
+  `BBY_ASSERT_MESSAGE(a_send_held, !idle && !src_clear_i |=> $stable(send_q),
+      "cdc_hold: value changed while a transfer was open", clk_src_i, rst_src_ni)
 
-  a_load_known :
-  assert property (@(posedge clk_src_i) disable iff (!rst_src_ni) !$isunknown(load_i))
-  else $error("cdc_hold: load unknown");
+  `BBY_ASSERT_MESSAGE(a_load_known, !$isunknown(load_i),
+      "cdc_hold: load unknown", clk_src_i, rst_src_ni)
 
-  a_valid_pulse :
-  assert property (@(posedge clk_dst_i) disable iff (!rst_dst_ni) valid_q |=> !valid_q)
-  else $error("cdc_hold: two transfers on back-to-back cycles");
-`endif
+  `BBY_ASSERT_MESSAGE(a_valid_pulse, valid_q |=> !valid_q,
+      "cdc_hold: two transfers on back-to-back cycles", clk_dst_i, rst_dst_ni)
+  // verilog_format: on
 
 endmodule

@@ -3,6 +3,8 @@
 // in one single-port link RAM. Unpack link reads and the rest (link writes
 // first, then free-list pops and splices) take turns at the link RAM. Free
 // cells reach each port through a prefetch queue and come back as chains.
+`include "bby_assert.svh"
+
 module bby_cellmgr
   import bby_pkg::*;
 #(
@@ -329,8 +331,9 @@ module bby_cellmgr
   );
 
   // Assertions
-`ifndef SYNTHESIS
+  // verilog_format: off
   // Cells out of the free pool: in a prefetch queue or allocated
+`ifndef SYNTHESIS
   logic [CELL_COUNT-1:0] out_q;
   cell_t shadow_link_q[CELL_COUNT];
 
@@ -378,27 +381,23 @@ module bby_cellmgr
       end
     end
   end
+`endif
 
   // A read that takes its link from a link-write queue
-  c_read_forwarded :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) read_link_grant && link_forward_hit);
+  `BBY_COVER(c_read_forwarded, read_link_grant && link_forward_hit)
 
-  a_read_mask_exact :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) link_request != '0 |-> !read_link_grant);
+  `BBY_ASSERT(a_read_mask_exact, link_request != '0 |-> !read_link_grant)
 
-  a_link_one_access :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0({read_link_grant, link_grant}));
+  `BBY_ASSERT(a_link_one_access, $onehot0({read_link_grant, link_grant}))
 
-  a_read_response_known :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(rd_rsp_valid_o));
+  `BBY_ASSERT(a_read_response_known, !$isunknown(rd_rsp_valid_o))
 
+`ifndef SYNTHESIS
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_write_handshake
-    a_write_held :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        wr_valid_i[port] && !wr_ready_o[port] |=> wr_valid_i[port] && $stable(
-        wr_i[port]
-    ));
+    `BBY_ASSERT(a_write_held,
+        wr_valid_i[port] && !wr_ready_o[port] |=> wr_valid_i[port] && $stable(wr_i[port]))
   end
 `endif
+  // verilog_format: on
 
 endmodule

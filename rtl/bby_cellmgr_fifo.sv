@@ -1,4 +1,6 @@
 // Small register FIFO of the cell manager
+`include "bby_assert.svh"
+
 module bby_cellmgr_fifo #(
     parameter  int unsigned WIDTH   = 13,
     parameter  int unsigned DEPTH   = 4,
@@ -71,12 +73,8 @@ module bby_cellmgr_fifo #(
   assign read_index_o = read_index_q;
 
   // Assertions
-`ifndef SYNTHESIS
-  a_no_overflow :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) push_i |-> !full_o || pop_i);
+  `BBY_ASSERT(a_no_overflow, push_i |-> !full_o || pop_i)
 
-  a_no_underflow :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) pop_i |-> !empty_o);
-`endif
+  `BBY_ASSERT(a_no_underflow, pop_i |-> !empty_o)
 
 endmodule

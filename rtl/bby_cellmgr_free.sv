@@ -3,6 +3,8 @@
 // pop can start while the first waits for its link. A returned chain is spliced
 // onto the tail of the shorter list with one link write, and every cell taken
 // goes into the prefetch queue of the port with fewer cells waiting.
+`include "bby_assert.svh"
+
 module bby_cellmgr_free
   import bby_pkg::*;
 #(
@@ -401,6 +403,7 @@ module bby_cellmgr_free
   assign high_water_o = high_water_q;
 
   // Assertions
+  // verilog_format: off
 `ifndef SYNTHESIS
   cell_count_t free_inside;
   cell_count_t taken_now;
@@ -444,102 +447,76 @@ module bby_cellmgr_free
       pop_meets_splice <= pop_meets_splice + 1;
     end
   end
+`endif
 
-  initial begin
-    assert (LINK_LATENCY >= 2)
-    else $fatal(1, "bby_cellmgr_free: the link pipeline has at least two stages");
-    assert (NUM_PORTS == 2)
-    else $fatal(1, "bby_cellmgr_free: the refill choice is written for two ports");
-    assert (URGENT_SOURCES > 0 && URGENT_SOURCES < RETURN_PORTS)
-    else $fatal(1, "bby_cellmgr_free: the urgent sources must be a part of the sources");
-  end
+  `BBY_ASSERT_INIT(a_link_stages, LINK_LATENCY >= 2,
+      "bby_cellmgr_free: the link pipeline has at least two stages")
+  `BBY_ASSERT_INIT(a_two_ports, NUM_PORTS == 2,
+      "bby_cellmgr_free: the refill choice is written for two ports")
+  `BBY_ASSERT_INIT(a_urgent_sources, URGENT_SOURCES > 0 && URGENT_SOURCES < RETURN_PORTS,
+      "bby_cellmgr_free: the urgent sources must be a part of the sources")
 
-  a_free_plus_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      free_inside == cell_count_t'(CELL_COUNT) - held_now);
+  `BBY_ASSERT(a_free_plus_held, free_inside == cell_count_t'(CELL_COUNT) - held_now)
 
-  a_held_in_range :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      held_now <= cell_count_t'(CELL_COUNT) && fresh_q <= cell_count_t'(CELL_COUNT));
+  `BBY_ASSERT(a_held_in_range,
+      held_now <= cell_count_t'(CELL_COUNT) && fresh_q <= cell_count_t'(CELL_COUNT))
 
-  a_high_water_covers_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) 1'b1 |=> high_water_q >= $past(held_q));
+  `BBY_ASSERT(a_high_water_covers_held, 1'b1 |=> high_water_q >= $past(held_q))
 
-  a_length_flags :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  `BBY_ASSERT(a_length_flags,
       empty_q == {count_now[1] == '0, count_now[0] == '0} &&
-      single_q == {count_now[1] == cell_count_t'(1), count_now[0] == cell_count_t'(1)});
+      single_q == {count_now[1] == cell_count_t'(1), count_now[0] == cell_count_t'(1)})
 
-  a_poppable_current :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) poppable_q == (~empty_q & ~pending_q));
+  `BBY_ASSERT(a_poppable_current, poppable_q == (~empty_q & ~pending_q))
 
-  a_pop_list_current :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      pop_list_q == (poppable_q[1] && (!poppable_q[0] || pop_prefer_q)));
+  `BBY_ASSERT(a_pop_list_current, pop_list_q == (poppable_q[1] && (!poppable_q[0] || pop_prefer_q)))
 
-  a_pop_single_current :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) pop_single_q == single_q[pop_list_q]);
+  `BBY_ASSERT(a_pop_single_current, pop_single_q == single_q[pop_list_q])
 
-  a_pending_has_cells :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (!pending_q[0] || !empty_q[0]) && (!pending_q[1] || !empty_q[1]));
+  `BBY_ASSERT(a_pending_has_cells, (!pending_q[0] || !empty_q[0]) && (!pending_q[1] || !empty_q[1]))
 
-  a_pop_reads_no_tail :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      pop_request_o |-> pop_cell_o != tail_q[pop_list]);
+  `BBY_ASSERT(a_pop_reads_no_tail, pop_request_o |-> pop_cell_o != tail_q[pop_list])
 
+`ifndef SYNTHESIS
   for (genvar stage = 0; stage < LINK_LATENCY; stage++) begin : g_no_overlap
-    a_splice_misses_pop :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
+    `BBY_ASSERT(a_splice_misses_pop,
         splice_request_o && splice_grant_i && flight_valid_q[stage] &&
-        flight_list_q[stage] == splice_list |-> flight_cell_q[stage] != splice_tail_o);
+        flight_list_q[stage] == splice_list |-> flight_cell_q[stage] != splice_tail_o)
   end
+`endif
 
-  a_one_link_access :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(pop_grant_i && splice_grant_i));
+  `BBY_ASSERT(a_one_link_access, !(pop_grant_i && splice_grant_i))
 
-  a_grant_requested :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (!pop_grant_i || pop_request_o) && (!splice_grant_i || splice_request_o));
+  `BBY_ASSERT(a_grant_requested,
+      (!pop_grant_i || pop_request_o) && (!splice_grant_i || splice_request_o))
 
-  a_return_length :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  `BBY_ASSERT(a_return_length,
       return_accept |-> returned_chain.length != '0 &&
-      cell_count_t'(returned_chain.length) <= held_now + taken_now);
+      cell_count_t'(returned_chain.length) <= held_now + taken_now)
 
-  a_return_single_cell :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  `BBY_ASSERT(a_return_single_cell,
       return_accept && returned_chain.length == CHAIN_LEN_W'(1) |->
-      returned_chain.head == returned_chain.tail);
+      returned_chain.head == returned_chain.tail)
 
+`ifndef SYNTHESIS
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_alloc_handshake
-    a_alloc_held :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        alloc_valid_o[port] && !alloc_ready_i[port] |=>
-        alloc_valid_o[port] && $stable(
-        alloc_cell_o[port]
-    ));
+    `BBY_ASSERT(a_alloc_held,
+        alloc_valid_o[port] && !alloc_ready_i[port] |=> alloc_valid_o[port]
+        && $stable(alloc_cell_o[port]))
   end
 
   for (genvar source = 0; source < RETURN_PORTS; source++) begin : g_return_handshake
-    a_return_held :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        ret_valid_i[source] && !ret_ready_o[source] |=>
-        ret_valid_i[source] && $stable(
-        ret_chain_i[source]
-    ));
+    `BBY_ASSERT(a_return_held,
+        ret_valid_i[source] && !ret_ready_o[source] |=> ret_valid_i[source]
+        && $stable(ret_chain_i[source]))
   end
+`endif
 
   // One-cell list and exhaustion
-  c_pop_meets_splice :
-  cover property (@(posedge clk_i) disable iff (!rst_ni)
-    pop_fire && pop_single && splice_fire && splice_list == pop_list);
-  c_urgent_return :
-  cover property (@(posedge clk_i) disable iff (!rst_ni)
-    |return_grant[URGENT_SOURCES-1:0] && |ret_valid_i[RETURN_PORTS-1:URGENT_SOURCES]);
-  c_alloc_refused :
-  cover property (@(posedge clk_i) disable iff (!rst_ni)
-    |(alloc_ready_i & ~alloc_valid_o) && free_count_o == '0);
-`endif
+  `BBY_COVER(c_pop_meets_splice, pop_fire && pop_single && splice_fire && splice_list == pop_list)
+  `BBY_COVER(c_urgent_return,
+      |return_grant[URGENT_SOURCES-1:0] && |ret_valid_i[RETURN_PORTS-1:URGENT_SOURCES])
+  `BBY_COVER(c_alloc_refused, |(alloc_ready_i & ~alloc_valid_o) && free_count_o == '0)
+  // verilog_format: on
 
 endmodule

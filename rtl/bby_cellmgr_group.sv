@@ -4,6 +4,8 @@
 // each cycle. The grant is registered as a select, one copy per bank, and the
 // select then steers the registered port writes into each bank's command
 // register, so no handshake input reaches the wide data path.
+`include "bby_assert.svh"
+
 module bby_cellmgr_group
   import bby_pkg::*;
 (
@@ -108,19 +110,15 @@ module bby_cellmgr_group
   end
 
   // Assertions
-`ifndef SYNTHESIS
-  initial begin
-    assert (BANKS_PER_GROUP * BANK_DATA_W == CELL_DATA_W)
-    else $fatal(1, "bby_cellmgr_group: the banks of a group must hold one cell");
-    assert (BANK_DEPTH * BANK_GROUPS == CELL_COUNT)
-    else $fatal(1, "bby_cellmgr_group: bank depth does not match the cell count");
-  end
+  // verilog_format: off
+  `BBY_ASSERT_INIT(a_banks_hold_cell, BANKS_PER_GROUP * BANK_DATA_W == CELL_DATA_W,
+      "bby_cellmgr_group: the banks of a group must hold one cell")
+  `BBY_ASSERT_INIT(a_bank_depth, BANK_DEPTH * BANK_GROUPS == CELL_COUNT,
+      "bby_cellmgr_group: bank depth does not match the cell count")
 
-  a_one_access :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(grant));
+  `BBY_ASSERT(a_one_access, $onehot0(grant))
 
-  a_select_copies_agree :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) select_q == {BANKS_PER_GROUP{select_q[0]}});
-`endif
+  `BBY_ASSERT(a_select_copies_agree, select_q == {BANKS_PER_GROUP{select_q[0]}})
+  // verilog_format: on
 
 endmodule

@@ -2,6 +2,8 @@
 // lookup by cell, so a cell read can take a link that is still queued instead
 // of waiting for the queue to drain. A cell is in the queue at most once,
 // because its chain is only returned after its link has been written.
+`include "bby_assert.svh"
+
 module bby_cellmgr_link
   import bby_pkg::*;
 #(
@@ -97,9 +99,8 @@ module bby_cellmgr_link
       end
     end
   end
-
-  a_cell_queued_once :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) push_i |-> !push_queued);
 `endif
+
+  `BBY_ASSERT(a_cell_queued_once, push_i |-> !push_queued)
 
 endmodule

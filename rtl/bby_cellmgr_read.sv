@@ -3,6 +3,8 @@
 // cell data leaves the banks and the response needs no data buffer. A link
 // that is still queued for writing is taken from the queue in the cycle of the
 // link read.
+`include "bby_assert.svh"
+
 module bby_cellmgr_read
   import bby_pkg::*;
 #(
@@ -148,6 +150,7 @@ module bby_cellmgr_read
   assign rd_rsp_o.next  = slot_next_q[done_slot];
 
   // Assertions
+  // verilog_format: off
 `ifndef SYNTHESIS
   localparam int unsigned MAX_LATENCY = 16;
 
@@ -167,36 +170,26 @@ module bby_cellmgr_read
       slot_stamp_q[accept_slot] <= cycle_q;
     end
   end
-
-  initial begin
-    assert (SLOTS == 2 ** SLOT_INDEX_W)
-    else $fatal(1, "bby_cellmgr_read: the slot count must be a power of two");
-    assert (LINK_LATENCY < BANK_LATENCY)
-    else $fatal(1, "bby_cellmgr_read: the link must arrive before the cell data");
-  end
-
-  a_link_before_bank :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) bank_fire |-> bank_waiting);
-
-  a_grant_requested :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) link_grant_i |-> link_request_o);
-
-  a_sure_granted :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      link_request_o && link_sure_i |-> link_grant_i);
-
-  a_response_in_time :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      rd_rsp_valid_o |-> cycle_q - slot_stamp_q[done_slot] <= MAX_LATENCY);
-
-  a_response_expected :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_rsp_valid_o |-> done_q != bank_issue_q);
-
-  a_request_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      rd_req_valid_i && !rd_req_ready_o |=> rd_req_valid_i && $stable(
-      rd_req_cell_i
-  ));
 `endif
+
+  `BBY_ASSERT_INIT(a_slots_power_of_two, SLOTS == 2 ** SLOT_INDEX_W,
+      "bby_cellmgr_read: the slot count must be a power of two")
+  `BBY_ASSERT_INIT(a_link_before_data, LINK_LATENCY < BANK_LATENCY,
+      "bby_cellmgr_read: the link must arrive before the cell data")
+
+  `BBY_ASSERT(a_link_before_bank, bank_fire |-> bank_waiting)
+
+  `BBY_ASSERT(a_grant_requested, link_grant_i |-> link_request_o)
+
+  `BBY_ASSERT(a_sure_granted, link_request_o && link_sure_i |-> link_grant_i)
+
+  `BBY_ASSERT(a_response_in_time,
+      rd_rsp_valid_o |-> cycle_q - slot_stamp_q[done_slot] <= MAX_LATENCY)
+
+  `BBY_ASSERT(a_response_expected, rd_rsp_valid_o |-> done_q != bank_issue_q)
+
+  `BBY_ASSERT(a_request_held,
+      rd_req_valid_i && !rd_req_ready_o |=> rd_req_valid_i && $stable(rd_req_cell_i))
+  // verilog_format: on
 
 endmodule

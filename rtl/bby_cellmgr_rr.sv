@@ -1,4 +1,6 @@
 // Round-robin arbiter of the cell manager
+`include "bby_assert.svh"
+
 module bby_cellmgr_rr #(
     parameter int unsigned REQUESTERS = 3,
     localparam int unsigned INDEX_W = (REQUESTERS > 1) ? $clog2(REQUESTERS) : 1
@@ -50,15 +52,10 @@ module bby_cellmgr_rr #(
   end
 
   // Assertions
-`ifndef SYNTHESIS
-  a_grant_one_hot :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(grant_o));
+  `BBY_ASSERT(a_grant_one_hot, $onehot0(grant_o))
 
-  a_grant_requested :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (grant_o & ~request_i) == '0);
+  `BBY_ASSERT(a_grant_requested, (grant_o & ~request_i) == '0)
 
-  a_work_conserving :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) |request_i |-> |grant_o);
-`endif
+  `BBY_ASSERT(a_work_conserving, |request_i |-> |grant_o)
 
 endmodule

@@ -9,6 +9,8 @@
 
 // The reset also disables the assertions, which lint takes for a synchronous use.
 // verilator lint_off SYNCASYNCNET
+`include "bby_assert.svh"
+
 module bby_csr
   import bby_pkg::*;
 (
@@ -556,42 +558,39 @@ module bby_csr
   assign high_water_clear_o = high_water_clear_q;
 
   // verilog_format: off
-`ifndef SYNTHESIS
   // APB protocol
-  a_setup_then_access : assert property (@(posedge clk_i) disable iff (!rst_ni)
-      psel_i && !penable_i |=> psel_i && penable_i);
-  a_access_stable : assert property (@(posedge clk_i) disable iff (!rst_ni)
+  `BBY_ASSERT(a_setup_then_access, psel_i && !penable_i |=> psel_i && penable_i)
+  `BBY_ASSERT(a_access_stable,
       psel_i && penable_i && !pready_o |=> psel_i && penable_i && $stable(paddr_i)
-      && $stable(pwrite_i) && $stable(pwdata_i) && $stable(pstrb_i));
-  a_ready_in_access : assert property (@(posedge clk_i) disable iff (!rst_ni)
-      pready_o |-> psel_i && penable_i);
-  a_ready_bounded : assert property (@(posedge clk_i) disable iff (!rst_ni)
-      psel_i && !penable_i |-> ##[1:9] pready_o);
-  a_error_with_ready : assert property (@(posedge clk_i) disable iff (!rst_ni)
-      pslverr_o |-> pready_o);
-  a_outputs_known : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      && $stable(pwrite_i) && $stable(pwdata_i) && $stable(pstrb_i))
+  `BBY_ASSERT(a_ready_in_access, pready_o |-> psel_i && penable_i)
+  `BBY_ASSERT(a_ready_bounded, psel_i && !penable_i |-> ##[1:9] pready_o)
+  `BBY_ASSERT(a_error_with_ready, pslverr_o |-> pready_o)
+  `BBY_ASSERT(a_outputs_known,
       !$isunknown({pready_o, pslverr_o, irq_o, stream_enable_o, period_update_o,
-                   frame_load_update_o, high_water_clear_o}));
-  a_read_data_known : assert property (@(posedge clk_i) disable iff (!rst_ni)
-      pready_o && !pwrite_i |-> !$isunknown(prdata_o));
-  a_request_known : assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !$isunknown(psel_i) && (psel_i -> !$isunknown({penable_i, pwrite_i, paddr_i})));
+                   frame_load_update_o, high_water_clear_o}))
+  `BBY_ASSERT(a_read_data_known, pready_o && !pwrite_i |-> !$isunknown(prdata_o))
+  `BBY_ASSERT(a_request_known,
+      !$isunknown(psel_i) && (psel_i -> !$isunknown({penable_i, pwrite_i, paddr_i})))
 
   // Counter and ToD latches
+`ifndef SYNTHESIS
   logic read_counter_high;
 
   assign read_counter_high = !write_q && counter_region && counter_high;
+`endif
 
-  a_latch_returned : assert property (@(posedge clk_i) disable iff (!rst_ni)
+  `BBY_ASSERT(a_latch_returned,
       (state_q == APB_RESPOND) && read_counter_high && !error_q
-      |=> prdata_o == APB_DATA_W'($past(counter_high_word)));
-  a_tod_latch_taken : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      |=> prdata_o == APB_DATA_W'($past(counter_high_word)))
+  `BBY_ASSERT(a_tod_latch_taken,
       tod_low_read |=> tod_high_valid_q && tod_high_q == $past(tod_sec_i[TOD_SEC_W-1:APB_DATA_W])
-      && tod_nsec_q == $past(tod_nsec_i));
-  a_tod_latch_held : assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !tod_low_read |=> $stable(tod_high_q) && $stable(tod_nsec_q) && $stable(tod_high_valid_q));
+      && tod_nsec_q == $past(tod_nsec_i))
+  `BBY_ASSERT(a_tod_latch_held,
+      !tod_low_read |=> $stable(tod_high_q) && $stable(tod_nsec_q) && $stable(tod_high_valid_q))
 
   // Enable checks settle between a commit and the next check
+`ifndef SYNTHESIS
   localparam int unsigned ENABLE_CHECK_LATENCY = 3;
   int unsigned since_commit;
 
@@ -604,28 +603,24 @@ module bby_csr
       since_commit <= since_commit + 1;
     end
   end
+`endif
 
-  a_check_settled : assert property (@(posedge clk_i) disable iff (!rst_ni)
-      state_q == APB_CHECK |-> since_commit >= ENABLE_CHECK_LATENCY);
+  `BBY_ASSERT(a_check_settled, state_q == APB_CHECK |-> since_commit >= ENABLE_CHECK_LATENCY)
 
   // Time base handover, dropped by the crossing while the radio side is in reset
-  a_update_taken : assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (period_update_o || frame_load_update_o) && !radio_in_reset_i |=> timebase_update_busy_i);
-  a_update_value_held : assert property (@(posedge clk_i) disable iff (!rst_ni)
-      update_active |=> $stable(period_q) && $stable(frame_load_q));
+  `BBY_ASSERT(a_update_taken,
+      (period_update_o || frame_load_update_o) && !radio_in_reset_i |=> timebase_update_busy_i)
+  `BBY_ASSERT(a_update_value_held, update_active |=> $stable(period_q) && $stable(frame_load_q))
 
   // A latched high word that the live ToD has moved past
-  c_tod_high_latched :
-  cover property (@(posedge clk_i) disable iff (!rst_ni)
-    state_q == APB_DECODE && !write_q && addr_q == APB_ADDR_W'(WORD_BYTES * REG_TOD_SEC_HI)
-    && tod_high_valid_q && tod_high_q != tod_sec_i[TOD_SEC_W-1:APB_DATA_W]);
+  `BBY_COVER(c_tod_high_latched,
+      state_q == APB_DECODE && !write_q && addr_q == APB_ADDR_W'(WORD_BYTES * REG_TOD_SEC_HI)
+      && tod_high_valid_q && tod_high_q != tod_sec_i[TOD_SEC_W-1:APB_DATA_W])
 
   // Refused writes
-  c_write_refused :
-  cover property (@(posedge clk_i) disable iff (!rst_ni)
-    state_q == APB_RESPOND && write_q && region_q != REGION_NONE
-    && (error_q || late_error));
-`endif
+  `BBY_COVER(c_write_refused,
+      state_q == APB_RESPOND && write_q && region_q != REGION_NONE
+      && (error_q || late_error))
   // verilog_format: on
 
 endmodule

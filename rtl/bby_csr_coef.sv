@@ -2,6 +2,8 @@
 //
 // The sets are plain registers because the resampler reads every tap of a
 // set at once. A read picks the tap in each set first and the set second.
+`include "bby_assert.svh"
+
 module bby_csr_coef
   import bby_pkg::*;
 (
@@ -81,14 +83,9 @@ module bby_csr_coef
   assign tap_count_o = tap_count_q;
 
   // verilog_format: off
-`ifndef SYNTHESIS
-  a_write_known : assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !$isunknown({coef_write_i, taps_write_i}));
-  a_one_write : assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !(coef_write_i && taps_write_i));
-  a_tap_in_range : assert property (@(posedge clk_i) disable iff (!rst_ni)
-      coef_write_i |-> (write_tap_i < TAP_W'(TAPS_MAX)));
-`endif
+  `BBY_ASSERT(a_write_known, !$isunknown({coef_write_i, taps_write_i}))
+  `BBY_ASSERT(a_one_write, !(coef_write_i && taps_write_i))
+  `BBY_ASSERT(a_tap_in_range, coef_write_i |-> (write_tap_i < TAP_W'(TAPS_MAX)))
   // verilog_format: on
 
 endmodule

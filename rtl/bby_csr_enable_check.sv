@@ -7,6 +7,8 @@
 // divider is needed. The late limit must leave room for the delay drop,
 // L x (late - LATE_MIN) >= K x M x cps, and we cap the excess over LATE_MIN at
 // the largest right side to keep the product small.
+`include "bby_assert.svh"
+
 module bby_csr_enable_check
   import bby_pkg::*;
 (
@@ -319,12 +321,8 @@ module bby_csr_enable_check
   assign enable_ok_o = static_ok_q & arm_ok_q & rate_ok_q & drop_ok_q;
 
   // verilog_format: off
-`ifndef SYNTHESIS
-  a_running_known : assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !$isunknown(running_i));
-  a_budget_width : assert property (@(posedge clk_i) disable iff (!rst_ni)
-      running_sum_q < (SUM_W'(1) << (SUM_W - 1)));
-`endif
+  `BBY_ASSERT(a_running_known, !$isunknown(running_i))
+  `BBY_ASSERT(a_budget_width, running_sum_q < (SUM_W'(1) << (SUM_W - 1)))
   // verilog_format: on
 
 endmodule

@@ -2,6 +2,8 @@
 
 // The reset also disables the assertions, which lint takes for a synchronous use.
 // verilator lint_off SYNCASYNCNET
+`include "bby_assert.svh"
+
 module bby_csr_irq
   import bby_pkg::*;
 #(
@@ -103,14 +105,9 @@ module bby_csr_irq
   assign irq_o    = irq_q;
 
   // verilog_format: off
-`ifndef SYNTHESIS
-  a_event_kept : assert property (@(posedge clk_i) disable iff (!rst_ni)
-      set != '0 |=> (status_q & $past(set)) == $past(set));
-  a_one_write : assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !(status_write_i && enable_write_i));
-  a_irq_level : assert property (@(posedge clk_i) disable iff (!rst_ni)
-      irq_o == |($past(status_q) & $past(enable_q)));
-`endif
+  `BBY_ASSERT(a_event_kept, set != '0 |=> (status_q & $past(set)) == $past(set))
+  `BBY_ASSERT(a_one_write, !(status_write_i && enable_write_i))
+  `BBY_ASSERT(a_irq_level, irq_o == |($past(status_q) & $past(enable_q)))
   // verilog_format: on
 
 endmodule

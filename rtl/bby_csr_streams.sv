@@ -5,6 +5,8 @@
 // still blocks configuration writes. A radio reset or an arm-missed event
 // clears ENABLE, and a radio reset holds BUSY until every stream has stopped.
 // Reads take two cycles from the address like the other register banks.
+`include "bby_assert.svh"
+
 module bby_csr_streams
   import bby_pkg::*;
 (
@@ -282,24 +284,19 @@ module bby_csr_streams
   assign arm_missed_o    = |arm_missed_event_q;
 
   // verilog_format: off
-`ifndef SYNTHESIS
-  a_inputs_known : assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !$isunknown({write_i, stream_stopped_i, radio_in_reset_i}));
-  a_align_event_kept : assert property (@(posedge clk_i) disable iff (!rst_ni)
-      align_event_q != '0 |=> (align_error_q & $past(align_event_q)) == $past(align_event_q));
-  a_arm_event_kept : assert property (@(posedge clk_i) disable iff (!rst_ni)
+  `BBY_ASSERT(a_inputs_known, !$isunknown({write_i, stream_stopped_i, radio_in_reset_i}))
+  `BBY_ASSERT(a_align_event_kept,
+      align_event_q != '0 |=> (align_error_q & $past(align_event_q)) == $past(align_event_q))
+  `BBY_ASSERT(a_arm_event_kept,
       arm_missed_event_q != '0
-      |=> (arm_missed_q & $past(arm_missed_event_q)) == $past(arm_missed_event_q));
-  a_busy_blocks_enable : assert property (@(posedge clk_i) disable iff (!rst_ni)
-      busy_q |=> (enable_q & ~$past(enable_q)) == '0);
+      |=> (arm_missed_q & $past(arm_missed_event_q)) == $past(arm_missed_event_q))
+  `BBY_ASSERT(a_busy_blocks_enable, busy_q |=> (enable_q & ~$past(enable_q)) == '0)
 
+`ifndef SYNTHESIS
   for (genvar s = 0; s < NUM_STREAMS; s++) begin : g_stream_assert
-    a_stop_seen : assert property (@(posedge clk_i) disable iff (!rst_ni)
-        $rose(enable_q[s]) |-> ##[1:STOP_SETTLE-1] !stopped_in_q[s]);
-    a_config_frozen : assert property (@(posedge clk_i) disable iff (!rst_ni)
-        not_stopped[s] |=> $stable(cfg_q[s]));
-    a_enable_only_when_stopped : assert property (@(posedge clk_i) disable iff (!rst_ni)
-        $rose(enable_q[s]) |-> $past(stopped[s]));
+    `BBY_ASSERT(a_stop_seen, $rose(enable_q[s]) |-> ##[1:STOP_SETTLE-1] !stopped_in_q[s])
+    `BBY_ASSERT(a_config_frozen, not_stopped[s] |=> $stable(cfg_q[s]))
+    `BBY_ASSERT(a_enable_only_when_stopped, $rose(enable_q[s]) |-> $past(stopped[s]))
   end
 `endif
   // verilog_format: on

@@ -9,6 +9,8 @@
 // radio stop before it shows stopped again. Configuration, enables, epoch and
 // radio time are registered where they enter.
 
+`include "bby_assert.svh"
+
 module bby_playout
   import bby_pkg::*;
 (
@@ -641,8 +643,9 @@ module bby_playout
     end
   end
 
-`ifndef SYNTHESIS
+  // verilog_format: off
   // Decides in flight per stream, counted from request to response
+`ifndef SYNTHESIS
   logic [NUM_STREAMS-1:0][1:0] outstanding_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -658,45 +661,29 @@ module bby_playout
   end
 
   for (genvar s = 0; s < NUM_STREAMS; s++) begin : g_assert
-    a_one_in_flight :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) outstanding_q[s] <= 2'd1);
-    a_response_expected :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        dec_rsp_valid_i && dec_rsp_i.stream == stream_t'(s) |-> outstanding_q[s] == 2'd1);
-    a_pending_busy :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) pending_q[s] |-> busy_q[s]);
-    a_stopped_quiet :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        stream_stopped_o[s] |-> !busy_q[s] && !radio_run_o[s] && !unpack_drop_o[s]);
-    a_run_with_state :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        radio_run_o[s] == (state_q[s] == STATE_RUNNING));
-    a_cursor_in_frame :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        state_q[s] == STATE_RUNNING |-> cursor_index_q[s] < frame_length_q[s]);
+    `BBY_ASSERT(a_one_in_flight, outstanding_q[s] <= 2'd1)
+    `BBY_ASSERT(a_response_expected,
+        dec_rsp_valid_i && dec_rsp_i.stream == stream_t'(s) |-> outstanding_q[s] == 2'd1)
+    `BBY_ASSERT(a_pending_busy, pending_q[s] |-> busy_q[s])
+    `BBY_ASSERT(a_stopped_quiet,
+        stream_stopped_o[s] |-> !busy_q[s] && !radio_run_o[s] && !unpack_drop_o[s])
+    `BBY_ASSERT(a_run_with_state, radio_run_o[s] == (state_q[s] == STATE_RUNNING))
+    `BBY_ASSERT(a_cursor_in_frame,
+        state_q[s] == STATE_RUNNING |-> cursor_index_q[s] < frame_length_q[s])
   end
+`endif
 
-  a_advance_in_frame :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      advance_valid_q |-> advance_index_q <= frame_length_q[done_stream_q]);
-  a_advance_wrap :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      advance_valid_q |-> advance_wrap_q == (advance_index_q >= frame_length_q[done_stream_q]));
-  a_return_reserved :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      return_reserved_q <= RETURN_COUNT_W'(RETURN_DEPTH) && return_count <= return_reserved_q);
-  a_ready_count :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      dec_valid_o |-> dec_o.ready_count != '0 && dec_o.ready_count <= INDEX_W'(ZERO_RUN_MAX));
-  a_dec_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      dec_valid_o && !dec_ready_i |=> dec_valid_o && $stable(
-      dec_o
-  ));
-  a_known :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
-      {dec_valid_o, cmd_valid_o, ret_valid_o, zero_valid_o, discard_valid_o}
-  ));
+  `BBY_ASSERT(a_advance_in_frame,
+      advance_valid_q |-> advance_index_q <= frame_length_q[done_stream_q])
+  `BBY_ASSERT(a_advance_wrap,
+      advance_valid_q |-> advance_wrap_q == (advance_index_q >= frame_length_q[done_stream_q]))
+  `BBY_ASSERT(a_return_reserved,
+      return_reserved_q <= RETURN_COUNT_W'(RETURN_DEPTH) && return_count <= return_reserved_q)
+  `BBY_ASSERT(a_ready_count,
+      dec_valid_o |-> dec_o.ready_count != '0 && dec_o.ready_count <= INDEX_W'(ZERO_RUN_MAX))
+  `BBY_ASSERT(a_dec_stable, dec_valid_o && !dec_ready_i |=> dec_valid_o && $stable(dec_o))
+  `BBY_ASSERT(a_known,
+      !$isunknown({dec_valid_o, cmd_valid_o, ret_valid_o, zero_valid_o, discard_valid_o}))
 
   // Decision time
   //
@@ -707,6 +694,7 @@ module bby_playout
   // cycles late. 56 packet cycles plus six for the counters are 51 radio
   // cycles. Waits that reorder adds beyond its nominal timing (a request held
   // more than three cycles, an answer later than seven) extend the bound.
+`ifndef SYNTHESIS
   localparam int unsigned NEXT_DECISION_CYCLES = 56;
   localparam int unsigned GATE_DECISION_CYCLES = 56;
   localparam int unsigned DEC_HOLD_NOMINAL = 3;
@@ -764,34 +752,28 @@ module bby_playout
       end
     end
   end
+`endif
 
-  a_decided_in_time :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  `BBY_ASSERT(a_decided_in_time,
       decision && !held_q[response_stream] |->
       cycle_q - last_decision_q[response_stream]
           <= NEXT_DECISION_CYCLES + extra_q[response_stream]
       || (closed_seen_q[response_stream] && cycle_q - last_closed_q[response_stream]
-          <= GATE_DECISION_CYCLES + extra_q[response_stream]));
+          <= GATE_DECISION_CYCLES + extra_q[response_stream]))
 
   // Decide outcomes and the stop sequence
-  c_release :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) push_data);
-  c_zero_run :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) push_zero);
-  c_zero_run_behind_stored :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) push_zero && !response_q.empty);
-  c_discard :
-  cover property (@(posedge clk_i) disable iff (!rst_ni)
-    push_return && response_q.outcome == DECIDE_DISCARD);
-  c_decided_by_gate :
-  cover property (@(posedge clk_i) disable iff (!rst_ni)
-    decision && !held_q[response_stream] && closed_seen_q[response_stream]);
+  `BBY_COVER(c_release, push_data)
+  `BBY_COVER(c_zero_run, push_zero)
+  `BBY_COVER(c_zero_run_behind_stored, push_zero && !response_q.empty)
+  `BBY_COVER(c_discard, push_return && response_q.outcome == DECIDE_DISCARD)
+  `BBY_COVER(c_decided_by_gate,
+      decision && !held_q[response_stream] && closed_seen_q[response_stream])
 
+`ifndef SYNTHESIS
   for (genvar s = 0; s < NUM_STREAMS; s++) begin : g_cover
-    c_stop_sequence :
-    cover property (@(posedge clk_i) disable iff (!rst_ni)
-      state_q[s] == STATE_RADIO_STOP ##1 state_q[s] == STATE_STOPPED);
+    `BBY_COVER(c_stop_sequence, state_q[s] == STATE_RADIO_STOP ##1 state_q[s] == STATE_STOPPED)
   end
 `endif
+  // verilog_format: on
 
 endmodule

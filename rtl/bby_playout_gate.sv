@@ -5,6 +5,8 @@
 // two cycles. The result says whether the gate has passed and how many
 // positions time allows, clipped to what is left of the frame and to the
 // longest zero run.
+`include "bby_assert.svh"
+
 module bby_playout_gate
   import bby_pkg::*;
 #(
@@ -143,14 +145,11 @@ module bby_playout_gate
   assign open_o = !distance_high_q[HIGH_W-1];
   assign ready_count_o = remaining_clip_q < run_by_time ? remaining_clip_q : run_by_time;
 
-`ifndef SYNTHESIS
-  a_side_aligned :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      valid_i |-> ##(AIRTIME_LATENCY + 2) valid_o && stream_o == $past(
-      stream_i, AIRTIME_LATENCY + 2
-  ));
-  a_known :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(valid_o));
-`endif
+  // verilog_format: off
+  `BBY_ASSERT(a_side_aligned,
+      valid_i |-> ##(AIRTIME_LATENCY + 2) valid_o
+      && stream_o == $past(stream_i, AIRTIME_LATENCY + 2))
+  `BBY_ASSERT(a_known, !$isunknown(valid_o))
+  // verilog_format: on
 
 endmodule

@@ -1,5 +1,7 @@
 // Discarded chains waiting for the cell manager
 
+`include "bby_assert.svh"
+
 module bby_playout_return
   import bby_pkg::*;
 #(
@@ -50,15 +52,7 @@ module bby_playout_return
   assign ret_valid_o = count_q != '0;
   assign ret_chain_o = entry_q[head_q];
 
-`ifndef SYNTHESIS
-  a_no_overflow :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      push_i |-> count_q < FILL_W'(DEPTH) || pop);
-  a_ret_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      ret_valid_o && !ret_ready_i |=> ret_valid_o && $stable(
-      ret_chain_o
-  ));
-`endif
+  `BBY_ASSERT(a_no_overflow, push_i |-> count_q < FILL_W'(DEPTH) || pop)
+  `BBY_ASSERT(a_ret_stable, ret_valid_o && !ret_ready_i |=> ret_valid_o && $stable(ret_chain_o))
 
 endmodule

@@ -1,7 +1,10 @@
-// Single-port RAM built from a grid of ASAP7 macros.
+// Single-port RAM built from a grid of ASAP7 macros
+//
 // Rows split the address range and columns split the word. Each read goes
 // through the macro's output register and then a registered row multiplexer,
 // so read data appears on rdata_o two cycles after the request.
+`include "bby_assert.svh"
+
 module bby_ram_sp #(
     parameter int unsigned DEPTH = 4096,
     parameter int unsigned WIDTH = 128,
@@ -36,9 +39,8 @@ module bby_ram_sp #(
 
   // Address split
   always_comb begin
-    macro_addr = '0;
-    row = '0;
     macro_addr = MACRO_ADDR_W'(addr_i);
+    row = '0;
     if (ROWS > 1) begin
       row = ROW_W'(addr_i >> MACRO_ADDR_W);
     end
@@ -108,26 +110,24 @@ module bby_ram_sp #(
   assign rdata_o = rdata_q;
 
   // Assertions
-`ifndef SYNTHESIS
-  initial begin
-    assert (MACRO == "fakeram7_2048x39" || MACRO == "fakeram_256x128")
-    else $fatal(1, "bby_ram_sp: unknown macro %s", MACRO);
-    assert (DEPTH % MACRO_DEPTH == 0 || DEPTH < MACRO_DEPTH)
-    else $fatal(1, "bby_ram_sp: depth %0d is not a multiple of the macro depth", DEPTH);
-    assert (READ_LATENCY == 2)
-    else $fatal(1, "bby_ram_sp: the pipeline has two read stages");
-  end
+  // verilog_format: off
+  `BBY_ASSERT_INIT(a_known_macro, MACRO == "fakeram7_2048x39" || MACRO == "fakeram_256x128",
+      $sformatf("bby_ram_sp: unknown macro %s", MACRO))
+  `BBY_ASSERT_INIT(a_whole_macros, DEPTH % MACRO_DEPTH == 0 || DEPTH < MACRO_DEPTH,
+      $sformatf("bby_ram_sp: depth %0d is not a multiple of the macro depth", DEPTH))
+  `BBY_ASSERT_INIT(a_two_read_stages, READ_LATENCY == 2,
+      "bby_ram_sp: the pipeline has two read stages")
 
+`ifndef SYNTHESIS
   logic request_known;
   logic address_in_range;
   assign request_known = !$isunknown(en_i) && (!en_i || !$isunknown({we_i, addr_i}));
   assign address_in_range = 32'(addr_i) < DEPTH;
-
-  a_request_known :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) request_known);
-
-  a_address_in_range :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) en_i |-> address_in_range);
 `endif
+
+  `BBY_ASSERT(a_request_known, request_known)
+
+  `BBY_ASSERT(a_address_in_range, en_i |-> address_in_range)
+  // verilog_format: on
 
 endmodule

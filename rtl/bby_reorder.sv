@@ -7,6 +7,8 @@
 // written its state back, so every operation reads the state its predecessor
 // left. Decides find the first message from the head by rotate and priority
 // encode, read its body and compare it with the cursor.
+`include "bby_assert.svh"
+
 module bby_reorder
   import bby_pkg::*;
 (
@@ -498,13 +500,12 @@ module bby_reorder
     end
   end
 
-`ifndef SYNTHESIS
-  initial begin
-    assert (BODY_W <= RAM_WIDTH)
-    else $fatal(1, "bby_reorder: message body does not fit the RAM word");
-  end
+  // verilog_format: off
+  `BBY_ASSERT_INIT(a_body_fits, BODY_W <= RAM_WIDTH,
+      "bby_reorder: message body does not fit the RAM word")
 
   // Operations of each stream in the pipeline
+`ifndef SYNTHESIS
   logic [NUM_STREAMS-1:0][2:0] stream_ops;
 
   always_comb begin
@@ -522,60 +523,42 @@ module bby_reorder
   // Two copies on both ports, or a decide that meets its stream again, would
   // need two operations of one stream in the pipeline at once.
   for (genvar s = 0; s < NUM_STREAMS; s++) begin : g_stream_checks
-    a_one_operation_per_stream :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) stream_ops[s] <= 3'd1);
+    `BBY_ASSERT(a_one_operation_per_stream, stream_ops[s] <= 3'd1)
 
-    a_lock_matches_pipeline :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) lock_q[s] == (stream_ops[s] == 3'd1));
+    `BBY_ASSERT(a_lock_matches_pipeline, lock_q[s] == (stream_ops[s] == 3'd1))
 
-    a_anchored_iff_stored :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-      anchored_q[s] == (occupancy_q[s] != '0));
+    `BBY_ASSERT(a_anchored_iff_stored, anchored_q[s] == (occupancy_q[s] != '0))
   end
+`endif
 
   // The copy taken at admission is still the stream's state
-  a_ins_state_copy :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    s1_valid_q && !s1_decide_q |-> s1_ins_head_q == head_q[s1_stream_q]
-                   && s1_ins_anchored_q == anchored_q[s1_stream_q]
-                   && s1_ins_map_q == occupancy_q[s1_stream_q]);
+  `BBY_ASSERT(a_ins_state_copy,
+      s1_valid_q && !s1_decide_q |-> s1_ins_head_q == head_q[s1_stream_q]
+                     && s1_ins_anchored_q == anchored_q[s1_stream_q]
+                     && s1_ins_map_q == occupancy_q[s1_stream_q])
 
-  a_dec_state_copy :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    s1_valid_q && s1_decide_q |-> s1_dec_head_q == head_q[s1_stream_q]
-                   && s1_dec_anchored_q == anchored_q[s1_stream_q]
-                   && s1_dec_map_q == occupancy_q[s1_stream_q]);
+  `BBY_ASSERT(a_dec_state_copy,
+      s1_valid_q && s1_decide_q |-> s1_dec_head_q == head_q[s1_stream_q]
+                     && s1_dec_anchored_q == anchored_q[s1_stream_q]
+                     && s1_dec_map_q == occupancy_q[s1_stream_q])
 
   // Handshakes
-  a_ins_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    ins_valid_i && !ins_ready_o |=> ins_valid_i && $stable(
-      ins_i
-  ));
+  `BBY_ASSERT(a_ins_held, ins_valid_i && !ins_ready_o |=> ins_valid_i && $stable(ins_i))
 
-  a_dec_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    dec_valid_i && !dec_ready_o |=> dec_valid_i && $stable(
-      dec_i
-  ));
+  `BBY_ASSERT(a_dec_held, dec_valid_i && !dec_ready_o |=> dec_valid_i && $stable(dec_i))
 
-  a_dec_ready_count :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    dec_valid_i |-> dec_i.ready_count != '0 || dec_i.stopping);
+  `BBY_ASSERT(a_dec_ready_count, dec_valid_i |-> dec_i.ready_count != '0 || dec_i.stopping)
 
-  a_one_admission :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(ins_ready_o && dec_ready_o));
+  `BBY_ASSERT(a_one_admission, !(ins_ready_o && dec_ready_o))
 
   // Map consistency
-  a_insert_into_free_slot :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    s2_inserted |-> !occupancy_q[s2_stream_q][s2_ins_seq_q[SLOT_W-1:0]]);
+  `BBY_ASSERT(a_insert_into_free_slot,
+      s2_inserted |-> !occupancy_q[s2_stream_q][s2_ins_seq_q[SLOT_W-1:0]])
 
-  a_free_a_held_slot :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    s6_frees |-> occupancy_q[s6_stream_q][s6_slot_q]);
+  `BBY_ASSERT(a_free_a_held_slot, s6_frees |-> occupancy_q[s6_stream_q][s6_slot_q])
 
   // No message lies between the head and the one a decide frees
+`ifndef SYNTHESIS
   map_t  commit_map;
   map_t  commit_rotated;
   slot_t commit_offset;
@@ -587,13 +570,14 @@ module bby_reorder
     commit_offset = s6_slot_q - head_q[s6_stream_q][SLOT_W-1:0];
     first_from_head = (commit_rotated & ((map_t'(1) << commit_offset) - map_t'(1))) == '0;
   end
+`endif
 
-  a_first_from_head :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    s6_frees |-> first_from_head && s6_seq_q[SLOT_W-1:0] == s6_slot_q
-                 && s6_seq_q - head_q[s6_stream_q] < seq_t'(WINDOW_SLOTS));
+  `BBY_ASSERT(a_first_from_head,
+      s6_frees |-> first_from_head && s6_seq_q[SLOT_W-1:0] == s6_slot_q
+                   && s6_seq_q - head_q[s6_stream_q] < seq_t'(WINDOW_SLOTS))
 
   // One response per request, in order, at a fixed latency
+`ifndef SYNTHESIS
   localparam int unsigned INSERT_LATENCY = 3;
   localparam int unsigned DECIDE_LATENCY = 7;
 
@@ -622,18 +606,18 @@ module bby_reorder
       dec_sent_stream_q[k] <= dec_sent_stream_q[k-1];
     end
   end
+`endif
 
-  a_ins_rsp_once :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    ins_rsp_valid_o == ins_sent_q[INSERT_LATENCY-1]
-    && (!ins_rsp_valid_o || ins_rsp_o.stream == ins_sent_stream_q[INSERT_LATENCY-1]));
+  `BBY_ASSERT(a_ins_rsp_once,
+      ins_rsp_valid_o == ins_sent_q[INSERT_LATENCY-1]
+      && (!ins_rsp_valid_o || ins_rsp_o.stream == ins_sent_stream_q[INSERT_LATENCY-1]))
 
-  a_dec_rsp_once :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    dec_rsp_valid_o == dec_sent_q[DECIDE_LATENCY-1]
-    && (!dec_rsp_valid_o || dec_rsp_o.stream == dec_sent_stream_q[DECIDE_LATENCY-1]));
+  `BBY_ASSERT(a_dec_rsp_once,
+      dec_rsp_valid_o == dec_sent_q[DECIDE_LATENCY-1]
+      && (!dec_rsp_valid_o || dec_rsp_o.stream == dec_sent_stream_q[DECIDE_LATENCY-1]))
 
   // RAM consistency against a shadow of every write
+`ifndef SYNTHESIS
   msg_body_t shadow_body[RAM_DEPTH];
   ram_addr_t read_addr_q[2];
   logic [1:0] read_q;
@@ -650,39 +634,28 @@ module bby_reorder
       end
     end
   end
+`endif
 
-  a_ram_read_back :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    read_q[1] |-> s5_valid_q && s5_found_q
-                  && msg_body_t'(ram_rdata[BODY_W-1:0]) == shadow_body[read_addr_q[1]]);
+  `BBY_ASSERT(a_ram_read_back,
+      read_q[1] |-> s5_valid_q && s5_found_q
+                    && msg_body_t'(ram_rdata[BODY_W-1:0]) == shadow_body[read_addr_q[1]])
 
-  a_ram_read_held_slot :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    s3_ram_en_q && !s3_ram_we_q |->
-    occupancy_q[s3_addr_q[RAM_ADDR_W-1:SLOT_W]][s3_addr_q[SLOT_W-1:0]]);
+  `BBY_ASSERT(a_ram_read_held_slot,
+      s3_ram_en_q && !s3_ram_we_q |->
+      occupancy_q[s3_addr_q[RAM_ADDR_W-1:SLOT_W]][s3_addr_q[SLOT_W-1:0]])
 
   // Insert verdicts and anchoring
-  c_verdict_duplicate :
-  cover property (@(posedge clk_i) disable iff (!rst_ni)
-    s2_insert_commit && s2_verdict_q == VERDICT_DUPLICATE);
-  c_verdict_outside :
-  cover property (@(posedge clk_i) disable iff (!rst_ni)
-    s2_insert_commit && s2_verdict_q == VERDICT_OUTSIDE);
-  c_outside_on_reused_slot :
-  cover property (@(posedge clk_i) disable iff (!rst_ni)
-    s1_valid_q && !s1_decide_q && s1_verdict == VERDICT_OUTSIDE && s1_occupied);
-  c_anchor :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) s2_inserted && !s2_anchored_q);
+  `BBY_COVER(c_verdict_duplicate, s2_insert_commit && s2_verdict_q == VERDICT_DUPLICATE)
+  `BBY_COVER(c_verdict_outside, s2_insert_commit && s2_verdict_q == VERDICT_OUTSIDE)
+  `BBY_COVER(c_outside_on_reused_slot,
+      s1_valid_q && !s1_decide_q && s1_verdict == VERDICT_OUTSIDE && s1_occupied)
+  `BBY_COVER(c_anchor, s2_inserted && !s2_anchored_q)
 
   // Decides
-  c_gap_across_wrap :
-  cover property (@(posedge clk_i) disable iff (!rst_ni)
-    s2_valid_q && s2_decide_q && s2_found && s2_first != '0 && s2_seq < s2_head_q);
-  c_head_wrap :
-  cover property (@(posedge clk_i) disable iff (!rst_ni)
-    s6_frees && seq_t'(s6_seq_q + seq_t'(1)) < head_q[s6_stream_q]);
-  c_decide_stopping :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) s6_valid_q && s6_stopping_q && s6_found_q);
-`endif
+  `BBY_COVER(c_gap_across_wrap,
+      s2_valid_q && s2_decide_q && s2_found && s2_first != '0 && s2_seq < s2_head_q)
+  `BBY_COVER(c_head_wrap, s6_frees && seq_t'(s6_seq_q + seq_t'(1)) < head_q[s6_stream_q])
+  `BBY_COVER(c_decide_stopping, s6_valid_q && s6_stopping_q && s6_found_q)
+  // verilog_format: on
 
 endmodule

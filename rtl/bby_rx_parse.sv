@@ -6,6 +6,8 @@
 // the header verdict is ready, and the pack unit turns them into cell writes,
 // a descriptor or a dropped chain. The MAC is never held off.
 
+`include "bby_assert.svh"
+
 module bby_rx_parse
   import bby_pkg::*;
 (
@@ -413,8 +415,9 @@ module bby_rx_parse
       .ready_i     (drop_ready_i)
   );
 
-`ifndef SYNTHESIS
+  // verilog_format: off
   // Writes still queued for a cell
+`ifndef SYNTHESIS
   function automatic logic write_queued(cell_t target, logic link);
     logic queued;
     queued = 1'b0;
@@ -429,79 +432,41 @@ module bby_rx_parse
     end
     return queued;
   endfunction
+`endif
 
   // The reset leaves on a clock edge, so we look one cycle back before
   // expecting tready.
-  a_tready_out_of_reset :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $past(rst_ni) |-> s_axis_tready_o);
-  a_write_no_overflow :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      pack_write_valid |-> write_count_q < WRITE_COUNT_W'(WRITE_DEPTH) || write_pop);
-  a_desc_no_overflow :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) desc_push |-> !desc_full);
-  a_drop_no_overflow :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) drop_push |-> !drop_full);
-  a_no_write_after_end :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) outcome_valid_q |-> !pack_write_valid);
-  a_token_single :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(end_valid_q && beat_word));
-  a_desc_after_writes :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) desc_valid_o |-> !write_queued(
-      desc_o.body.chain.tail, 1'b0
-  ) && !write_queued(
-      desc_o.body.chain.tail, 1'b1
-  ));
-  a_drop_after_writes :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) drop_valid_o |-> !write_queued(
-      drop_chain_o.tail, 1'b0
-  ) && !write_queued(
-      drop_chain_o.tail, 1'b1
-  ));
-  a_chain_length :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  `BBY_ASSERT(a_tready_out_of_reset, $past(rst_ni) |-> s_axis_tready_o)
+  `BBY_ASSERT(a_write_no_overflow,
+      pack_write_valid |-> write_count_q < WRITE_COUNT_W'(WRITE_DEPTH) || write_pop)
+  `BBY_ASSERT(a_desc_no_overflow, desc_push |-> !desc_full)
+  `BBY_ASSERT(a_drop_no_overflow, drop_push |-> !drop_full)
+  `BBY_ASSERT(a_no_write_after_end, outcome_valid_q |-> !pack_write_valid)
+  `BBY_ASSERT(a_token_single, !(end_valid_q && beat_word))
+  `BBY_ASSERT(a_desc_after_writes,
+      desc_valid_o |-> !write_queued(desc_o.body.chain.tail, 1'b0)
+      && !write_queued(desc_o.body.chain.tail, 1'b1))
+  `BBY_ASSERT(a_drop_after_writes,
+      drop_valid_o |-> !write_queued(drop_chain_o.tail, 1'b0)
+      && !write_queued(drop_chain_o.tail, 1'b1))
+  `BBY_ASSERT(a_chain_length,
       (desc_valid_o |-> desc_o.body.chain.length inside {[1 : MAX_MSG_CELLS]})
-      and (drop_valid_o |-> drop_chain_o.length inside {[1 : MAX_MSG_CELLS]}));
-  a_write_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      cell_wr_valid_o && !cell_wr_ready_i |=> cell_wr_valid_o && $stable(
-      cell_wr_o
-  ));
-  a_desc_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      desc_valid_o && !desc_ready_i |=> desc_valid_o && $stable(
-      desc_o
-  ));
-  a_drop_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      drop_valid_o && !drop_ready_i |=> drop_valid_o && $stable(
-      drop_chain_o
-  ));
-  a_outcome_known :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) outcome_valid_o |-> !$isunknown(
-      outcome_o
-  ));
+      and (drop_valid_o |-> drop_chain_o.length inside {[1 : MAX_MSG_CELLS]}))
+  `BBY_ASSERT(a_write_stable,
+      cell_wr_valid_o && !cell_wr_ready_i |=> cell_wr_valid_o && $stable(cell_wr_o))
+  `BBY_ASSERT(a_desc_stable, desc_valid_o && !desc_ready_i |=> desc_valid_o && $stable(desc_o))
+  `BBY_ASSERT(a_drop_stable,
+      drop_valid_o && !drop_ready_i |=> drop_valid_o && $stable(drop_chain_o))
+  `BBY_ASSERT(a_outcome_known, outcome_valid_o |-> !$isunknown(outcome_o))
 
   // Tagged frames and drop outcomes
-  c_vlan_frame :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) end_valid_q && vlan);
-  c_outcome_bad_fcs :
-  cover property (@(posedge clk_i) disable iff (!rst_ni)
-    outcome_valid_o && outcome_o == RX_BAD_FCS);
-  c_outcome_malformed :
-  cover property (@(posedge clk_i) disable iff (!rst_ni)
-    outcome_valid_o && outcome_o == RX_MALFORMED);
-  c_outcome_unknown_eaxc :
-  cover property (@(posedge clk_i) disable iff (!rst_ni)
-    outcome_valid_o && outcome_o == RX_UNKNOWN_EAXC);
-  c_outcome_fragmented :
-  cover property (@(posedge clk_i) disable iff (!rst_ni)
-    outcome_valid_o && outcome_o == RX_FRAGMENTED);
-  c_outcome_no_cell :
-  cover property (@(posedge clk_i) disable iff (!rst_ni)
-    outcome_valid_o && outcome_o == RX_NO_CELL);
-  c_outcome_not_ecpri :
-  cover property (@(posedge clk_i) disable iff (!rst_ni)
-    outcome_valid_o && outcome_o == RX_NOT_ECPRI);
-`endif
+  `BBY_COVER(c_vlan_frame, end_valid_q && vlan)
+  `BBY_COVER(c_outcome_bad_fcs, outcome_valid_o && outcome_o == RX_BAD_FCS)
+  `BBY_COVER(c_outcome_malformed, outcome_valid_o && outcome_o == RX_MALFORMED)
+  `BBY_COVER(c_outcome_unknown_eaxc, outcome_valid_o && outcome_o == RX_UNKNOWN_EAXC)
+  `BBY_COVER(c_outcome_fragmented, outcome_valid_o && outcome_o == RX_FRAGMENTED)
+  `BBY_COVER(c_outcome_no_cell, outcome_valid_o && outcome_o == RX_NO_CELL)
+  `BBY_COVER(c_outcome_not_ecpri, outcome_valid_o && outcome_o == RX_NOT_ECPRI)
+  // verilog_format: on
 
 endmodule

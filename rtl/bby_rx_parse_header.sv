@@ -5,6 +5,8 @@
 // judge the header, so the verdict trails the fields by two cycles. Nothing
 // is cleared between frames because the parser checks the frame length.
 
+`include "bby_assert.svh"
+
 module bby_rx_parse_header
   import bby_pkg::*;
 #(
@@ -302,14 +304,10 @@ module bby_rx_parse_header
   assign hit_o       = verdict_hit_q;
   assign store_ok_o  = verdict_store_ok_q;
 
-`ifndef SYNTHESIS
-  a_index_known :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) beat_valid_i |-> !$isunknown(
-      beat_index_i
-  ));
-  a_store_needs_fit :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      verdict_store_ok_q |-> !verdict_malformed_q && verdict_hit_q && !verdict_fragment_q);
-`endif
+  // verilog_format: off
+  `BBY_ASSERT(a_index_known, beat_valid_i |-> !$isunknown(beat_index_i))
+  `BBY_ASSERT(a_store_needs_fit,
+      verdict_store_ok_q |-> !verdict_malformed_q && verdict_hit_q && !verdict_fragment_q)
+  // verilog_format: on
 
 endmodule

@@ -6,6 +6,8 @@
 // but the last already links to its successor. The end token of a frame
 // settles the outcome and hands over the chain.
 
+`include "bby_assert.svh"
+
 module bby_rx_parse_pack
   import bby_pkg::*;
 #(
@@ -279,26 +281,22 @@ module bby_rx_parse_pack
   assign end_desc_o.body.chain.tail = tail_next;
   assign end_desc_o.body.chain.length = length_next;
 
+  // verilog_format: off
 `ifndef SYNTHESIS
   logic [BYTES_W:0] expected_cells;
   assign expected_cells = ({1'b0, bytes_now} + (BYTES_W + 1)'(CELL_BYTES - 1)) >> $clog2(
       CELL_BYTES
   );
-
-  a_accept_complete :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      end_valid_o && end_outcome_o == RX_ACCEPTED
-      |-> !storing_next && (BYTES_W + 1)'(length_next) == expected_cells);
-  a_chain_bounded :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      token_valid_i |-> length_next <= CHAIN_LEN_W'(MAX_MSG_CELLS));
-  a_chain_grows_by_take :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      token_valid_i |-> length_next == length_now + CHAIN_LEN_W'(took));
-  a_one_take_per_token :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(need_first && need_next));
-  a_store_in_message :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) store_word |-> in_message);
 `endif
+
+  `BBY_ASSERT(a_accept_complete,
+      end_valid_o && end_outcome_o == RX_ACCEPTED
+      |-> !storing_next && (BYTES_W + 1)'(length_next) == expected_cells)
+  `BBY_ASSERT(a_chain_bounded, token_valid_i |-> length_next <= CHAIN_LEN_W'(MAX_MSG_CELLS))
+  `BBY_ASSERT(a_chain_grows_by_take,
+      token_valid_i |-> length_next == length_now + CHAIN_LEN_W'(took))
+  `BBY_ASSERT(a_one_take_per_token, !(need_first && need_next))
+  `BBY_ASSERT(a_store_in_message, store_word |-> in_message)
+  // verilog_format: on
 
 endmodule

@@ -5,6 +5,8 @@
 // offered only when its count has reached zero. Writes leave in order, so the
 // count of an entry never exceeds that of a later one.
 
+`include "bby_assert.svh"
+
 module bby_rx_parse_release #(
     parameter int unsigned DEPTH  = 2,
     parameter int unsigned WIDTH  = 8,
@@ -69,14 +71,7 @@ module bby_rx_parse_release #(
     end
   end
 
-`ifndef SYNTHESIS
-  a_no_overflow :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) push_i |-> !full_o);
-  a_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      valid_o && !ready_i |=> valid_o && $stable(
-      data_o
-  ));
-`endif
+  `BBY_ASSERT(a_no_overflow, push_i |-> !full_o)
+  `BBY_ASSERT(a_stable, valid_o && !ready_i |=> valid_o && $stable(data_o))
 
 endmodule

@@ -8,6 +8,8 @@
 
 // The reset also disables the assertions, which lint takes for a synchronous use
 // verilator lint_off SYNCASYNCNET
+`include "bby_assert.svh"
+
 module bby_src
   import bby_pkg::*;
   import bby_src_pkg::*;
@@ -176,36 +178,24 @@ module bby_src
   );
 
   // Assertions
-`ifndef SYNTHESIS
-  property p_grant_matches;
-    @(posedge clk_i) disable iff (!rst_ni)
-      grant_valid == (grant != '0) && (!grant_valid || grant[grant_stream]);
-  endproperty
-  assert property (p_grant_matches)
-  else $error("src: grant vector and granted stream disagree");
+  // verilog_format: off
+  `BBY_ASSERT_MESSAGE(a_grant_matches,
+      grant_valid == (grant != '0) && (!grant_valid || grant[grant_stream]),
+      "src: grant vector and granted stream disagree")
 
-  property p_skip_no_grant;
-    @(posedge clk_i) disable iff (!rst_ni) (skip_done_o & grant) == '0;
-  endproperty
-  assert property (p_skip_no_grant)
-  else $error("src: block both skipped and granted");
+  `BBY_ASSERT_MESSAGE(a_skip_no_grant, (skip_done_o & grant) == '0,
+      "src: block both skipped and granted")
 
-  property p_block_count;
-    @(posedge clk_i) disable iff (!rst_ni)
-      block_valid_o |-> block_o.count >= ratio_t'(1) && block_o.count <= ratio_t'(RATIO_MAX);
-  endproperty
-  assert property (p_block_count)
-  else $error("src: block with an output count outside 1 to %0d", RATIO_MAX);
+  `BBY_ASSERT_MESSAGE(a_block_count,
+      block_valid_o |-> block_o.count >= ratio_t'(1) && block_o.count <= ratio_t'(RATIO_MAX),
+      $sformatf("src: block with an output count outside 1 to %0d", RATIO_MAX))
 
   // Skips, tags and the 3/5 example
-  c_skip :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) skip_done_o != '0);
-  c_tagged_block :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) block_valid_o && block_o.start_of_frame);
-  c_ratio_3_5_taps_15 :
-  cover property (@(posedge clk_i) disable iff (!rst_ni)
-    grant_valid && interp[grant_stream] == ratio_t'(3) && decim[grant_stream] == ratio_t'(5)
-    && tap_count_i[coef_set[grant_stream]] == (TAP_W + 1)'(15));
-`endif
+  `BBY_COVER(c_skip, skip_done_o != '0)
+  `BBY_COVER(c_tagged_block, block_valid_o && block_o.start_of_frame)
+  `BBY_COVER(c_ratio_3_5_taps_15,
+      grant_valid && interp[grant_stream] == ratio_t'(3) && decim[grant_stream] == ratio_t'(5)
+      && tap_count_i[coef_set[grant_stream]] == (TAP_W + 1)'(15))
+  // verilog_format: on
 
 endmodule

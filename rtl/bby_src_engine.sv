@@ -6,6 +6,8 @@
 // stream that is cleared. The block leaves exactly LATENCY cycles after its
 // grant.
 
+`include "bby_assert.svh"
+
 module bby_src_engine
   import bby_pkg::*;
   import bby_src_pkg::*;
@@ -103,23 +105,20 @@ module bby_src_engine
   assign block_tag_o      = start_q[LATENCY];
 
   // Assertions
+  // verilog_format: off
 `ifndef SYNTHESIS
   if (LATENCY != STAGE_SUMS) begin : g_latency_check
     $error("engine: SRC_LATENCY is %0d, the pipeline has %0d stages", LATENCY, STAGE_SUMS);
   end
+`endif
 
-  property p_ratio_valid;
-    @(posedge clk_i) disable iff (!rst_ni)
+  `BBY_ASSERT_MESSAGE(a_ratio_valid,
       valid_q[1] |-> interp_q[1] >= ratio_t'(1) && interp_q[1] <= ratio_t'(RATIO_MAX) &&
-                     decim_q[1] >= ratio_t'(1) && decim_q[1] <= ratio_t'(RATIO_MAX);
-  endproperty
-  assert property (p_ratio_valid)
-  else $error("engine: block granted with L or M outside 1 to %0d", RATIO_MAX);
+                     decim_q[1] >= ratio_t'(1) && decim_q[1] <= ratio_t'(RATIO_MAX),
+      $sformatf("engine: block granted with L or M outside 1 to %0d", RATIO_MAX))
 
   // A clear that meets a block in its output cycle
-  c_clear_on_output :
-  cover property (@(posedge clk_i) disable iff (!rst_ni)
-    valid_q[LATENCY] && clear_i[stream_q[LATENCY]]);
-`endif
+  `BBY_COVER(c_clear_on_output, valid_q[LATENCY] && clear_i[stream_q[LATENCY]])
+  // verilog_format: on
 
 endmodule

@@ -9,6 +9,8 @@
 
 // The sample line carries no reset, only the control does
 // verilator lint_off SYNCASYNCNET
+`include "bby_assert.svh"
+
 module bby_src_history
   import bby_pkg::*;
 #(
@@ -144,36 +146,19 @@ module bby_src_history
   assign fill_o     = fill_q;
 
   // Assertions
-`ifndef SYNTHESIS
-  property p_count_bound;
-    @(posedge clk_i) disable iff (!rst_ni) count_q <= decim_i || !run_i;
-  endproperty
-  assert property (p_count_bound)
-  else $error("history: block count above M");
+  // verilog_format: off
+  `BBY_ASSERT_MESSAGE(a_count_bound, count_q <= decim_i || !run_i, "history: block count above M")
 
-  property p_fill_bound;
-    @(posedge clk_i) disable iff (!rst_ni) fill_q <= FILL_W'(WINDOW);
-  endproperty
-  assert property (p_fill_bound)
-  else $error("history: fill count beyond the line");
+  `BBY_ASSERT_MESSAGE(a_fill_bound, fill_q <= FILL_W'(WINDOW),
+      "history: fill count beyond the line")
 
-  property p_held_bound;
-    @(posedge clk_i) disable iff (!rst_ni) held_q <= HELD_W'(LANES);
-  endproperty
-  assert property (p_held_bound)
-  else $error("history: staging holds more than one word");
+  `BBY_ASSERT_MESSAGE(a_held_bound, held_q <= HELD_W'(LANES),
+      "history: staging holds more than one word")
 
-  property p_tag_on_boundary;
-    @(posedge clk_i) disable iff (!rst_ni) shift && word_q.start_of_frame[lane] |-> count_q == '0;
-  endproperty
-  assert property (p_tag_on_boundary)
-  else $error("history: start of frame is not the first input of a block");
+  `BBY_ASSERT_MESSAGE(a_tag_on_boundary, shift && word_q.start_of_frame[lane] |-> count_q == '0,
+      "history: start of frame is not the first input of a block")
 
-  property p_grant_ready;
-    @(posedge clk_i) disable iff (!rst_ni) grant_i |-> request_o;
-  endproperty
-  assert property (p_grant_ready)
-  else $error("history: grant without a ready block");
-`endif
+  `BBY_ASSERT_MESSAGE(a_grant_ready, grant_i |-> request_o, "history: grant without a ready block")
+  // verilog_format: on
 
 endmodule

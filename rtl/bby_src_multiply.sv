@@ -8,6 +8,8 @@
 
 // The reset also disables the assertions, which lint takes for a synchronous use
 // verilator lint_off SYNCASYNCNET
+`include "bby_assert.svh"
+
 module bby_src_multiply
   import bby_pkg::*;
   import bby_src_pkg::*;
@@ -86,23 +88,13 @@ module bby_src_multiply
   assign part_q_o = part_q_q;
 
   // Assertions
-`ifndef SYNTHESIS
-  property p_parts_known;
-    @(posedge clk_i) disable iff (!rst_ni) valid_i |=> !$isunknown(
-        part_i_q
-    ) && !$isunknown(
-        part_q_q
-    );
-  endproperty
-  assert property (p_parts_known)
-  else $error("multiply: unknown partial product for a valid block");
+  // verilog_format: off
+  `BBY_ASSERT_MESSAGE(a_parts_known, valid_i |=> !$isunknown(part_i_q) && !$isunknown(part_q_q),
+      "multiply: unknown partial product for a valid block")
 
   // A digit is never both one and two
-  property p_digits;
-    @(posedge clk_i) disable iff (!rst_ni) valid_i |-> (digit_one_i & digit_two_i) == '0;
-  endproperty
-  assert property (p_digits)
-  else $error("multiply: coefficient digit both one and two");
-`endif
+  `BBY_ASSERT_MESSAGE(a_digits, valid_i |-> (digit_one_i & digit_two_i) == '0,
+      "multiply: coefficient digit both one and two")
+  // verilog_format: on
 
 endmodule

@@ -12,6 +12,8 @@
 
 // The reset also disables the assertions, which lint takes for a synchronous use
 // verilator lint_off SYNCASYNCNET
+`include "bby_assert.svh"
+
 module bby_src_reduce
   import bby_pkg::*;
   import bby_src_pkg::*;
@@ -332,8 +334,9 @@ module bby_src_reduce
   assign sum_o = sum_q;
 
   // Assertions
-`ifndef SYNTHESIS
+  // verilog_format: off
   // Valid of the products, atoms, groups, lanes and sums in turn
+`ifndef SYNTHESIS
   logic [REDUCE_STAGES-1:0] valid_pipe_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -363,43 +366,24 @@ module bby_src_reduce
 
   for (genvar r = 0; r < RATIO_MAX; r++) begin : g_run_assert
     for (genvar g = 0; g < GROUPS; g++) begin : g_group
-      property p_one_run;
-        @(posedge clk_i) disable iff (!rst_ni) valid_pipe_q[1] |-> $onehot0(
-            run_select_q[r][g]
-        );
-      endproperty
-      assert property (p_one_run)
-      else $error("reduce: lane %0d takes more than one run of group %0d", r, g);
+      `BBY_ASSERT_MESSAGE(a_one_run, valid_pipe_q[1] |-> $onehot0(run_select_q[r][g]),
+          $sformatf("reduce: lane %0d takes more than one run of group %0d", r, g))
     end
   end
 
   for (genvar a = 0; a < ATOMS; a++) begin : g_atom_assert
-    property p_one_owner;
-      @(posedge clk_i) disable iff (!rst_ni) valid_pipe_q[1] |-> $onehot(
-          owners[a]
-      );
-    endproperty
-    assert property (p_one_owner)
-    else $error("reduce: atom %0d is not in exactly one lane", a);
+    `BBY_ASSERT_MESSAGE(a_one_owner, valid_pipe_q[1] |-> $onehot(owners[a]),
+        $sformatf("reduce: atom %0d is not in exactly one lane", a))
   end
 
   for (genvar l = 0; l < RATIO_MAX; l++) begin : g_assert
-    property p_one_lane;
-      @(posedge clk_i) disable iff (!rst_ni) valid_pipe_q[3] |-> $onehot0(
-          order_q[l]
-      );
-    endproperty
-    assert property (p_one_lane)
-    else $error("reduce: output %0d takes more than one lane", l);
+    `BBY_ASSERT_MESSAGE(a_one_lane, valid_pipe_q[3] |-> $onehot0(order_q[l]),
+        $sformatf("reduce: output %0d takes more than one lane", l))
   end
-
-  property p_sums_known;
-    @(posedge clk_i) disable iff (!rst_ni) valid_pipe_q[REDUCE_STAGES-1] |-> !$isunknown(
-        sum_q
-    );
-  endproperty
-  assert property (p_sums_known)
-  else $error("reduce: unknown sum for a valid block");
 `endif
+
+  `BBY_ASSERT_MESSAGE(a_sums_known, valid_pipe_q[REDUCE_STAGES-1] |-> !$isunknown(sum_q),
+      "reduce: unknown sum for a valid block")
+  // verilog_format: on
 
 endmodule

@@ -8,6 +8,8 @@
 
 // The reset also disables the assertions, which lint takes for a synchronous use
 // verilator lint_off SYNCASYNCNET
+`include "bby_assert.svh"
+
 module bby_src_route
   import bby_pkg::*;
   import bby_src_pkg::*;
@@ -214,26 +216,18 @@ module bby_src_route
   assign digit_two_o = digit_two_q;
 
   // Assertions
-`ifndef SYNTHESIS
+  // verilog_format: off
   // The history line has no reset, so this catches an unfilled entry that
   // slipped past the fill count.
-  property p_operands_known;
-    @(posedge clk_i) disable iff (!rst_ni) valid_q |=> !$isunknown(
-        {operand_i_q, operand_q_q, digit_neg_q, digit_one_q, digit_two_q}
-    );
-  endproperty
-  assert property (p_operands_known)
-  else $error("route: unknown operand for a granted block");
+  `BBY_ASSERT_MESSAGE(a_operands_known,
+      valid_q |=> !$isunknown({operand_i_q, operand_q_q, digit_neg_q, digit_one_q, digit_two_q}),
+      "route: unknown operand for a granted block")
 
-  property p_one_stream;
-    @(posedge clk_i) disable iff (!rst_ni) valid_q |-> $onehot(
-        select_q
-    );
-  endproperty
-  assert property (p_one_stream)
-  else $error("route: granted window is not one stream");
+  `BBY_ASSERT_MESSAGE(a_one_stream, valid_q |-> $onehot(select_q),
+      "route: granted window is not one stream")
 
   // Every group of taps reads one set at most, and all of them the same one
+`ifndef SYNTHESIS
   logic [COEF_SETS-1:0] sets_read;
 
   always_comb begin
@@ -242,20 +236,13 @@ module bby_src_route
       sets_read |= group_select_q[k];
     end
   end
-
-  property p_one_set;
-    @(posedge clk_i) disable iff (!rst_ni) valid_q |-> $onehot0(
-        sets_read
-    );
-  endproperty
-  assert property (p_one_set)
-  else $error("route: taps read more than one coefficient set");
-
-  property p_pair_coprime;
-    @(posedge clk_i) disable iff (!rst_ni) valid_q |-> (route_pair & OUTPUT_PAIRS[0][0]) != '0;
-  endproperty
-  assert property (p_pair_coprime)
-  else $error("route: L and M are not coprime");
 `endif
+
+  `BBY_ASSERT_MESSAGE(a_one_set, valid_q |-> $onehot0(sets_read),
+      "route: taps read more than one coefficient set")
+
+  `BBY_ASSERT_MESSAGE(a_pair_coprime, valid_q |-> (route_pair & OUTPUT_PAIRS[0][0]) != '0,
+      "route: L and M are not coprime")
+  // verilog_format: on
 
 endmodule

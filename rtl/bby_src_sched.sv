@@ -5,6 +5,8 @@
 // Outstanding outputs count up by L on a grant and down by the releases. The
 // room is decided a cycle ahead from the next outstanding count, so the grant
 // cycle only masks the requests and picks the first one.
+`include "bby_assert.svh"
+
 module bby_src_sched
   import bby_pkg::*;
 (
@@ -115,57 +117,38 @@ module bby_src_sched
   end
 
   // Assertions
-`ifndef SYNTHESIS
-  property p_one_grant;
-    @(posedge clk_i) disable iff (!rst_ni) $onehot0(
-        grant_o
-    );
-  endproperty
-  assert property (p_one_grant)
-  else $error("sched: more than one grant in a cycle");
+  // verilog_format: off
+  `BBY_ASSERT_MESSAGE(a_one_grant, $onehot0(grant_o), "sched: more than one grant in a cycle")
 
   // The search mask is empty or covers every stream above the last grant
+`ifndef SYNTHESIS
   streams_t behind;
 
   assign behind = ~after_q;
+`endif
 
-  property p_after_shape;
-    @(posedge clk_i) disable iff (!rst_ni) behind[0] && (behind & (behind + 1'b1)) == '0;
-  endproperty
-  assert property (p_after_shape)
-  else $error("sched: search mask is not a run of upper streams");
+  `BBY_ASSERT_MESSAGE(a_after_shape, behind[0] && (behind & (behind + 1'b1)) == '0,
+      "sched: search mask is not a run of upper streams")
 
+`ifndef SYNTHESIS
   for (genvar s = 0; s < NUM_STREAMS; s++) begin : g_assert
-    property p_credit;
-      @(posedge clk_i) disable iff (!rst_ni) outstanding_q[s] <= CREDIT_W'(OBUF_DEPTH);
-    endproperty
-    assert property (p_credit)
-    else $error("sched: output buffer credit exceeded on stream %0d", s);
+    `BBY_ASSERT_MESSAGE(a_credit, outstanding_q[s] <= CREDIT_W'(OBUF_DEPTH),
+        $sformatf("sched: output buffer credit exceeded on stream %0d", s))
 
-    property p_room;
-      @(posedge clk_i) disable iff (!rst_ni) room_q[s] == fits(
-          outstanding_q[s], interp_i[s]
-      );
-    endproperty
-    assert property (p_room)
-    else $error("sched: stream %0d changed L with outputs outstanding", s);
+    `BBY_ASSERT_MESSAGE(a_room, room_q[s] == fits(outstanding_q[s], interp_i[s]),
+        $sformatf("sched: stream %0d changed L with outputs outstanding", s))
 
-    property p_release_bound;
-      @(posedge clk_i) disable iff (!rst_ni) !clear_i[s] |-> CREDIT_W'(release_i[s]) <= outstanding_q[s];
-    endproperty
-    assert property (p_release_bound)
-    else $error("sched: stream %0d released more outputs than it holds", s);
+    `BBY_ASSERT_MESSAGE(a_release_bound,
+        !clear_i[s] |-> CREDIT_W'(release_i[s]) <= outstanding_q[s],
+        $sformatf("sched: stream %0d released more outputs than it holds", s))
 
-    property p_grant_request;
-      @(posedge clk_i) disable iff (!rst_ni) grant_o[s] |-> request_i[s];
-    endproperty
-    assert property (p_grant_request)
-    else $error("sched: grant without a request on stream %0d", s);
+    `BBY_ASSERT_MESSAGE(a_grant_request, grant_o[s] |-> request_i[s],
+        $sformatf("sched: grant without a request on stream %0d", s))
   end
+`endif
 
   // A ready block that waits for room in its output buffer
-  c_waits_for_room :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) (request_i & ~room_q & ~clear_i) != '0);
-`endif
+  `BBY_COVER(c_waits_for_room, (request_i & ~room_q & ~clear_i) != '0)
+  // verilog_format: on
 
 endmodule

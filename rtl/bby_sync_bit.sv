@@ -1,4 +1,6 @@
 // Two-flop synchronizer for a level
+`include "bby_assert.svh"
+
 module bby_sync_bit #(
     parameter int unsigned STAGES = 2,
     parameter bit RESET_VALUE = 1'b0
@@ -21,11 +23,6 @@ module bby_sync_bit #(
 
   assign sync_o = stage_q[STAGES-1];
 
-`ifndef SYNTHESIS
-  initial begin
-    assert (STAGES >= 2)
-    else $fatal(1, "bby_sync_bit needs at least two stages");
-  end
-`endif
+  `BBY_ASSERT_INIT(a_two_stages, STAGES >= 2, "bby_sync_bit needs at least two stages")
 
 endmodule

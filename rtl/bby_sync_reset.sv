@@ -1,4 +1,6 @@
 // Reset synchronizer, asserts asynchronously and releases on the clock
+`include "bby_assert.svh"
+
 module bby_sync_reset #(
     parameter int unsigned STAGES = 2
 ) (
@@ -19,11 +21,6 @@ module bby_sync_reset #(
 
   assign rst_no = stage_q[STAGES-1];
 
-`ifndef SYNTHESIS
-  initial begin
-    assert (STAGES >= 2)
-    else $fatal(1, "bby_sync_reset needs at least two stages");
-  end
-`endif
+  `BBY_ASSERT_INIT(a_two_stages, STAGES >= 2, "bby_sync_reset needs at least two stages")
 
 endmodule

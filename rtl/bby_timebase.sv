@@ -4,6 +4,8 @@
 // pulse, frame_start_o pulses and the frame number and period take their new
 // values: a pending load or the next frame, and a pending period if one came.
 
+`include "bby_assert.svh"
+
 module bby_timebase
   import bby_pkg::*;
 (
@@ -87,23 +89,18 @@ module bby_timebase
   assign period_o      = period_q;
   assign frame_start_o = frame_start_q;
 
-`ifndef SYNTHESIS
+  // verilog_format: off
   // Assertions
-  a_pulse_known :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(frame_pulse_i))
-  else $error("timebase: frame pulse unknown");
+  `BBY_ASSERT_MESSAGE(a_pulse_known, !$isunknown(frame_pulse_i), "timebase: frame pulse unknown")
 
-  a_start_follows_pulse :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) frame_pulse_i |=> frame_start_o)
-  else $error("timebase: frame start missing after pulse");
+  `BBY_ASSERT_MESSAGE(a_start_follows_pulse, frame_pulse_i |=> frame_start_o,
+      "timebase: frame start missing after pulse")
 
-  a_frame_moves_on_start :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !frame_start_q |-> $stable(frame_q))
-  else $error("timebase: frame number moved without a frame start");
+  `BBY_ASSERT_MESSAGE(a_frame_moves_on_start, !frame_start_q |-> $stable(frame_q),
+      "timebase: frame number moved without a frame start")
 
-  a_period_moves_on_start :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !frame_start_q |-> $stable(period_q))
-  else $error("timebase: period moved without a frame start");
-`endif
+  `BBY_ASSERT_MESSAGE(a_period_moves_on_start, !frame_start_q |-> $stable(period_q),
+      "timebase: period moved without a frame start")
+  // verilog_format: on
 
 endmodule

@@ -1,3 +1,4 @@
++incdir+.
 bby_pkg.sv
 bby_src_pkg.sv
 bby_airtime.sv

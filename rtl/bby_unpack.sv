@@ -7,6 +7,8 @@
 // to 3 samples that do not fill a FIFO word wait in its residual, so any run
 // length packs without a slip.
 
+`include "bby_assert.svh"
+
 module bby_unpack
   import bby_pkg::*;
 (
@@ -593,8 +595,9 @@ module bby_unpack
     end
   end
 
-`ifndef SYNTHESIS
+  // verilog_format: off
   // Words written per step never exceed the room seen when it was picked
+`ifndef SYNTHESIS
   logic [NUM_STREAMS-1:0][FREE_W-1:0] room_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -644,51 +647,32 @@ module bby_unpack
   // verilator lint_on BLKSEQ
 
   for (genvar s = 0; s < NUM_STREAMS; s++) begin : g_assert
-    a_queue_room :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        cmd_valid_i && cmd_stream_i == stream_t'(s) |-> cmd_room_o[s]);
-    a_idle_holds_nothing :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) idle_o[s] |-> chains_held[s] == 0);
-    a_carry_bound :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        carry_length_q[s] <= OFFSET_W'(CARRY_BYTES));
-    a_fifo_room :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        fifo_wr_valid_o && fifo_wr_stream_o == stream_t'(s) |-> room_q[s] != '0);
+    `BBY_ASSERT(a_queue_room, cmd_valid_i && cmd_stream_i == stream_t'(s) |-> cmd_room_o[s])
+    `BBY_ASSERT(a_idle_holds_nothing, idle_o[s] |-> chains_held[s] == 0)
+    `BBY_ASSERT(a_carry_bound, carry_length_q[s] <= OFFSET_W'(CARRY_BYTES))
+    `BBY_ASSERT(a_fifo_room,
+        fifo_wr_valid_o && fifo_wr_stream_o == stream_t'(s) |-> room_q[s] != '0)
   end
+`endif
 
-  a_step_no_overflow :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      step_push |-> step_count_q < STEP_COUNT_W'(STEP_DEPTH) || step_pop);
+  `BBY_ASSERT(a_step_no_overflow,
+      step_push |-> step_count_q < STEP_COUNT_W'(STEP_DEPTH) || step_pop)
 
-  a_chain_once :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !chain_unknown_q);
+  `BBY_ASSERT(a_chain_once, !chain_unknown_q)
 
   // The exponent register holds the first byte of the group being decoded
-  a_exponent_of_group :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    engine_state_q == ENGINE_RUN && engine_bfp |->
-    run_exponent_q < run_offset_q
-    && exponent_q == EXPONENT_W'(window_q >> (run_exponent_q * 8)));
+  `BBY_ASSERT(a_exponent_of_group,
+      engine_state_q == ENGINE_RUN && engine_bfp |->
+      run_exponent_q < run_offset_q
+      && exponent_q == EXPONENT_W'(window_q >> (run_exponent_q * 8)))
 
   // Carries, residuals and frame tags
-  c_group_straddles_cell :
-  cover property (@(posedge clk_i) disable iff (!rst_ni)
-    build && engine_bfp && engine_carry_length_q != '0);
-  c_residual_between_commands :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) |(~started_q & ~busy_q & ~residual_empty));
-  c_sof_lane0 :
-  cover property (@(posedge clk_i) disable iff (!rst_ni)
-    fifo_wr_valid_o && fifo_wr_word_o.start_of_frame[0]);
-  c_sof_lane1 :
-  cover property (@(posedge clk_i) disable iff (!rst_ni)
-    fifo_wr_valid_o && fifo_wr_word_o.start_of_frame[1]);
-  c_sof_lane2 :
-  cover property (@(posedge clk_i) disable iff (!rst_ni)
-    fifo_wr_valid_o && fifo_wr_word_o.start_of_frame[2]);
-  c_sof_lane3 :
-  cover property (@(posedge clk_i) disable iff (!rst_ni)
-    fifo_wr_valid_o && fifo_wr_word_o.start_of_frame[3]);
-`endif
+  `BBY_COVER(c_group_straddles_cell, build && engine_bfp && engine_carry_length_q != '0)
+  `BBY_COVER(c_residual_between_commands, |(~started_q & ~busy_q & ~residual_empty))
+  `BBY_COVER(c_sof_lane0, fifo_wr_valid_o && fifo_wr_word_o.start_of_frame[0])
+  `BBY_COVER(c_sof_lane1, fifo_wr_valid_o && fifo_wr_word_o.start_of_frame[1])
+  `BBY_COVER(c_sof_lane2, fifo_wr_valid_o && fifo_wr_word_o.start_of_frame[2])
+  `BBY_COVER(c_sof_lane3, fifo_wr_valid_o && fifo_wr_word_o.start_of_frame[3])
+  // verilog_format: on
 
 endmodule

@@ -2,6 +2,8 @@
 // with the chunk's tags carried alongside
 
 // The reset also disables the assertions, which looks synchronous to lint.
+`include "bby_assert.svh"
+
 module bby_unpack_decode
   import bby_pkg::*;
 #(
@@ -174,16 +176,11 @@ module bby_unpack_decode
   assign ahead_count_o  = valid_q ? count_q : out_count_q;
   assign ahead_zero_o   = valid_q ? zero_q : out_zero_q;
 
-`ifndef SYNTHESIS
-  a_offset_in_window :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      valid_i && !zero_i |-> offset_i < OFFSET_W'(WINDOW_BYTES));
-  a_packing_known :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      valid_i && !zero_i |-> packing_i inside {PACK_16BIT, PACK_BFP9, PACK_BFP12});
-  a_count_known :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      valid_i |-> count_i != '0 && count_i <= 3'(LANES));
-`endif
+  // verilog_format: off
+  `BBY_ASSERT(a_offset_in_window, valid_i && !zero_i |-> offset_i < OFFSET_W'(WINDOW_BYTES))
+  `BBY_ASSERT(a_packing_known,
+      valid_i && !zero_i |-> packing_i inside {PACK_16BIT, PACK_BFP9, PACK_BFP12})
+  `BBY_ASSERT(a_count_known, valid_i |-> count_i != '0 && count_i <= 3'(LANES))
+  // verilog_format: on
 
 endmodule

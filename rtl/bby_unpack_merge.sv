@@ -1,6 +1,8 @@
 // Chunks merged with each stream's residual into FIFO words
 
 // The reset also disables the assertions, which looks synchronous to lint.
+`include "bby_assert.svh"
+
 module bby_unpack_merge
   import bby_pkg::*;
 (
@@ -307,14 +309,13 @@ module bby_unpack_merge
   assign step_done_o        = step_done_q;
   assign step_done_stream_o = step_done_stream_q;
 
-`ifndef SYNTHESIS
-  a_residual_ahead :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      residual_ahead_q == residual_count_q[chunk_stream_i]);
+  // verilog_format: off
+  `BBY_ASSERT(a_residual_ahead, residual_ahead_q == residual_count_q[chunk_stream_i])
 
   // Samples taken in minus samples written, per stream
   // verilator lint_off BLKSEQ
   // The scoreboard is simulation only and counts with blocking updates.
+`ifndef SYNTHESIS
   int samples_pending[NUM_STREAMS];
 
   always @(posedge clk_i or negedge rst_ni) begin
@@ -334,17 +335,14 @@ module bby_unpack_merge
   // verilator lint_on BLKSEQ
 
   for (genvar s = 0; s < NUM_STREAMS; s++) begin : g_assert
-    a_residual_bound :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        samples_pending[s] == int'(residual_count_q[s]) && samples_pending[s] < LANES);
-    a_clear_idle :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        clear_i[s] |-> !(chunk_valid_i && chunk_stream_i == stream_t'(s)));
+    `BBY_ASSERT(a_residual_bound,
+        samples_pending[s] == int'(residual_count_q[s]) && samples_pending[s] < LANES)
+    `BBY_ASSERT(a_clear_idle, clear_i[s] |-> !(chunk_valid_i && chunk_stream_i == stream_t'(s)))
   end
-
-  a_chunk_size :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      chunk_valid_i |-> chunk_count_i >= 1 && chunk_count_i <= TOTAL_W'(LANES));
 `endif
+
+  `BBY_ASSERT(a_chunk_size,
+      chunk_valid_i |-> chunk_count_i >= 1 && chunk_count_i <= TOTAL_W'(LANES))
+  // verilog_format: on
 
 endmodule

@@ -2,6 +2,8 @@
 // kind and packing for the scheduler
 
 // The reset also disables the assertions, which looks synchronous to lint.
+`include "bby_assert.svh"
+
 module bby_unpack_queue
   import bby_pkg::*;
 (
@@ -72,19 +74,17 @@ module bby_unpack_queue
     assign room_o[s]         = count_q[s] < ENTRY_COUNT_W'(DEPTH);
   end
 
+  // verilog_format: off
 `ifndef SYNTHESIS
   for (genvar s = 0; s < NUM_STREAMS; s++) begin : g_assert
-    a_push_room :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) push[s] |-> room_o[s]);
-    a_pop_filled :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) pop_i[s] |-> filled_o[s]);
-    a_head_copy :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-      filled_o[s] |-> head_kind_q[s] == head_o[s].kind && head_packing_q[s] == head_o[s].packing);
+    `BBY_ASSERT(a_push_room, push[s] |-> room_o[s])
+    `BBY_ASSERT(a_pop_filled, pop_i[s] |-> filled_o[s])
+    `BBY_ASSERT(a_head_copy,
+        filled_o[s] |-> head_kind_q[s] == head_o[s].kind && head_packing_q[s] == head_o[s].packing)
   end
-
-  a_push_count :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) push_i |-> push_cmd_i.count != '0);
 `endif
+
+  `BBY_ASSERT(a_push_count, push_i |-> push_cmd_i.count != '0)
+  // verilog_format: on
 
 endmodule

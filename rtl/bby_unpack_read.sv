@@ -1,6 +1,8 @@
 // Cell read requests and the buffer of their responses
 
 // The reset also disables the assertions, which looks synchronous to lint.
+`include "bby_assert.svh"
+
 module bby_unpack_read
   import bby_pkg::*;
 (
@@ -74,18 +76,12 @@ module bby_unpack_read
   assign head_valid_o = filled_q != '0;
   assign head_o       = entry_q[head_q];
 
-`ifndef SYNTHESIS
-  a_issue_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) issue_i |-> issue_room_o);
-  a_response_expected :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_rsp_valid_i |-> reserved_q > filled_q);
-  a_pop_filled :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) pop_i |-> head_valid_o);
-  a_request_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      rd_req_valid_o && !rd_req_ready_i |=> rd_req_valid_o && $stable(
-      rd_req_cell_o
-  ));
-`endif
+  // verilog_format: off
+  `BBY_ASSERT(a_issue_room, issue_i |-> issue_room_o)
+  `BBY_ASSERT(a_response_expected, rd_rsp_valid_i |-> reserved_q > filled_q)
+  `BBY_ASSERT(a_pop_filled, pop_i |-> head_valid_o)
+  `BBY_ASSERT(a_request_stable,
+      rd_req_valid_o && !rd_req_ready_i |=> rd_req_valid_o && $stable(rd_req_cell_o))
+  // verilog_format: on
 
 endmodule

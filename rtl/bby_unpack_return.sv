@@ -1,6 +1,8 @@
 // Chains waiting for the cell manager
 
 // The reset also disables the assertions, which looks synchronous to lint.
+`include "bby_assert.svh"
+
 module bby_unpack_return
   import bby_pkg::*;
 (
@@ -48,14 +50,7 @@ module bby_unpack_return
   assign ret_valid_o = !empty_o;
   assign ret_chain_o = entry_q[head_q];
 
-`ifndef SYNTHESIS
-  a_no_overflow :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) push_i |-> !full_o || pop);
-  a_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      ret_valid_o && !ret_ready_i |=> ret_valid_o && $stable(
-      ret_chain_o
-  ));
-`endif
+  `BBY_ASSERT(a_no_overflow, push_i |-> !full_o || pop)
+  `BBY_ASSERT(a_stable, ret_valid_o && !ret_ready_i |=> ret_valid_o && $stable(ret_chain_o))
 
 endmodule

@@ -5,6 +5,8 @@
 // reorder as inserts and take their class from its verdict, while every other
 // class is final at once. Each descriptor gives exactly one class event, and
 // every message but an inserted one has its chain returned.
+`include "bby_assert.svh"
+
 module bby_window
   import bby_pkg::*;
 (
@@ -463,48 +465,31 @@ module bby_window
   end
 
   // Assertions
+  // verilog_format: off
+  `BBY_ASSERT_INIT(a_airtime_latency, AIRTIME_LATENCY >= 3,
+      "bby_window: the side pipeline needs an air time latency of at least 3")
+
 `ifndef SYNTHESIS
-  initial begin
-    assert (AIRTIME_LATENCY >= 3)
-    else $fatal(1, "bby_window: the side pipeline needs an air time latency of at least 3");
-  end
-
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port_checks
-    a_desc_held :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-      desc_valid_i[p] && !desc_ready_o[p] |=> desc_valid_i[p] && $stable(
-        desc_i[p]
-    ));
+    `BBY_ASSERT(a_desc_held,
+        desc_valid_i[p] && !desc_ready_o[p] |=> desc_valid_i[p] && $stable(desc_i[p]))
   end
+`endif
 
-  a_ins_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    ins_valid_o && !ins_ready_i |=> ins_valid_o && $stable(
-      ins_o
-  ));
+  `BBY_ASSERT(a_ins_held, ins_valid_o && !ins_ready_i |=> ins_valid_o && $stable(ins_o))
 
-  a_ret_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    ret_valid_o && !ret_ready_i |=> ret_valid_o && $stable(
-      ret_chain_o
-  ));
+  `BBY_ASSERT(a_ret_held, ret_valid_o && !ret_ready_i |=> ret_valid_o && $stable(ret_chain_o))
 
-  a_response_expected :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    ins_rsp_valid_i |-> pending_q > response_count_q);
+  `BBY_ASSERT(a_response_expected, ins_rsp_valid_i |-> pending_q > response_count_q)
 
-  a_one_pop :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !(insert_sent_q && emit && !response_ready));
+  `BBY_ASSERT(a_one_pop, !(insert_sent_q && emit && !response_ready))
 
-  a_response_queue_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    response_count_q <= QUEUE_COUNT_W'(QUEUE_DEPTH));
+  `BBY_ASSERT(a_response_queue_room, response_count_q <= QUEUE_COUNT_W'(QUEUE_DEPTH))
 
-  a_queue_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    queue_count_q <= reserved_q && reserved_q <= QUEUE_COUNT_W'(QUEUE_DEPTH));
+  `BBY_ASSERT(a_queue_room,
+      queue_count_q <= reserved_q && reserved_q <= QUEUE_COUNT_W'(QUEUE_DEPTH))
 
+`ifndef SYNTHESIS
   logic [AIRTIME_LATENCY-1:0] air_expected_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -514,16 +499,15 @@ module bby_window
       air_expected_q <= {air_expected_q[AIRTIME_LATENCY-2:0], t0_valid_q};
     end
   end
+`endif
 
-  a_air_time_in_step :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    air_valid == air_expected_q[AIRTIME_LATENCY-1]);
+  `BBY_ASSERT(a_air_time_in_step, air_valid == air_expected_q[AIRTIME_LATENCY-1])
 
-  a_inserted_stays :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    emit && response_ready && response_head.verdict == VERDICT_INSERTED |-> !emit_return);
+  `BBY_ASSERT(a_inserted_stays,
+      emit && response_ready && response_head.verdict == VERDICT_INSERTED |-> !emit_return)
 
   // One class event per accepted descriptor
+`ifndef SYNTHESIS
   int unsigned accepted_count;
   int unsigned classed_count;
 
@@ -536,34 +520,24 @@ module bby_window
       classed_count  <= classed_count + int'(class_valid_o);
     end
   end
+`endif
 
-  a_class_once :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) classed_count <= accepted_count);
+  `BBY_ASSERT(a_class_once, classed_count <= accepted_count)
 
+`ifndef SYNTHESIS
   for (genvar s = 0; s < NUM_STREAMS; s++) begin : g_stream_checks
-    a_busy_bounded :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-      inside_q[s] <= BUSY_W'(2 * QUEUE_DEPTH));
+    `BBY_ASSERT(a_busy_bounded, inside_q[s] <= BUSY_W'(2 * QUEUE_DEPTH))
   end
+`endif
 
   // Arrival classes
-  c_class_on_time :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) class_valid_o && class_o == CLASS_ON_TIME);
-  c_class_early :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) class_valid_o && class_o == CLASS_EARLY);
-  c_class_late :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) class_valid_o && class_o == CLASS_LATE);
-  c_class_duplicate :
-  cover property (@(posedge clk_i) disable iff (!rst_ni)
-    class_valid_o && class_o == CLASS_DUPLICATE);
-  c_class_outside :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) class_valid_o && class_o == CLASS_OUTSIDE);
-  c_class_disabled :
-  cover property (@(posedge clk_i) disable iff (!rst_ni)
-    class_valid_o && class_o == CLASS_DISABLED);
-  c_class_misplaced :
-  cover property (@(posedge clk_i) disable iff (!rst_ni)
-    class_valid_o && class_o == CLASS_MISPLACED);
-`endif
+  `BBY_COVER(c_class_on_time, class_valid_o && class_o == CLASS_ON_TIME)
+  `BBY_COVER(c_class_early, class_valid_o && class_o == CLASS_EARLY)
+  `BBY_COVER(c_class_late, class_valid_o && class_o == CLASS_LATE)
+  `BBY_COVER(c_class_duplicate, class_valid_o && class_o == CLASS_DUPLICATE)
+  `BBY_COVER(c_class_outside, class_valid_o && class_o == CLASS_OUTSIDE)
+  `BBY_COVER(c_class_disabled, class_valid_o && class_o == CLASS_DISABLED)
+  `BBY_COVER(c_class_misplaced, class_valid_o && class_o == CLASS_MISPLACED)
+  // verilog_format: on
 
 endmodule

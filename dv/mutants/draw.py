@@ -150,7 +150,20 @@ def synthesized_lines(lines):
             elif kind == "endif" and branches:
                 branches.pop()
             continue
-        if not all(live for _, _, live in branches) or not stripped or stripped.startswith("`"):
+        if not all(live for _, _, live in branches) or not stripped:
+            continue
+
+        # Macro calls such as the assertion macros run to their closing parenthesis
+        if mode == "macro":
+            depth += depth_change(stripped)
+            if depth <= 0:
+                mode = None
+            continue
+        if stripped.startswith("`"):
+            if mode is None and re.match(r"^`[A-Za-z_]\w*\s*\(", stripped):
+                depth = depth_change(stripped)
+                if depth > 0:
+                    mode = "macro"
             continue
 
         # Headers, declarations and assertions run to their closing semicolon

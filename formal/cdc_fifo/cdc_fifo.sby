@@ -21,6 +21,7 @@ read_slang -D FORMAL -D SYNTHESIS --top bby_cdc_fifo_formal bby_pkg.sv bby_sync_
 prep -top bby_cdc_fifo_formal
 
 [files]
+../../rtl/bby_assert.svh
 ../../rtl/bby_pkg.sv
 ../../rtl/bby_sync_bit.sv
 ../../rtl/bby_cdc_gray.sv

@@ -20,6 +20,7 @@ read_slang -D FORMAL -D SYNTHESIS --top bby_cellmgr_free_formal bby_pkg.sv bby_c
 prep -top bby_cellmgr_free_formal
 
 [files]
+../../rtl/bby_assert.svh
 ../../rtl/bby_pkg.sv
 ../../rtl/bby_cellmgr_fifo.sv
 ../../rtl/bby_cellmgr_rr.sv

@@ -21,6 +21,7 @@ read_slang -D FORMAL -D SYNTHESIS --top bby_csr_counters_formal bby_pkg.sv bby_c
 prep -top bby_csr_counters_formal
 
 [files]
+../../rtl/bby_assert.svh
 ../../rtl/bby_pkg.sv
 ../../rtl/bby_csr_counter.sv
 ../../rtl/bby_csr_counters.sv

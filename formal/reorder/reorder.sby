@@ -21,6 +21,7 @@ read_slang -D FORMAL -D SYNTHESIS --top bby_reorder_formal bby_pkg.sv bby_ram_sp
 prep -top bby_reorder_formal
 
 [files]
+../../rtl/bby_assert.svh
 ../../rtl/bby_pkg.sv
 bby_ram_sp_free.sv
 ../../rtl/bby_reorder.sv

@@ -1,3 +1,4 @@
++incdir+../../rtl
 ../../rtl/bby_pkg.sv
 ../../rtl/bby_cellmgr_fifo.sv
 ../../rtl/bby_cellmgr_rr.sv

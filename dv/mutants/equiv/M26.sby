@@ -21,11 +21,13 @@ proc
 flatten
 
 [files]
+gold/bby_assert.svh @GOLD@/bby_assert.svh
 gold/bby_pkg.sv @GOLD@/bby_pkg.sv
 gold/bby_rx_parse_header.sv @GOLD@/bby_rx_parse_header.sv
 gold/bby_rx_parse_pack.sv @GOLD@/bby_rx_parse_pack.sv
 gold/bby_rx_parse_release.sv @GOLD@/bby_rx_parse_release.sv
 gold/bby_rx_parse.sv @GOLD@/bby_rx_parse.sv
+gate/bby_assert.svh @GATE@/bby_assert.svh
 gate/bby_pkg.sv @GATE@/bby_pkg.sv
 gate/bby_rx_parse_pack.sv @GATE@/bby_rx_parse_pack.sv
 @HERE@/M26_miter.sv

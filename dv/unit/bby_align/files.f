@@ -1,3 +1,4 @@
++incdir+../../../rtl
 ../../../rtl/bby_pkg.sv
 ../../../rtl/bby_sync_bit.sv
 ../../../rtl/bby_sync_reset.sv

@@ -1,3 +1,4 @@
++incdir+../../../rtl
 ../../../rtl/bby_pkg.sv
 ../../../rtl/bby_csr_counter.sv
 ../../../rtl/bby_csr_counters.sv

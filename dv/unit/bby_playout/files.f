@@ -1,3 +1,4 @@
++incdir+../../../rtl
 ../../../rtl/bby_pkg.sv
 ../../../rtl/bby_airtime.sv
 ../../../rtl/bby_playout_gate.sv

@@ -1,3 +1,4 @@
++incdir+../../../rtl
 ../../../rtl/bby_pkg.sv
 ../../../rtl/bby_rx_parse_header.sv
 ../../../rtl/bby_rx_parse_pack.sv

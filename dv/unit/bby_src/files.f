@@ -1,3 +1,4 @@
++incdir+../../../rtl
 ../../../rtl/bby_pkg.sv
 ../../../rtl/bby_src_pkg.sv
 ../../../rtl/bby_src_history.sv

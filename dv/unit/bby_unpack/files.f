@@ -1,3 +1,4 @@
++incdir+../../../rtl
 ../../../rtl/bby_pkg.sv
 ../../../rtl/bby_unpack_queue.sv
 ../../../rtl/bby_unpack_read.sv
