@@ -18,6 +18,7 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parent.parent.parent
 HERE = Path(__file__).resolve().parent
 EXCLUSIONS = HERE / "exclusions.txt"
+TOP_RUNS = HERE / "top_runs.txt"
 KNOWN_FAILURES = ROOT / "dv" / "known_failures.txt"
 TARGET = 90.0
 BUILD_TIMEOUT = 1800
@@ -72,6 +73,57 @@ def collect_runs(only, units):
                 raise FlowError(f"{args_file.relative_to(ROOT)} line {number + 1}: unknown {unknown}")
             runs.append((name, options))
     return runs
+
+
+def run_identity(options):
+    words = [options.module, options.testcase or "*"]
+    if options.random_init:
+        words += ["--random-init", options.random_init]
+    for flag, values in (("--define", options.define), ("--param", options.param), ("--sim-arg", options.sim_arg)):
+        for value in values:
+            words += [flag, value]
+    return " ".join(words)
+
+
+def load_top_selection():
+    if not TOP_RUNS.exists():
+        raise FlowError(f"{TOP_RUNS.relative_to(ROOT)} not found")
+    selection = {}
+    for number, raw in enumerate(TOP_RUNS.read_text().splitlines(), 1):
+        line = raw.strip()
+        if not line or line.startswith("#"):
+            continue
+        fields = [field.strip() for field in line.split(" | ", 2)]
+        if len(fields) != 3 or not all(fields) or fields[0] not in ("measure", "skip"):
+            raise FlowError(f"{TOP_RUNS.relative_to(ROOT)} line {number}: needs measure or skip, run and reason")
+        action, identity, reason = fields
+        identity = " ".join(identity.split())
+        if identity in selection:
+            raise FlowError(f"{TOP_RUNS.relative_to(ROOT)} line {number}: {identity} is named twice")
+        selection[identity] = {"measure": action == "measure", "reason": reason, "line": number}
+    return selection
+
+
+def select_top_runs(runs):
+    # Every top-level line must be named, so a new test is never left out
+    # without a written reason.
+    selection = load_top_selection()
+    named = set()
+    for name, options in runs:
+        if not name.startswith("top-"):
+            continue
+        identity = run_identity(options)
+        if identity not in selection:
+            raise FlowError(f"dv/top/run.args line {int(name.split('-')[1]) + 1} ({identity}) is not named in "
+                            f"{TOP_RUNS.relative_to(ROOT)}. Add it as measure or skip, with a reason.")
+        if identity in named:
+            raise FlowError(f"dv/top/run.args holds {identity} twice")
+        named.add(identity)
+    stale = [f"line {entry['line']} ({identity})" for identity, entry in selection.items() if identity not in named]
+    if stale and named:
+        raise FlowError(f"{TOP_RUNS.relative_to(ROOT)} names runs that dv/top/run.args does not hold: "
+                        + ", ".join(stale))
+    return selection
 
 
 def load_known_failures():
@@ -336,6 +388,18 @@ def user_points(points):
     return [(file, line, name, count) for (file, line, name), count in sorted(found.items())]
 
 
+def reached(points, excluded):
+    found = set()
+    for name, data in source_figures(points).items():
+        marks = excluded.get(name, {})
+        found |= {("line", Path(name).name, number) for number, count in data["lines"].items()
+                  if count > 0 and number not in marks}
+        found |= {("branch", Path(name).name, key[0], key[1], key[2]) for key, count in data["branches"].items()
+                  if count > 0 and key[0] not in marks}
+    found |= {("cover", Path(file).name, line, name) for file, line, name, count in user_points(points) if count > 0}
+    return found
+
+
 def percent(hit, total):
     return 100.0 * hit / total if total else 100.0
 
@@ -392,6 +456,8 @@ def main():
     parser.add_argument("--random-init", action="store_true",
                         help="start the lines that ask for it from random state (fails under Verilator, see doc)")
     parser.add_argument("--report-only", action="store_true", help="merge the coverage files of the last runs")
+    parser.add_argument("--all-top", action="store_true",
+                        help="measure the skipped top-level lines too and check that they add nothing")
     args = parser.parse_args()
 
     missing_tools = [tool for tool in ("verilator", "verilator_coverage") if not shutil.which(tool)]
@@ -407,9 +473,16 @@ def main():
     try:
         runs = collect_runs(args.only, args.unit)
         entries, excluded = load_exclusions(rtl_files)
+        selection = select_top_runs(runs)
         models = {}
         plans = []
+        skipped = []
         for name, options in runs:
+            choice = selection.get(run_identity(options)) if name.startswith("top-") else None
+            if choice and not choice["measure"]:
+                skipped.append({"run": name, "test": run_identity(options), "reason": choice["reason"]})
+                if not args.all_top:
+                    continue
             model = model_spec(options, build / "models")
             models[model["name"]] = model
             notes = []
@@ -430,6 +503,7 @@ def main():
                 "run": str(build / "runs" / name),
                 "coverage": str(build / "runs" / name / "coverage.dat"),
                 "notes": notes,
+                "skipped": bool(choice and not choice["measure"]),
             })
     except FlowError as error:
         print(f"FAIL coverage flow: {error}")
@@ -440,11 +514,16 @@ def main():
 
     # Build every distinct model once and start its runs as soon as it is ready
     known = load_known_failures()
+    for skip in skipped:
+        state = "measured for the check" if args.all_top else "not measured"
+        print(f"skip {skip['run']} ({skip['test']}), {state}: {skip['reason']}")
     if not args.report_only:
         shutil.rmtree(build / "runs", ignore_errors=True)
         print(f"{len(plans)} runs on {len(models)} models, {args.jobs} jobs", flush=True)
         with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-            pending = {pool.submit(build_model, model): ("build", name) for name, model in models.items()}
+            # Largest models first, so the longest build and its runs do not come last
+            order = sorted(models, key=lambda name: -len(models[name]["sources"]))
+            pending = {pool.submit(build_model, models[name]): ("build", name) for name in order}
             while pending:
                 done, _ = concurrent.futures.wait(pending, return_when=concurrent.futures.FIRST_COMPLETED)
                 for future in done:
@@ -575,6 +654,30 @@ def main():
         if count == 0:
             failures.append(f"cover point {Path(file).name}:{line} {name} never hit")
 
+    # Skipped top-level lines against the measured ones
+    if args.all_top and skipped:
+        try:
+            kept = set()
+            for plan in plans:
+                if not plan["skipped"] and Path(plan["coverage"]).exists():
+                    kept |= reached(read_points(Path(plan["coverage"])), excluded)
+            print()
+            for plan in plans:
+                if not plan["skipped"]:
+                    continue
+                if not Path(plan["coverage"]).exists():
+                    print(f"{plan['name']}: not checked, no coverage file")
+                    continue
+                extra = sorted(reached(read_points(Path(plan["coverage"])), excluded) - kept)
+                print(f"{plan['name']}: {len(extra)} points that the measured runs miss")
+                if extra:
+                    shown = ", ".join(f"{point[1]}:{point[2]} {point[0]}" for point in extra[:5])
+                    failures.append(f"run {plan['name']} is skipped but reaches {len(extra)} points that the "
+                                    f"measured runs miss ({shown}); measure it in {TOP_RUNS.relative_to(ROOT)}")
+        except FlowError as error:
+            print(f"FAIL coverage flow: {error}")
+            return 1
+
     if line_total < TARGET:
         failures.append(f"line coverage {line_total:.1f}% is below {TARGET:.0f}%")
     if branch_total < TARGET:
@@ -582,6 +685,7 @@ def main():
 
     summary = {
         "runs": [plan["name"] for plan in plans],
+        "skipped": skipped,
         "exclusions": [{"line": e[0], "files": e[1], "selector": f"{e[2]} {e[3]}", "reason": e[4]} for e in entries],
         "units": units,
         "files": rows,
