@@ -5,6 +5,8 @@
 // added back in short adds over five stages, with the low bits of the product
 // folded into a sticky bit as soon as they are known. The full product is
 // rounded once, half to even, at bit 34 and only then saturated to 16 bits.
+`include "bby_assert.svh"
+
 module bby_align_gain
   import bby_pkg::*;
 (
@@ -41,12 +43,27 @@ module bby_align_gain
   // synthesis from merging the copies back into one.
   acc_t sum_q;
   logic [GAIN_W-1:0] gain_q;
+  logic [GAIN_W-1:0] gain_inverse_q;
 
+  // The middle slice reads a complemented copy of the gain, which halves the
+  // load on each gain bit and cannot be merged with the true copy.
   always_ff @(posedge clk_i) begin
     if (load_i) begin
-      sum_q  <= sum_i;
-      gain_q <= gain_i;
+      sum_q          <= sum_i;
+      gain_q         <= gain_i;
+      gain_inverse_q <= ~gain_i;
     end
+  end
+
+  // The top slice has a spare stage before the upper add, so it starts a
+  // cycle late from copies of its own. Its products then load neither the
+  // gain nor the sum registers of the other slices.
+  logic signed [TOP_W-1:0] top_sum_q;
+  logic [GAIN_W-1:0] top_gain_q;
+
+  always_ff @(posedge clk_i) begin
+    top_sum_q  <= sum_q[ACC_W-1:2*SLICE_W];
+    top_gain_q <= gain_q;
   end
 
   // Products as sums of shifted rows. Written with the multiply operator,
@@ -77,8 +94,10 @@ module bby_align_gain
   always_ff @(posedge clk_i) begin
     for (int g = 0; g < PIECES; g++) begin
       low_piece_q[g] <= rows(SLICE_W'(sum_q[SLICE_W-1:0]), gain_q[g*PIECE_W+:PIECE_W]);
-      mid_piece_q[g] <= rows(SLICE_W'(sum_q[2*SLICE_W-1:SLICE_W]), gain_q[g*PIECE_W+:PIECE_W]);
-      top_piece_q[g] <= signed_rows(sum_q[ACC_W-1:2*SLICE_W], gain_q[g*PIECE_W+:PIECE_W]);
+      mid_piece_q[g] <= rows(
+          SLICE_W'(sum_q[2*SLICE_W-1:SLICE_W]), ~gain_inverse_q[g*PIECE_W+:PIECE_W]
+      );
+      top_piece_q[g] <= signed_rows(top_sum_q, top_gain_q[g*PIECE_W+:PIECE_W]);
     end
   end
 
@@ -114,13 +133,21 @@ module bby_align_gain
     top_q <= TOP_PART_W'(top_pair_q) + (TOP_PART_W'(top_third_q) <<< (2 * PIECE_W));
   end
 
-  // Low and middle slices together
+  // Low and middle slices together. The carry out of the final bits is kept
+  // apart and added in the next stage, so no add here runs the full width.
+  localparam int unsigned FINAL_W = 2 * SLICE_W;
+  logic [FINAL_W:0] lower_final;
   logic [LOWER_W-1:0] lower_q;
-  logic signed [TOP_PART_W-1:0] top_hold_q;
+  logic lower_carry_q;
+
+  assign lower_final = (FINAL_W + 1)'(low_q[FINAL_W-1:0])
+      + ((FINAL_W + 1)'(mid_q[SLICE_W-1:0]) << SLICE_W);
 
   always_ff @(posedge clk_i) begin
-    lower_q    <= LOWER_W'(low_q) + (LOWER_W'(mid_q) << SLICE_W);
-    top_hold_q <= top_q;
+    lower_q[FINAL_W-1:0] <= lower_final[FINAL_W-1:0];
+    lower_q[LOWER_W-1:FINAL_W] <= (LOWER_W - FINAL_W)'(low_q[PART_W-1:FINAL_W])
+        + (LOWER_W - FINAL_W)'(mid_q[PART_W-1:SLICE_W]);
+    lower_carry_q <= lower_final[FINAL_W];
   end
 
   // Upper product bits in two adds, with a sticky bit for the final bits
@@ -133,9 +160,9 @@ module bby_align_gain
   logic sticky_low_q;
 
   always_ff @(posedge clk_i) begin
-    upper_low_q  <= (SPLIT_W + 1)'(top_hold_q[SPLIT_W-1:0])
-        + (SPLIT_W + 1)'(lower_q[2*SLICE_W+SPLIT_W-1:2*SLICE_W]);
-    top_high_q <= top_hold_q[UPPER_W-1:SPLIT_W];
+    upper_low_q  <= (SPLIT_W + 1)'(top_q[SPLIT_W-1:0])
+        + (SPLIT_W + 1)'(lower_q[2*SLICE_W+SPLIT_W-1:2*SLICE_W]) + (SPLIT_W + 1)'(lower_carry_q);
+    top_high_q <= top_q[UPPER_W-1:SPLIT_W];
     lower_high_q <= lower_q[LOWER_W-1:2*SLICE_W+SPLIT_W];
     sticky_low_q <= lower_q[2*SLICE_W-1:0] != '0;
   end
@@ -181,17 +208,12 @@ module bby_align_gain
   assign sample_o    = sample_q;
   assign saturated_o = saturated_q;
 
-`ifndef SYNTHESIS
+  // verilog_format: off
   // Assertions
-  a_latency :
-  assert property (@(posedge clk_i) load_i && !$isunknown(
-      sum_i
-  ) && !$isunknown(
-      gain_i
-  ) |-> ##ALIGN_GAIN_LATENCY !$isunknown(
-      sample_q
-  ))
-  else $error("align_gain: known inputs gave an unknown sample");
-`endif
+  `BBY_ASSERT_MESSAGE(a_latency,
+      load_i && !$isunknown(sum_i) && !$isunknown(gain_i)
+      |-> ##ALIGN_GAIN_LATENCY !$isunknown(sample_q),
+      "align_gain: known inputs gave an unknown sample", clk_i, 1'b1)
+  // verilog_format: on
 
 endmodule

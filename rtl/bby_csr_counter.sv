@@ -2,6 +2,8 @@
 //
 // The upper half takes the carry of the lower half one cycle late, so the
 // value at any cycle is {high + carry, low}. Readers apply the carry.
+`include "bby_assert.svh"
+
 module bby_csr_counter
   import bby_pkg::*;
 #(
@@ -58,17 +60,10 @@ module bby_csr_counter
   assign carry_o = carry_q;
 
   // verilog_format: off
-`ifndef SYNTHESIS
-  initial begin
-    assert (AMOUNT_W <= HALF_W)
-    else $fatal(1, "bby_csr_counter amount wider than a half");
-  end
+  `BBY_ASSERT_INIT(a_amount_fits, AMOUNT_W <= HALF_W, "bby_csr_counter amount wider than a half")
 
-  a_add_known : assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !$isunknown(add_i));
-  a_carry_spent : assert property (@(posedge clk_i) disable iff (!rst_ni)
-      carry_q |=> high_q == $past(high_q) + HALF_W'(1));
-`endif
+  `BBY_ASSERT(a_add_known, !$isunknown(add_i))
+  `BBY_ASSERT(a_carry_spent, carry_q |=> high_q == $past(high_q) + HALF_W'(1))
   // verilog_format: on
 
 endmodule

@@ -6,6 +6,8 @@
 // the chosen counter is applied. A latch request stores the high word of the
 // value on the read port, which later reads of the same counter return in
 // place of the live high word.
+`include "bby_assert.svh"
+
 module bby_csr_counters
   import bby_pkg::*;
 #(
@@ -160,11 +162,12 @@ module bby_csr_counters
     end
   end
 
-  // Read stage 1, within each group
+  // Read stage 1, within each group. The group is registered one-hot, so the
+  // second stage selects with plain AND-OR terms and no decode of its own.
   split_count_t [NUM_STREAMS-1:0] stream_pick_d, stream_pick_q;
   split_count_t [NUM_PORTS-1:0] port_pick_d, port_pick_q;
-  logic read_port_q;
-  logic [STREAM_W-1:0] read_group_q;
+  logic [NUM_STREAMS-1:0] read_stream_hot_d, read_stream_hot_q;
+  logic [NUM_PORTS-1:0] read_port_hot_d, read_port_hot_q;
 
   always_comb begin
     for (int s = 0; s < NUM_STREAMS; s++) begin
@@ -183,39 +186,61 @@ module bby_csr_counters
         end
       end
     end
+
+    for (int s = 0; s < NUM_STREAMS; s++) begin
+      read_stream_hot_d[s] = !read_port_i && (read_group_i == STREAM_W'(s));
+    end
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      read_port_hot_d[p] = read_port_i && (read_group_i[PORT_W-1:0] == PORT_W'(p));
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      stream_pick_q <= '0;
-      port_pick_q   <= '0;
-      read_port_q   <= 1'b0;
-      read_group_q  <= '0;
+      stream_pick_q     <= '0;
+      port_pick_q       <= '0;
+      read_stream_hot_q <= '0;
+      read_port_hot_q   <= '0;
     end else begin
-      stream_pick_q <= stream_pick_d;
-      port_pick_q   <= port_pick_d;
-      read_port_q   <= read_port_i;
-      read_group_q  <= read_group_i;
+      stream_pick_q     <= stream_pick_d;
+      port_pick_q       <= port_pick_d;
+      read_stream_hot_q <= read_stream_hot_d;
+      read_port_hot_q   <= read_port_hot_d;
     end
   end
 
   // Read stage 2, across groups, carry applied
+  localparam int unsigned QUARTER_W = HALF_W / 2;
+  localparam int unsigned PICK_W = $bits(split_count_t);
+
   split_count_t group_pick;
+  logic lower_ones;
+  logic [HALF_W-1:0] high_sum;
   logic [COUNTER_W-1:0] read_value_q;
 
   always_comb begin
-    if (read_port_q) begin
-      group_pick = port_pick_q[read_group_q[PORT_W-1:0]];
-    end else begin
-      group_pick = stream_pick_q[read_group_q];
+    group_pick = '0;
+    for (int s = 0; s < NUM_STREAMS; s++) begin
+      group_pick = group_pick | (stream_pick_q[s] & {PICK_W{read_stream_hot_q[s]}});
+    end
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      group_pick = group_pick | (port_pick_q[p] & {PICK_W{read_port_hot_q[p]}});
     end
   end
+
+  // The carry is added to the two quarters of the high half side by side,
+  // because a single increment ripples through all of it and misses the
+  // packet clock.
+  assign lower_ones = &group_pick.high[QUARTER_W-1:0];
+  assign high_sum[QUARTER_W-1:0] = group_pick.high[QUARTER_W-1:0] + QUARTER_W'(group_pick.carry);
+  assign high_sum[HALF_W-1:QUARTER_W] = group_pick.high[HALF_W-1:QUARTER_W]
+      + (HALF_W - QUARTER_W)'(group_pick.carry && lower_ones);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       read_value_q <= '0;
     end else begin
-      read_value_q <= {group_pick.high + HALF_W'(group_pick.carry), group_pick.low};
+      read_value_q <= {high_sum, group_pick.low};
     end
   end
 
@@ -246,34 +271,31 @@ module bby_csr_counters
       read_value_q[COUNTER_W-1:WORD_W];
 
   // verilog_format: off
-`ifndef SYNTHESIS
-  a_class_known : assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !$isunknown(class_valid_i) && (class_valid_i -> !$isunknown({class_stream_i, class_i})));
-  a_class_code : assert property (@(posedge clk_i) disable iff (!rst_ni)
-      class_valid_i |-> (int'(class_i) < ARRIVAL_CLASSES));
-  a_outcome_code : assert property (@(posedge clk_i) disable iff (!rst_ni)
+  `BBY_ASSERT(a_class_known,
+      !$isunknown(class_valid_i) && (class_valid_i -> !$isunknown({class_stream_i, class_i})))
+  `BBY_ASSERT(a_class_code, class_valid_i |-> (int'(class_i) < ARRIVAL_CLASSES))
+  `BBY_ASSERT(a_outcome_code,
       (rx_outcome_valid_i[0] -> int'(rx_outcome_i[0]) < RX_OUTCOMES)
-      && (rx_outcome_valid_i[NUM_PORTS-1] -> int'(rx_outcome_i[NUM_PORTS-1]) < RX_OUTCOMES));
-  a_zero_known : assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !$isunknown(zero_valid_i) && (zero_valid_i -> !$isunknown({zero_stream_i, zero_count_i})));
-  a_discard_known : assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !$isunknown(discard_valid_i) && (discard_valid_i -> !$isunknown(discard_stream_i)));
-  a_radio_event_known : assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !$isunknown(radio_event_i));
+      && (rx_outcome_valid_i[NUM_PORTS-1] -> int'(rx_outcome_i[NUM_PORTS-1]) < RX_OUTCOMES))
+  `BBY_ASSERT(a_zero_known,
+      !$isunknown(zero_valid_i) && (zero_valid_i -> !$isunknown({zero_stream_i, zero_count_i})))
+  `BBY_ASSERT(a_discard_known,
+      !$isunknown(discard_valid_i) && (discard_valid_i -> !$isunknown(discard_stream_i)))
+  `BBY_ASSERT(a_radio_event_known, !$isunknown(radio_event_i))
+  `BBY_ASSERT(a_read_group_one_hot, $onehot0({read_stream_hot_q, read_port_hot_q}))
 
   // A latch takes the value of the counter that has been selected since the read began
-  a_latch_select_held : assert property (@(posedge clk_i) disable iff (!rst_ni)
-      read_latch_i |-> $stable(read_tag) && read_tag == $past(read_tag, 2));
-  a_latch_taken : assert property (@(posedge clk_i) disable iff (!rst_ni)
+  `BBY_ASSERT(a_latch_select_held,
+      read_latch_i |-> $stable(read_tag) && read_tag == $past(read_tag, 2))
+  `BBY_ASSERT(a_latch_taken,
       read_latch_i |=> latch_valid_q && latch_q == $past(read_value_q[COUNTER_W-1:WORD_W])
-      && latch_tag_q == $past(read_tag));
-  a_latch_held : assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !read_latch_i |=> $stable(latch_q) && $stable(latch_tag_q) && $stable(latch_valid_q));
+      && latch_tag_q == $past(read_tag))
+  `BBY_ASSERT(a_latch_held,
+      !read_latch_i |=> $stable(latch_q) && $stable(latch_tag_q) && $stable(latch_valid_q))
 
   // A latched high word that the live count has moved past
-  c_counter_high_latched : cover property (@(posedge clk_i) disable iff (!rst_ni)
-      latch_valid_q && latch_tag_q == read_tag && latch_q != read_value_q[COUNTER_W-1:WORD_W]);
-`endif
+  `BBY_COVER(c_counter_high_latched,
+      latch_valid_q && latch_tag_q == read_tag && latch_q != read_value_q[COUNTER_W-1:WORD_W])
   // verilog_format: on
 
 endmodule
