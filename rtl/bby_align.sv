@@ -6,8 +6,6 @@
 // order with its blocks. Every stream also captures its configuration at run
 // rise and controls its FIFO and resampler state.
 
-// The reset also disables the assertions, which lint takes for a synchronous use.
-// verilator lint_off SYNCASYNCNET
 `include "bby_assert.svh"
 
 module bby_align
@@ -43,7 +41,6 @@ module bby_align
     output logic         [NUM_STREAMS-1:0][SAMPLE_W-1:0] duc_q_o,
     output radio_event_t [NUM_STREAMS-1:0]               event_o
 );
-  // verilator lint_on SYNCASYNCNET
 
   // The gain pipeline registers its own inputs
   localparam int unsigned PIPE_DEPTH = ALIGN_GAIN_LATENCY;

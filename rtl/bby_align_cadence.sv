@@ -7,8 +7,6 @@
 // and the state flags are prepared a cycle ahead, so the strobe comes from
 // registers through a short compare.
 
-// The reset also disables the assertions, which lint takes for a synchronous use.
-// verilator lint_off SYNCASYNCNET
 `include "bby_assert.svh"
 
 module bby_align_cadence
@@ -41,7 +39,6 @@ module bby_align_cadence
     output logic        early_o,
     output logic        late_o
 );
-  // verilator lint_on SYNCASYNCNET
 
   localparam int unsigned CADENCE_W = 8;
   localparam int unsigned CLEAR_W = $clog2(CLEAR_CYCLES + 1);

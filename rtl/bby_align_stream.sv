@@ -8,8 +8,6 @@
 // samples are dropped in the cycle they become available, so a strobe only
 // reads the head entry, and the flush search runs a cycle ahead of its use.
 
-// The reset also disables the assertions, which lint takes for a synchronous use.
-// verilator lint_off SYNCASYNCNET
 `include "bby_assert.svh"
 
 module bby_align_stream
@@ -50,7 +48,6 @@ module bby_align_stream
     output sample_t                      q_o,
     output radio_event_t                 event_o
 );
-  // verilator lint_on SYNCASYNCNET
 
   localparam int unsigned ADDR_W = $clog2(OBUF_DEPTH);
   localparam int unsigned PTR_W = ADDR_W + 1;

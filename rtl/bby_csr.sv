@@ -7,8 +7,6 @@
 // a commit at least three cycles ahead of the next check. Events from the
 // datapath set status and interrupt bits and feed the counters.
 
-// The reset also disables the assertions, which lint takes for a synchronous use.
-// verilator lint_off SYNCASYNCNET
 `include "bby_assert.svh"
 
 module bby_csr
@@ -67,7 +65,6 @@ module bby_csr
     input  logic                                                      radio_in_reset_i,
     output logic                                                      irq_o
 );
-  // verilator lint_on SYNCASYNCNET
 
   localparam logic [APB_DATA_W-1:0] BLOCK_ID = 32'h4242_4A10;
   localparam period_t PERIOD_RESET = period_t'(4_915_200);

@@ -1,7 +1,5 @@
 // Interrupt status and enable registers and the level interrupt
 
-// The reset also disables the assertions, which lint takes for a synchronous use.
-// verilator lint_off SYNCASYNCNET
 `include "bby_assert.svh"
 
 module bby_csr_irq
@@ -26,7 +24,6 @@ module bby_csr_irq
     output logic         [      IRQ_W-1:0] enable_o,
     output logic                           irq_o
 );
-  // verilator lint_on SYNCASYNCNET
 
   localparam int unsigned IRQ_RADIO_RESET = 0;
   localparam int unsigned IRQ_ALIGN_ERROR = 1;

@@ -6,8 +6,6 @@
 // has room for L more outputs. The engine returns the block of L exact sums
 // SRC_LATENCY cycles after the grant.
 
-// The reset also disables the assertions, which lint takes for a synchronous use
-// verilator lint_off SYNCASYNCNET
 `include "bby_assert.svh"
 
 module bby_src

@@ -7,8 +7,6 @@
 // skip request, is dropped here in a single cycle. The line itself has no reset
 // or clear, and a fill count tells the engine how many entries hold samples.
 
-// The sample line carries no reset, only the control does
-// verilator lint_off SYNCASYNCNET
 `include "bby_assert.svh"
 
 module bby_src_history

@@ -6,8 +6,6 @@
 // the routing registers, so each partial product is a short sum of selected
 // sample copies with no recoding logic ahead of it.
 
-// The reset also disables the assertions, which lint takes for a synchronous use
-// verilator lint_off SYNCASYNCNET
 `include "bby_assert.svh"
 
 module bby_src_multiply

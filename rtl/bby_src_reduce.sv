@@ -10,8 +10,6 @@
 // channels have a tree each, and each tree decodes its own run selects and
 // output order, which keeps the fan-out of those registers low.
 
-// The reset also disables the assertions, which lint takes for a synchronous use
-// verilator lint_off SYNCASYNCNET
 `include "bby_assert.svh"
 
 module bby_src_reduce

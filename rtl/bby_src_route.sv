@@ -6,8 +6,6 @@
 // so do taps past the set's tap count. The samples leave in registers and the
 // coefficients as radix-4 digits, recoded here for the multipliers.
 
-// The reset also disables the assertions, which lint takes for a synchronous use
-// verilator lint_off SYNCASYNCNET
 `include "bby_assert.svh"
 
 module bby_src_route

@@ -1,7 +1,6 @@
 // Four samples of one packing from a byte window, in two register stages,
 // with the chunk's tags carried alongside
 
-// The reset also disables the assertions, which looks synchronous to lint.
 `include "bby_assert.svh"
 
 module bby_unpack_decode

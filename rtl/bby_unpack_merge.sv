@@ -1,6 +1,5 @@
 // Chunks merged with each stream's residual into FIFO words
 
-// The reset also disables the assertions, which looks synchronous to lint.
 `include "bby_assert.svh"
 
 module bby_unpack_merge

@@ -1,7 +1,6 @@
 // Two run commands per stream, in order, with a registered copy of the head's
 // kind and packing for the scheduler
 
-// The reset also disables the assertions, which looks synchronous to lint.
 `include "bby_assert.svh"
 
 module bby_unpack_queue

@@ -1,6 +1,5 @@
 // Cell read requests and the buffer of their responses
 
-// The reset also disables the assertions, which looks synchronous to lint.
 `include "bby_assert.svh"
 
 module bby_unpack_read

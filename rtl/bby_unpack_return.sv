@@ -1,6 +1,5 @@
 // Chains waiting for the cell manager
 
-// The reset also disables the assertions, which looks synchronous to lint.
 `include "bby_assert.svh"
 
 module bby_unpack_return
