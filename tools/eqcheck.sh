@@ -3,9 +3,10 @@
 #
 # Usage: eqcheck.sh BUILD_DIR FILE_LIST UNIT ROUTED_NETLIST [SUBMODULE..]
 # Without submodules the unit is one job. With them, every module of the
-# netlist that synthesis built from a submodule (each variant of it) is proved
-# against that submodule's RTL, and the unit is proved with the submodules as
-# black boxes on both sides, so that the jobs together cover the whole unit.
+# netlist that synthesis or layout built from a submodule (each variant or
+# copy of it) is proved against that submodule's RTL, and the unit is proved
+# with the submodules as black boxes on both sides, so that the jobs together
+# cover the whole unit.
 # Macros are compared at their pins. Only a proof passes: a difference, no
 # answer within the budget or a job that could not run fails the unit.
 # EQ_BUDGET_S is the wall-clock budget of one job, EQ_THREADS its threads.
@@ -124,6 +125,15 @@ variants_all=()
 renames=()
 for submodule in "${submodules[@]}"; do
   variants=$(grep -E "^$submodule((__[0-9a-f]+)?(\\\$[0-9]+)?|_[0-9]+)$" <<<"$defined" || true)
+
+  # link_design -hier gives each further place of a module a copy named
+  # after that place (bby_src_reduce_u_reduce_q for u_reduce_q)
+  for name in $(grep -E "^${submodule}_[A-Za-z]\w*$" <<<"$defined" || true); do
+    place=${name#"${submodule}_"}
+    if grep -q -E "^\s*$name\s+$place\s*\(" "$routed"; then
+      variants=$(printf '%s\n%s' "$variants" "$name" | sed '/^$/d')
+    fi
+  done
   if [ -z "$variants" ]; then
     echo "$submodule missing - 0" >>"$results"
     echo "eqcheck: $unit FAILED, the netlist holds no module of $submodule"

@@ -97,6 +97,10 @@ if [ "$status" -ne 0 ]; then
   exit 1
 fi
 
+# The stage databases before the last take some 5 GB for bby_src alone and are
+# never read again once the flow has finished
+[ "$target" != finish ] || rm -f "$work"/results/asap7/"$unit"/base/[1-5]_*.odb
+
 # Every kept module is still in the routed netlist, with the ports it had
 if [ "$keep_modules" -eq 1 ]; then
   if grep -h -E 'LPN-019[13]' "$work"/logs/asap7/"$unit"/base/*.log | head -n 5 | grep .; then
