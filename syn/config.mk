@@ -52,5 +52,11 @@ export PRE_GLOBAL_PLACE_SKIP_IO_TCL = $(SYN_DIR)data_pins_only.tcl
 export PRE_IO_PLACEMENT_TCL = $(SYN_DIR)data_pins_only.tcl
 export PRE_GLOBAL_PLACE_TCL = $(SYN_DIR)data_pins_only.tcl
 
+# With the hierarchy kept, a submodule output that nothing reads keeps its
+# driver, so that the port is not left undriven
+ifneq ($(filter bby_csr bby_src,$(DESIGN_NICKNAME)),)
+export PRE_FLOORPLAN_TCL = $(SYN_DIR)keep_port_drivers.tcl
+endif
+
 # Routing and slack at both corners
 export POST_FINAL_REPORT_TCL = $(SYN_DIR)corner_report.tcl

@@ -1,0 +1,34 @@
+# Floorplan hook of the units laid out with their hierarchy kept
+
+source [file join [file dirname [info script]] data_pins_only.tcl]
+
+# A submodule output that no other submodule reads leaves its driver without
+# a load. The floorplan step removes such dead logic, and with the hierarchy
+# kept the port then stays in the netlist with nothing driving it, which the
+# equivalence checker refuses. We mark these drivers dont_touch, so they stay.
+set block [ord::get_db_block]
+set kept 0
+foreach net [$block getNets] {
+  if {[llength [$net getBTerms]] > 0} {
+    continue
+  }
+  set drivers {}
+  set loads 0
+  foreach iterm [$net getITerms] {
+    if {[$iterm isOutputSignal]} {
+      lappend drivers $iterm
+    } else {
+      incr loads
+    }
+  }
+  if {$loads > 0 || [llength $drivers] != 1} {
+    continue
+  }
+  set modnet [[lindex $drivers 0] getModNet]
+  if {$modnet eq "NULL" || $modnet eq "" || [llength [$modnet getModBTerms]] == 0} {
+    continue
+  }
+  set_dont_touch [[[lindex $drivers 0] getInst] getName]
+  incr kept
+}
+puts "keep_port_drivers: $kept drivers of unread submodule outputs kept"
