@@ -12,17 +12,20 @@ files and the RAM macro models in ``rtl/macros/`` are not counted.
 Running it
 ----------
 
-The whole flow is one command::
+The whole flow is ``make coverage``, which runs::
 
-   python3 dv/coverage/run_coverage.py --build build/coverage --jobs 8
+   python3 dv/coverage/run_coverage.py --build build/coverage --jobs N
 
 It prints one line per model build and per run, a table of figures per RTL
 file, a table per unit, the cover points, and a closing line with the line and
 branch totals. The exit status is non-zero when a model does not build, a run
 has a failing test or leaves no results or coverage file, an RTL file is
 compiled by no run that finished, a total is below 90%, a cover point is never
-hit, or an entry of the exclusion list is malformed or matches nothing. The
-figures are printed in every case.
+hit, an entry of the exclusion list is malformed or matches nothing, or a
+top-level line is not named in ``dv/coverage/top_runs.txt`` (see below). With
+``--all-top`` it also fails when a skipped top-level line reaches a line,
+branch or cover point that the measured runs miss. The figures are printed in
+every case.
 
 .. list-table::
    :header-rows: 1
@@ -46,6 +49,10 @@ figures are printed in every case.
      - Start the lines that ask for it from random state (see below).
    * - ``--report-only``
      - Merge and report the coverage files of the last runs again.
+   * - ``--all-top``
+     - Measure the skipped top-level lines too, and check that they add
+       nothing (see below). This gives figures of every line, and we run it
+       after large changes to the tests or the RTL.
 
 A partial run (``--only`` or ``--unit``) reports and checks only the files
 that its models compile.
@@ -56,9 +63,10 @@ How a run is rebuilt
 Every line of ``dv/unit/*/run.args`` and ``dv/top/run.args`` is read with the
 same options as ``dv/run_test.py``. The file lists are expanded (``-F`` paths
 are relative to the list), and the toplevel, sources, parameters and defines
-make up one model. Lines that share all four share the model, so the 39 lines
-listed now need 15 models. A model is rebuilt only when its description changes
-or a source is newer than its binary.
+make up one model. Lines that share all four share the model. A model is
+rebuilt only when its description changes or a source is newer than its
+binary, and models are built largest first so that the top-level build does
+not come last.
 
 Models are built through cocotb's own Verilator runner (``cocotb_tools.runner``)
 with cocotb's VPI library, and ``dv/coverage/verilator_run.py`` is the small
@@ -91,6 +99,29 @@ cocotb's runner sets for Verilator. It passes only when ``results.xml`` lists
 at least one test and none failed, the simulator exits with 0, and a coverage
 file was written. A test listed in ``dv/known_failures.txt`` is reported as an
 expected failure and does not fail the flow, as in ``make test``.
+
+Which top-level lines are measured
+----------------------------------
+
+Every unit line is measured. A top-level run on the coverage model takes 2 to
+17 minutes, and the unit runs already reach nearly every line, branch and
+cover point, so ``dv/coverage/top_runs.txt`` names every line of
+``dv/top/run.args`` as ``measure`` or ``skip`` with a reason, for example::
+
+   measure | test_scenarios test_block_rate_limit | reason
+
+A line is named by its test module and test cases, followed by any
+``--random-init``, ``--define``, ``--param`` or ``--sim-arg`` values it has.
+Only ``test_block_rate_limit`` (about 10 s) is measured. Its messages hold
+more samples than one zero run, so it reaches the clip of the remaining count
+in the playout gate (``bby_playout_gate.sv``), which the playout unit bench
+never does, and it keeps ``bby_top.sv`` compiled. The other top-level lines
+are skipped here, and ``make test`` still runs every one of them in the
+simulator. A top-level line that the file does not name stops the flow, and
+so does an entry that names no line or a line named twice, so a new test is
+never left out without a written reason. The skipped lines are printed with
+their reasons at the start of every run and listed under ``skipped`` in
+``summary.json``.
 
 How counts become figures
 -------------------------
@@ -163,12 +194,9 @@ Random initial state
    run prints a note. Verilator fills every variable from one seed, the
    toplevel's inputs included, and its concurrent assertions evaluate
    ``disable iff (!rst_ni)`` on the sampled value. At time zero the reset
-   therefore looks released, and an assertion fires on the random state before
-   the test has driven reset. With ``--random-init`` every such line failed in
-   its first test at 0 or 1 ns (``bby_align`` 0 and 1, ``bby_cdc`` 0,
-   ``bby_csr`` 1, ``bby_rx_parse`` 1, ``bby_src`` 0), while the same lines
-   pass in the simulator. This is a limitation of the coverage flow, not of
-   the design. Start from random state stays verified by ``make test``.
+   would therefore look released, and an assertion would fire on random state
+   before the test drives reset. This is a limit of the coverage flow, not of
+   the design, and ``make test`` runs these lines from random state.
 
 Simulator options
    ``--sim-arg`` values belong to the simulator of ``make test`` and are not
@@ -177,29 +205,23 @@ Simulator options
    state without naming a tool.
 
 Functions that return from a branch
-   Verilator 5.052 never counts an ``if`` or ``case`` arm whose body is a
-   ``return`` inside a function. A probe module with the same ``case`` written
-   once with ``return`` in each arm and once with a result variable shows zero
-   counts for the first and correct counts for the second. Four functions are
-   affected: ``decode_region`` in ``bby_csr.sv``, ``block_weight`` in
-   ``bby_csr_enable_check.sv``, ``step_words`` in ``bby_unpack.sv`` and
-   ``sample_piece`` in ``bby_src_multiply.sv``. We keep them in the figures as
-   uncovered rather than exclude real logic.
-   Assigning a result variable in each arm and returning it once would let
-   them count.
+   Verilator 5.052 counts no ``if`` or ``case`` arm whose body is a
+   ``return`` inside a function, even when the tests reach it. Three
+   functions are written that way: ``decode_region`` in ``bby_csr.sv``,
+   ``step_words`` in ``bby_unpack.sv`` and ``sample_piece`` in
+   ``bby_src_multiply.sv``. We keep
+   them in the figures as uncovered rather than exclude real logic. For
+   example, the top-piece arm of ``sample_piece`` runs for every sample and
+   still shows no count.
 
 Measured figures
 ----------------
 
-Measured with ``make coverage`` and two jobs on every line present (22 unit
-and 17 top-level runs on 15 models), with the unit models of unchanged units
-kept from an earlier run. It took 36 minutes on a shared 8-core machine. The
-top-level model took about 2 minutes to build, and the longest runs were the
-buffer exhaustion test (466 s), the performance point (406 s) and the counter
-tests (324 s). The performance point is slow but well inside the 30-minute
-limit of a run, so the flow keeps it. Every run passes under Verilator, and
-all 52 cover points are hit. The exclusion of ``run_table`` was added after that run and
-applied to its counts with ``--report-only``.
+We ran ``make coverage`` at this release with two jobs, every model built
+from scratch, on a shared 8-core machine. It took 6 minutes 32 seconds for 22
+unit runs and the one measured top-level run on 15 models, the top-level
+model alone taking about 3 minutes to build. Every run passes under
+Verilator, and all 53 cover points are hit.
 
 .. list-table::
    :header-rows: 1
@@ -211,7 +233,7 @@ applied to its counts with ``--report-only``.
      - Branches
    * - ``bby_align``
      - 2
-     - 499/499 (100.0%)
+     - 506/506 (100.0%)
      - 159/161 (98.8%)
    * - ``bby_cdc``
      - 1
@@ -219,19 +241,19 @@ applied to its counts with ``--report-only``.
      - 48/48 (100.0%)
    * - ``bby_cellmgr``
      - 2
-     - 329/329 (100.0%)
-     - 119/119 (100.0%)
+     - 311/311 (100.0%)
+     - 110/110 (100.0%)
    * - ``bby_csr``
      - 2
-     - 575/589 (97.6%)
-     - 197/209 (94.3%)
+     - 595/605 (98.3%)
+     - 199/207 (96.1%)
    * - ``bby_playout``
      - 2
-     - 278/280 (99.3%)
-     - 103/104 (99.0%)
+     - 325/327 (99.4%)
+     - 115/116 (99.1%)
    * - ``bby_ram_sp``
      - 3
-     - 20/20 (100.0%)
+     - 19/19 (100.0%)
      - 7/8 (87.5%)
    * - ``bby_reorder``
      - 2
@@ -243,28 +265,31 @@ applied to its counts with ``--report-only``.
      - 162/163 (99.4%)
    * - ``bby_src``
      - 2
-     - 341/342 (99.7%)
-     - 74/75 (98.7%)
+     - 385/386 (99.7%)
+     - 80/81 (98.8%)
    * - ``bby_unpack``
      - 2
-     - 367/371 (98.9%)
-     - 146/150 (97.3%)
+     - 453/457 (99.1%)
+     - 160/164 (97.6%)
    * - ``bby_window``
      - 2
      - 184/184 (100.0%)
      - 59/59 (100.0%)
-   * - Top level
-     - 17
-     - 3406/3435 (99.2%)
-     - 1178/1213 (97.1%)
    * - All runs
-     - 39
-     - 3412/3435 (99.3%)
-     - 1190/1213 (98.1%)
+     - 23
+     - 3597/3616 (99.5%)
+     - 1215/1234 (98.5%)
 
-The top-level row counts every RTL file, because the top-level model holds
-them all. ``bby_top.sv`` itself holds only instances and has no coverage
-point.
+The total counts every RTL file over all 23 runs, the top-level run
+(``test_block_rate_limit``) included. ``bby_top.sv`` holds only instances and
+has no coverage point.
+
+We also ran the check of the skipped lines once at this release
+(``run_coverage.py --all-top`` with two jobs, 45 minutes for 46 runs). Every
+run passes, and none of the 23 skipped top-level lines reaches a line, branch
+or cover point that the measured runs miss, so the totals are the same as
+above. The 24 top-level runs alone reach 3591 of 3616 lines (99.3%) and 1204
+of 1234 branches (97.6%).
 
 Files short of the target
 -------------------------
@@ -277,12 +302,6 @@ Files short of the target
      - Figure
      - Uncovered
      - Test that would cover it
-   * - ``bby_csr_enable_check.sv``
-     - branches 87.5%
-     - The rate arms of ``block_weight``, which Verilator cannot count (see
-       above). The rest of the function is reached.
-     - None needed. Rewriting the function with a result variable makes the
-       arms count.
    * - ``bby_ram_sp.sv``
      - branches 87.5%
      - The single-row case of the address split (``ROWS`` of 1). Every RAM of
@@ -299,6 +318,6 @@ Smaller gaps in files above the target are the clamping of the frame distance
 in ``bby_airtime.sv`` (a frame number more than 2047 frames ahead of the epoch
 or 2048 behind it), the mark payment of more than one sample on a flush end in
 ``bby_align_stream.sv``, the beat counter limit in ``bby_rx_parse.sv`` (a frame
-longer than 2047 beats, about 16 KB), the misaligned address and the last
-register regions of ``decode_region`` in ``bby_csr.sv`` (partly the counting
-limit above), and ``step_words`` in ``bby_unpack.sv`` (counting limit only).
+longer than 2047 beats, about 16 KB), the misaligned address and most register
+regions of ``decode_region`` in ``bby_csr.sv`` (the counting limit above), and
+``step_words`` in ``bby_unpack.sv`` (counting limit only).

@@ -1,13 +1,15 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had no part in it.
-They worked concrete cases through it and reported only faults they could
-show. A second reading of the plan added six cases. Each row gives the failing
-case, its severity, what was changed, and the test or run that covers it.
+Before design work the plan was worked through case by case to break it,
+and only faults shown with a concrete failing case were kept. Each row gives
+the failing case, its severity, what was changed, and the test or run that
+checks it at this release. Tests are named as module and test and run in
+``make test``, and any other run names its make target. Rows S1 to S6 were
+found on the revised plan.
 
-First review
-------------
+Plan
+----
 
 .. list-table::
    :header-rows: 1
@@ -27,7 +29,7 @@ First review
      - One sequence number on both ports two cycles apart passes the duplicate check twice, the second overwrites the first and 23 cells leak. A flush one cycle after an insert misses the insert.
      - Data corruption, leak
      - Inserts and decisions share one read-modify-write pipeline with per-stream serialization, so the second copy sees the slot taken and a stopping decision sees the insert.
-     - ``test_bby_reorder.copies_two_cycles_apart``, ``test_bby_reorder.stop_right_after_insert``, ``test_bby_window.copies_on_both_ports``, pipeline model
+     - ``test_bby_reorder.copies_two_cycles_apart``, ``test_bby_reorder.stop_right_after_insert``, ``test_bby_window.copies_on_both_ports``, pipeline model (``make model``)
    * - 3
      - A stream disabled to change coefficients keeps its queue, context, cells and samples, and after re-enable about 1,300 stale samples shift every frame. A configuration write right after disable changes M under a running cadence.
      - Data corruption, leak
@@ -87,20 +89,20 @@ First review
      - The budgets used 1,472-byte payloads, but eCPRI leaves 1,476 bytes, 369 samples in 24 cells.
      - Minor
      - Budgets recomputed, about 420 KB at the performance point.
-     - Budget table in the design document (no test)
+     - None for the arithmetic (Banbury-JB design, section Budgets). ``test_perf.test_line_rate`` measures the buffer's peak occupancy at the performance point
    * - 15
      - After a re-anchor only 31 slots lie ahead, too few for short messages at a 100 us early limit.
      - Minor
-     - Anchoring moved to s - 27 (see case 5 of the second reading) and the bound on message length stated in the specification.
+     - Anchoring moved to s - 27 (S5) and the bound on message length stated in the specification.
      - ``test_bby_reorder.anchoring_and_window_edges``
    * - 16
      - Masked reduction trees and slot routing for every (L, M) could exceed the multipliers' own area.
      - Minor (area)
      - The structure was chosen with a synthesized figure of the resampler alone.
-     - Synthesis of the resampler alone, three structures compared (figures in the design document)
+     - Full-size synthesis (``make synth``), which gives the resampler's area (Known issues, section Design weaknesses)
 
-Second reading
---------------
+Revised plan
+------------
 
 .. list-table::
    :header-rows: 1
@@ -140,4 +142,4 @@ Second reading
      - A duplicate's class depended on FIFO fill and could be counted as on time.
      - Counter error
      - Time is judged before sequence, and a position is decided only after its gate. A copy that arrives before the release sees its slot taken, and one that arrives after it is late, whatever the queues hold.
-     - ``test_bby_window.outside_and_slot_reuse``, ``test_bby_reorder.duplicate_after_slot_reuse``, message model
+     - ``test_bby_window.outside_and_slot_reuse``, ``test_bby_reorder.duplicate_after_slot_reuse``, message model (``make model``)

@@ -49,10 +49,10 @@ with where the tracked cell is, and never more cells than it holds.
 Results
 -------
 
-Run times are wall-clock times from one serial run of ``make formal`` on an
-8-core build machine that other jobs shared, 2 minutes 45 seconds in all. They vary with the load. Over three runs the pdr run of the
-FIFO took between 54 and 84 seconds. ``make formal-sim`` passes all seven
-tests of the four harnesses.
+Every proof and cover task ended in PASS in ``make formal`` at this release,
+which took 5 minutes 5 seconds in all. The times are wall-clock times on an
+8-core machine that other jobs shared, so they vary with the load.
+``make formal-sim`` passes all seven tests of the four harnesses.
 
 .. list-table::
    :header-rows: 1
@@ -64,24 +64,24 @@ tests of the four harnesses.
      - Time
    * - ``bby_cellmgr_free``: 8,192 cells, 5 return sources, prefetch depth 4, link latency 3
      - k-induction of depth 3 (bitwuzla), unbounded
-     - 19 s
+     - 53 s
      - 20 cycles
-     - 3 s
+     - 9 s
    * - ``bby_cdc_fifo``: 4 words, 3-stage synchronizers, both clocks free
      - abc pdr, unbounded
-     - 60 s
+     - 143 s
      - 40 steps of either clock
-     - 3 s
+     - 5 s
    * - ``bby_reorder``: 8 streams of 64 slots, descriptor RAM returning any data
      - k-induction of depth 10 (bitwuzla), unbounded
-     - 17 s
+     - 36 s
      - 16 cycles
-     - 6 s
+     - 9 s
    * - ``bby_csr_counters``: all 110 counters at 48 bits, one tracked
      - k-induction of depth 4 (bitwuzla), unbounded
-     - 38 s
+     - 37 s
      - 16 cycles
-     - 11 s
+     - 6 s
 
 Free lists
 ~~~~~~~~~~
@@ -145,8 +145,7 @@ order whether it reads a word or flushes it.
      - A word is taken only while the FIFO holds one
    * - ``p_progress``
      - A stored word is shown within 4 read cycles (synchronizer stages plus
-       one) unless a flush is running. With a bound of 3 the proof fails, so
-       the bound is tight
+       one) unless a flush is running
 
 Reorder
 ~~~~~~~

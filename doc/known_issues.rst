@@ -15,44 +15,25 @@ Targets and sign-off
    * - Item
      - State and reason
    * - Full-size synthesis (``make synth``)
-     - The whole design synthesizes to 547,179 cells and 314,269 um2 with macros.
-       The worst setup slack is -33.0 ps on ``clk_pkt`` (one group in
-       ``bby_cellmgr``, the free lists' empty flags into the link RAM address)
-       and -113.9 ps on ``clk_radio``, with 37 failing endpoints. Every
-       radio-side failure runs from the aligner's cadence registers into the
-       resampler's scheduler and engine, through the credit check, the
-       arbitration and the selection of the granted stream's setup. Two rounds
-       of pipelining brought the design from -152.9 and -280.4 ps with 1,289
-       endpoints to these figures, and the miss is listed here after those two
-       attempts. A register on the setup at the resampler's border alone did
-       not help in one trial, because the depth is in the scheduler, so the
-       fix is a scheduler whose eligibility is registered a cycle ahead. A
-       build at higher effort aimed at speed met ``clk_radio`` (+10.4 ps) but
-       left ``clk_pkt`` at -143.7 ps.
+     - The whole design synthesizes to 546,328 cells and 314,391 um2 with
+       macros and meets both clocks at the slow corner, but with +1.2 ps on
+       ``clk_pkt`` (``u_cellmgr``, ``link_address_q``) against +72.8 ps on
+       ``clk_radio``. A change elsewhere can take that margin away (see
+       Synthesis spread below).
    * - Layout (``make pnr``)
-     - Every unit routes with no unrouted net and no router DRC violation, and
+     - Every unit routes with no unrouted net and no router DRC violation,
        meets setup and hold at the slow and fast corners (worst slow-corner
-       setup +87.9 ps in ``bby_window``, worst fast-corner hold +7.5 ps in
-       ``bby_cellmgr``). Paths between units are checked only against the port
-       budgets, so the aligner-to-resampler paths that fail in synthesis are
-       not signed off by layout. Only the first parser instance is laid
-       out.
-   * - Equivalence of routed netlists
-     - Every routed unit except ``bby_src`` is proved equal to its RTL,
-       ``bby_csr`` one submodule at a time. ``bby_src`` has 11 of its 15
-       checks proved. The equivalence checker refused three because the
-       routed netlist, written with its hierarchy kept, has nets without a
-       driver where ``bby_src_engine`` and ``bby_src_multiply`` feed the two
-       ``bby_src_reduce`` instances, and the second instance, written as a
-       module of its own, was not checked. Two other layout settings gave the
-       same. This is a failure of the sign-off and is unresolved.
-   * - Gate-level top-level test and reset check from X
-     - The synthesized netlist leaves reset with every control output known
-       (``make reset-check``). The top-level test on the synthesized netlist
-       (``make gate-test``, ``test_bring_up``) did not finish within its
-       55-minute budget. ``test_bring_up`` runs a frame period of 13,440 radio
-       cycles and plans its arrivals from it, and a shorter frame needs a
-       period parameter in the test. This is a failure of the sign-off.
+       setup +79.6 ps in ``bby_window``, worst fast-corner hold +2.6 ps in
+       ``bby_cellmgr``), and is proved equal to its RTL. Paths between units
+       are checked by layout only against the port budgets, and by full-size
+       synthesis. Only the first parser instance is laid out.
+   * - Gate-level top-level test
+     - The synthesized netlist passes ``test_bring_up`` (``make gate-test``)
+       at a frame period of 1,344 radio cycles, which the test takes from
+       ``BBY_FRAME_PERIOD``. The full 13,440-cycle frame of ``make test`` was
+       not run on the netlist, because the short frame already takes 53
+       minutes in the simulator. Only the synthesized netlist is simulated,
+       not the routed netlists.
 
 Verification gaps
 -----------------
@@ -92,7 +73,7 @@ Verification gaps
    * - Branches in functions under Verilator
      - Verilator does not count an ``if`` or ``case`` arm that ends in
        ``return`` inside a function, which leaves a few branches of
-       ``bby_csr``, ``bby_csr_enable_check`` and ``bby_unpack`` uncounted.
+       ``bby_csr``, ``bby_src_multiply`` and ``bby_unpack`` uncounted.
    * - Formal sizes
      - The free lists and reorder are proved at full size with one tracked
        element, because their sizes come from the package. Reorder's decide
@@ -106,6 +87,12 @@ Verification gaps
    * - Mutant M14
      - Waived: the specification leaves STATUS.UPDATE open for an update
        that a radio reset drops.
+   * - Mutant M36
+     - Waived: the fault changes only the cycle of the aligner's skip request
+       at a state change of an active stream. At a stop the resampler drops
+       the request, and at the arm pulse a flush can ask one cycle earlier.
+       The cycle is internal and not specified, and the arm case was not
+       proved equivalent.
 
 Design weaknesses
 -----------------
@@ -117,12 +104,13 @@ Design weaknesses
    * - Item
      - State and reason
    * - Aligner recovery
-     - After an early pulse or a strobe that found the buffer empty, the
-       aligner asks the resampler for a skip even when fewer than L samples
+     - Recovery follows only a fault, an early frame pulse or a strobe that
+       found the buffer empty. In it the aligner asks the resampler for a skip even when fewer than L samples
        are owed, and a skip request does not count blocks already granted and
        still in the engine or gain pipeline. The samples of such a skip
        beyond the debt go out as zeros in place of data. Each is flagged and
-       counted as a last-guard zero, and alignment stays exact. The first
+       counted as a last-guard zero, alignment stays exact, and every sample
+       is still its message's value or zero. The first
        cause is needed for a stream to catch up on a full engine, and the
        second needs a grant notice from the resampler to the aligner.
    * - Output buffer margin
@@ -130,12 +118,19 @@ Design weaknesses
        8 gain cycles + 2 for every allowed ratio, with one sample to spare at
        L = 8. A deeper engine or gain pipeline needs a deeper buffer.
    * - Resampler area
-     - The pipelined resampler takes about 213,000 cells, 37% more than the
-       single-stage engine, mostly in registered partial products.
-   * - Repeated logic
-     - The link-write queue (``bby_cellmgr_link``) repeats the pointer and
-       level logic of ``bby_cellmgr_fifo``, because it also keeps a valid bit
-       per entry for its lookup by cell. The two could share one FIFO core.
+     - The pipelined resampler takes 212,617 cells in ``make synth``, the
+       largest unit, mostly in registered partial products.
+   * - Resampler room check
+     - The scheduler decides a stream's room for L more outputs a cycle ahead,
+       with that cycle's L, so L must not change while the stream has outputs
+       outstanding. The aligner changes a stream's ratio only while it clears
+       the stream, and an assertion (``a_room``) checks the registered room
+       against the count in every simulation.
+   * - Registered pop choice
+     - The cell manager prepares its free-list pop choice a cycle ahead in
+       three registers that repeat what the list flags say. Their agreement
+       is checked by assertions in simulation. The free-list proof passes
+       without knowing the relation, so it is not proved.
    * - Synthesis spread
      - Synthesis of the same RTL is repeatable, but a change in one unit
        moves the slack of untouched paths elsewhere by up to about 200 ps,

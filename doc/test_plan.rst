@@ -4,10 +4,12 @@ Test plan
 We verify the block unit by unit with cocotb testbenches that check every
 output against a Python model or an independent implementation, and then as a
 whole with the top-level tests. The cases that random traffic is least likely
-to reach are tied to a cover point, a ``cover property`` in the assertion
-section of the RTL module that sees the case. The coverage flow counts the
-cover points of every unit and top-level run and fails when one is never hit
-(see the coverage document). Line and branch coverage are reported there too.
+to reach are tied to a cover point, a ``cover property`` written with the
+``BBY_COVER`` macro of ``rtl/bby_assert.svh`` in the RTL module that sees the
+case. ``make coverage`` counts the cover points of the unit runs and the
+top-level runs it measures, fails when one is never hit, and reports line and
+branch coverage too (Coverage, section Measured figures). All 53 cover points
+below are hit at this release.
 
 A cover point is named ``c_<what>`` and is given below with its module. The
 tests named are the ones written to reach the case. Random tests often hit the
@@ -70,6 +72,12 @@ Normal operation
      - ``bby_src``: ``c_tagged_block``, ``c_skip``
      - ``test_bby_src.test_skip_clear``,
        ``test_bby_align_src.test_early_pulse_full_engine``
+   * - A block that is ready but waits for room in its stream's output
+       buffer
+     - ``bby_src_sched``: ``c_waits_for_room``
+     - ``test_bby_src.test_pairs`` releases the output buffers slowly at
+       random (one chance in ten or six in ten per cycle), and the testbench
+       fails if a stream ever holds more outputs than the 32-sample buffer.
    * - A stream clear that meets one of its blocks in each engine stage, the
        output cycle included
      - ``bby_src_engine``: ``c_clear_on_output``
@@ -98,6 +106,17 @@ Normal operation
        pulse, a missed arm frame, two radio resets),
        ``test_counters.test_no_cell_interrupt`` (both ports at one beat per
        cycle run the buffer dry with NO_CELL masked)
+   * - Bring-up of one stream from reset: zeros until the first on-time
+       message, the first sample of every frame on its model cycle, and a
+       frame period short enough for the synthesized netlist
+     - None at the top level
+     - ``test_top.test_bring_up`` runs at the period given in
+       ``BBY_FRAME_PERIOD`` (13,440 cycles by default). The window, leads,
+       timing advance and message size shrink with the late limit, which
+       follows the period down to 2,304 cycles. The shortest period that
+       still leaves a quiet time to read the counters is 1,344, which gives
+       the same test in about a sixth of the radio cycles and is the one for
+       the gate-level test.
    * - Performance point: both ports at line rate, 1,500-byte frames, eight
        16-bit 122.88 Msps streams, arrivals spread over 75 us
      - None, the figures are asserted
@@ -253,3 +272,57 @@ Numbers in parentheses are rows of the design review.
        then exactly 1 of the clock are accepted and one reaching 65/64 is
        refused. With thirds, 3/4 plus three twelfths is accepted, and after
        one stream stops, 97/96 is refused and exactly 1 again accepted.
+   * - A packet reset alone in mid-traffic with messages stored, then the
+       streams set up and enabled again
+     - None at the top level
+     - ``test_recovery.test_packet_reset_recovery``: two streams are
+       bit-exact up to the reset, every register and counter reads its reset
+       value after it, and FRAME_NOW takes the radio side's frame number at
+       the next pulse. One stream comes back unchanged and one with a new
+       rate, packing and ratio, both bit-exact with every counter and all
+       cells free at the end.
+   * - FRAME_LOAD and FRAME_PERIOD written while a stream runs, a load that
+       takes the frame number across 0xFFFF, and copies of every message on
+       both ports at once while the window's slots are reused
+     - None at the top level
+     - ``test_recovery.test_frame_load_wrap``: the refused writes change
+       neither the running stream nor the frame numbers, even after it
+       stops. After a load of 0xFFFD a stream plays frames 0xFFFF, 0 and 1
+       bit-exact from 84 messages, each sent on both ports in the same cycle,
+       with sequence numbers across 255 and exactly one duplicate per message.
+   * - Recovery from buffer exhaustion with several heads missing
+     - ``bby_rx_parse``: ``c_outcome_no_cell``
+     - ``test_recovery.test_exhaustion_recovery``: six of eight streams lose
+       their head message while a burst runs the buffer dry, every stream is
+       stopped with the buffer full and gives back all 8,192 cells, and four
+       new streams then play two frames of 1,500-byte messages bit-exact with
+       every counter.
+   * - A change of frame period between runs, applied at the pulse that
+       ends the last frame of the old period
+     - None at the top level
+     - ``test_recovery.test_period_change``: two streams play two frames of
+       13,440 cycles, stop, and play two frames of 9,600 cycles bit-exact
+       after FRAME_PERIOD is written, with every counter, no alignment error
+       and no last-guard zero.
+   * - Stops with the first frames stored, before the arm pulse and between
+       the arm pulse and the first strobe, then a new enable
+     - ``bby_playout``: ``c_stop_sequence``
+     - ``test_recovery.test_stop_before_arm``: the stream stopped after its
+       arm pulse never strobes, the other plays two frames bit-exact after
+       its new enable, and a third stream stays bit-exact throughout. The
+       discards of each stop lie between the counts for deciding at the
+       gates and as late as the design may.
+   * - A radio reset after a new period and a frame number load have
+       reached the radio side but before a pulse has taken them
+     - None at the top level
+     - ``test_recovery.test_radio_reset_pending_load``: STATUS clears after
+       the reset, the lost load leaves the first pulse frame 0, and a stream
+       plays two frames bit-exact on the new period with every counter and
+       no alignment error.
+   * - A packet reset that starts and ends inside a radio reset in
+       mid-traffic
+     - None at the top level
+     - ``test_recovery.test_overlapping_resets``: STATUS shows BUSY and an
+       otherwise valid enable is refused while the radio side is held, no
+       interrupt is raised, every register reads its reset value after both
+       resets, and two streams set up again play bit-exact.

@@ -7,6 +7,8 @@ classes every arrival against its receive window, zero-fills what is missing,
 and resamples each stream with a rational L/M polyphase filter into the
 up-converter, every sample on its own radio cycle.
 
+This is release 1.0, and its ID register reads 0x42424A10 (BBJ and 1.0).
+
 ```
  MAC0 AXIS ─► rx_parse ─┐                         ┌─► cellmgr (8 banks, link RAM, free lists)
  MAC1 AXIS ─► rx_parse ─┼── cell writes ──────────┘        ▲ reads, chain returns
@@ -71,22 +73,27 @@ them and the eCPRI dissector.
 
 ## Measured results
 
-Each figure was measured by the make target beside it, on the RTL of this
-version.
+Each figure was measured on the RTL of release 1.0 by the make target beside
+it. A target that was not met says so.
 
-| Figure | Target | Measured | Make target |
+| Target | Required | Measured | Make target |
 | --- | --- | --- | --- |
 | Output against the Python model | bit-exact | bit-exact in every top-level test | `make test` |
-| First sample of each frame against the model | 0 cycles, through loss, reorder and bring-up | 0 cycles | `make test` (`test_bring_up`, `test_streams`, `test_scenarios`) |
-| Output against a float64 reference with the same coefficients | within 1 LSB | worst sample 0.50 LSB | `make test` (`test_nr_waveform`) |
-| Error power, py3gpp 100 MHz NR downlink at 12 dB backoff, 16-bit packing | 80 dB below the signal | 85.9 dB below | `make test` (`test_nr_waveform`) |
-| Both ports at line rate, 1,500-byte frames, eight uncompressed 122.88 Msps streams, arrivals jittered uniformly | 75 us of jitter, no on-time message discarded | 75.38 us of jitter, none discarded, 0.644 beats per cycle per port, receive window 18.49 to 100.26 us | `make test` (`test_perf`) |
+| Output against a float64 reference with the same quantized coefficients | within 1 LSB | worst sample 0.50 LSB | `make test` (`test_nr_waveform`) |
+| Error power, py3gpp 100 MHz NR downlink at 12 dB backoff, 16-bit packing | at least 80 dB below the signal | 85.9 dB below | `make test` (`test_nr_waveform`) |
+| First sample of every frame against the model's radio cycle | zero deviation through loss, reorder and bring-up | 0 cycles | `make test` (`test_bring_up`, `test_streams`, `test_scenarios`) |
+| Both ports at 25GbE line rate, 1,500-byte frames, eight uncompressed 122.88 Msps streams, arrivals jittered uniformly across 75 us | no on-time message discarded | 75.38 us of jitter, none discarded, 0.644 beats per cycle per port | `make test` (`test_perf`) |
 | Peak buffer occupancy at that point | reported | 4,398 of 8,192 cells (275 KB) | `make test` (`test_perf`) |
-| RTL line and branch coverage, test plan cover points | 90%, all | 99.3% of lines, 98.1% of branches, 52 of 52 cover points | `make coverage` |
-| Deliberate one-line faults | every one caught, at most two waived | 27 killed, 2 proved equivalent, 1 waived | `make mutants` |
-| Formal proofs (free lists, sample FIFO, reorder, 48-bit counters) | proved | all four proved, unbounded (k-induction and PDR) | `make formal` |
-| Full-size synthesis, ASAP7 slow corner | 600 and 491.52 MHz | 547,179 cells; worst slack -33.0 ps (packet) and -113.9 ps (radio), 37 failing endpoints, a miss | `make synth` |
-| Layout unit by unit, both corners | routed, no DRC, no negative slack | all 11 units routed with no DRC and no negative slack at either corner; 10 units proved equal to their RTL, `bby_src` not (11 of 15 checks), a miss | `make pnr` |
+| Line and branch coverage of the RTL | 90% of lines and of branches, every exclusion with a reason | 99.5% of lines (3,597 of 3,616), 98.5% of branches (1,215 of 1,234), 5 exclusions, each with a reason | `make coverage` |
+| Cover points of the test plan | every one hit | 53 of 53 | `make coverage` |
+| Deliberate one-line faults | 30, each killed or proved equivalent, at most two waived | 26 killed, 2 proved equivalent, 2 waived (M14, M36) | `make mutants` |
+| Formal proofs (free lists, sample FIFO, reorder, 48-bit counters) | proved | all four proved, unbounded (k-induction and PDR), and every cover task reached | `make formal` |
+| Layout unit by unit: routing | every net routed, no router DRC violation | all 11 units, no unrouted net and no DRC violation | `make pnr` |
+| Layout unit by unit: timing at the slow and fast corners | no negative setup or hold slack | all 11 units; worst setup +79.6 ps (`bby_window`, slow corner), worst hold +2.6 ps (`bby_cellmgr`, fast corner) | `make pnr` |
+| Each routed netlist against its RTL | proved equal | all 11 units, 31 of 31 checks (`bby_src` and `bby_csr` one submodule at a time) | `make pnr` |
+| Synthesized netlist, one top-level test | passes | `test_bring_up` passes at a frame period of 1,344 radio cycles (1,512 strobes, none differ), in 53 minutes | `make gate-test` |
+| Synthesized netlist from X | every control output known after reset | every control output known | `make reset-check` |
+| Full-size synthesis at the slow corner | timed at 600 and 491.52 MHz | 546,328 cells; worst slack +1.2 ps (packet) and +72.8 ps (radio), no failing endpoint | `make synth` |
 
 The design is laid out unit by unit from one configuration and one SDC,
 because it is far over 40,000 cells. Synthesis and layout details are in
@@ -97,6 +104,8 @@ because it is far over 40,000 cells. Synthesis and layout details are in
 
 - `doc/interface.rst`: everything seen at the ports and registers.
 - `doc/design.rst`: how the units share the work.
+- `doc/cdc.rst`: the clock and reset crossings.
 - `doc/design_review.rst`: the review of the plan and the test for each finding.
+- `doc/test_plan.rst`, `doc/coverage.rst` and `doc/formal.rst`: what is verified and how.
 - `doc/known_issues.rst`: failing tests, missed targets and features not yet built.
 - `sw/bby_regs.h`: register addresses and fields for software.
