@@ -13,7 +13,6 @@ import cocotb  # noqa: E402
 from cocotb.triggers import Timer  # noqa: E402
 
 import regs  # noqa: E402
-from bby_model import BbyModel  # noqa: E402
 from ecpri import PACK_16, PACK_BFP9, PACK_BFP12, RX_NO_CELL  # noqa: E402
 from env import PKT_PERIOD_PS, RADIO_PERIOD_PS  # noqa: E402
 from mac import READY_EDGES  # noqa: E402
@@ -69,27 +68,38 @@ async def frame_now_faults(env, what, load=None, since=None):
     return now, epoch, faults
 
 
-def pulse_model(env, spans, coefs, arrivals, until, load=None, since=None):
-    """span_model with an optional frame number load (value, cycle of the pulse that takes it) and first pulse
-    to take."""
-    model = BbyModel(env.period)
-    for (port, entry), (eaxc_id, stream, valid) in env.eaxc.items():
-        model.set_eaxc(port, entry, eaxc_id, stream, valid)
-    for coef_set, taps in coefs.items():
-        model.set_coefficients(coef_set, taps)
-    for stream, (cfg, enable, stop) in spans.items():
-        model.enable(stream, cfg, enable)
-        if stop is not None:
-            model.stop(stream, stop)
-    for cycle in env.timing.pulses:
-        if since is not None and cycle < since:
-            continue
-        if load is not None and cycle == load[1]:
-            model.timebase.load(load[0])
-        model.pulse(cycle)
-    for arrival in arrivals:
-        model.add_frame(arrival.port, arrival.data, arrival.bad_fcs, arrival.time)
-    return model.run(until=until)
+async def played_faults(env, model, streams, frames, base=None):
+    """Strobes and arrival counters of each stream against the model, counters less a base where given."""
+    faults = []
+    for stream in streams:
+        faults += strobe_check(env, model, stream, frames)[0]
+        values, start, end = await read_stream_counters(env, stream)
+        if base is not None:
+            values = [v - b for v, b in zip(values, base[stream])]
+        faults += counter_faults(model, stream, values, start, end, skip=(7,))
+    return faults
+
+
+async def port_faults(env, model, what, base=None):
+    """Outcome counters of both ports against the model, less a base where given."""
+    faults = []
+    for port in range(2):
+        values = await env.port_counters(port)
+        if base is not None:
+            values = [v - b for v, b in zip(values, base[port])]
+        expected = model.port_counters(port)[:7]
+        if values != expected:
+            faults.append(f"port {port} outcomes {what}: expected {expected}, read {values}")
+    return faults
+
+
+async def drained_faults(env):
+    """Every cell back once the traffic has played out."""
+    await Timer(10, "us")
+    free = await env.read(regs.FREE_CELLS)
+    if free != regs.NUM_CELLS:
+        return [f"FREE_CELLS {free} after all traffic played out"]
+    return []
 
 
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
@@ -193,24 +203,14 @@ async def test_packet_reset_recovery(dut):
     cocotb.start_soon(env.send_at(sends))
     await env.wait_radio(epochs[(arm + 2) & 0xFFFF] + max(p.cfg.ta for p in plans) + D_ALIGN + 200)
     spans = {plan.stream: (plan.cfg, env.streams[plan.stream][1], None) for plan in plans}
-    after = pulse_model(env, spans, env.coefs, env.mac_monitor.arrivals[cut:], env.radio_cycle())
+    after = span_model(env, spans, env.coefs, env.mac_monitor.arrivals[cut:], env.radio_cycle())
     faults += after.warnings
     log_model(after)
-    for plan in plans:
-        faults += strobe_check(env, after, plan.stream, 2)[0]
-        values, start, end = await read_stream_counters(env, plan.stream)
-        faults += counter_faults(after, plan.stream, values, start, end, skip=(7,))
-    for port in range(2):
-        values = await env.port_counters(port)
-        expected = after.port_counters(port)[:7]
-        if values != expected:
-            faults.append(f"port {port} outcome counters after the packet reset: expected {expected}, read {values}")
+    faults += await played_faults(env, after, [plan.stream for plan in plans], 2)
+    faults += await port_faults(env, after, "after the packet reset")
 
     # cells back once the last message has played out, nothing raised
-    await Timer(10, "us")
-    free = await env.read(regs.FREE_CELLS)
-    if free != regs.NUM_CELLS:
-        faults.append(f"FREE_CELLS {free} after all traffic played out")
+    faults += await drained_faults(env)
     saturated = any(after.saturations.get(plan.stream) for plan in plans)
     irq = await env.read(regs.IRQ_STATUS)
     if irq != (regs.IRQ_SATURATION if saturated else 0):
@@ -281,7 +281,7 @@ async def test_frame_load_wrap(dut):
     await env.wait_radio(epochs[(wrap.cfg.arm + 3) & 0xFFFF] + wrap.cfg.ta + D_ALIGN + 200)
 
     spans = {s: (cfg, enable, env.stops.get(s)) for s, (cfg, enable) in env.streams.items()}
-    model = pulse_model(env, spans, env.coefs, env.mac_monitor.arrivals, env.radio_cycle(), load=(load, load_pulse))
+    model = span_model(env, spans, env.coefs, env.mac_monitor.arrivals, env.radio_cycle(), load=(load, load_pulse))
     faults += model.warnings
     log_model(model)
     faults += strobe_check(env, model, 5, 3)[0]
@@ -291,15 +291,8 @@ async def test_frame_load_wrap(dut):
         faults.append(f"stream 5: {values[CLASS_ON_TIME]} on time and {values[CLASS_DUPLICATE]} duplicates, "
                       f"{len(messages)} messages sent twice")
     faults += prefix_faults(env, model, 1, 3, env.stops[1])
-    for port in range(2):
-        values = await env.port_counters(port)
-        expected = model.port_counters(port)[:7]
-        if values != expected:
-            faults.append(f"port {port} outcome counters: expected {expected}, read {values}")
-    await Timer(10, "us")
-    free = await env.read(regs.FREE_CELLS)
-    if free != regs.NUM_CELLS:
-        faults.append(f"FREE_CELLS {free} after all traffic played out")
+    faults += await port_faults(env, model, "across the wrap")
+    faults += await drained_faults(env)
     env.write_pcap("frame_load_wrap.pcap")
     report(env, faults)
 
@@ -384,20 +377,9 @@ async def test_exhaustion_recovery(dut):
     model = span_model(env, spans, env.coefs, env.mac_monitor.arrivals[cut:], env.radio_cycle())
     faults += model.warnings
     log_model(model)
-    for plan in plans:
-        faults += strobe_check(env, model, plan.stream, 2)[0]
-        values, start, end = await read_stream_counters(env, plan.stream)
-        values = [v - b for v, b in zip(values, before[plan.stream])]
-        faults += counter_faults(model, plan.stream, values, start, end, skip=(7,))
-    for port in range(2):
-        values = [v - b for v, b in zip(await env.port_counters(port), ports_before[port])]
-        expected = model.port_counters(port)[:7]
-        if values != expected:
-            faults.append(f"port {port} outcomes after the stops: expected {expected}, read {values}")
-    await Timer(10, "us")
-    free = await env.read(regs.FREE_CELLS)
-    if free != regs.NUM_CELLS:
-        faults.append(f"FREE_CELLS {free} after all traffic played out")
+    faults += await played_faults(env, model, [plan.stream for plan in plans], 2, base=before)
+    faults += await port_faults(env, model, "after the stops", base=ports_before)
+    faults += await drained_faults(env)
     peak = await env.read(regs.HIGH_WATER)
     if not 0 < peak < regs.NUM_CELLS:
         faults.append(f"HIGH_WATER {peak} for the four new streams")
@@ -434,7 +416,7 @@ async def test_period_change(dut):
     if not await wait_stopped(env, 0x81):
         faults.append("streams 0 and 7 did not stop within 20 us")
     spans = {s: (cfg, enable, env.stops[s]) for s, (cfg, enable) in env.streams.items()}
-    before = pulse_model(env, spans, env.coefs, env.mac_monitor.arrivals, env.radio_cycle())
+    before = span_model(env, spans, env.coefs, env.mac_monitor.arrivals, env.radio_cycle())
     faults += before.warnings
     for plan in plans:
         faults += prefix_faults(env, before, plan.stream, 3, env.stops[plan.stream])
@@ -475,24 +457,13 @@ async def test_period_change(dut):
     await env.wait_radio(epochs[(arm + 2) & 0xFFFF] + max(p.cfg.ta for p in plans) + D_ALIGN + 200)
 
     spans = {plan.stream: (plan.cfg, env.streams[plan.stream][1], None) for plan in plans}
-    after = pulse_model(env, spans, env.coefs, env.mac_monitor.arrivals[cut:], env.radio_cycle(),
+    after = span_model(env, spans, env.coefs, env.mac_monitor.arrivals[cut:], env.radio_cycle(),
                         load=(now, change), since=change)
     faults += after.warnings
     log_model(after)
-    for plan in plans:
-        faults += strobe_check(env, after, plan.stream, 2)[0]
-        values, start, end = await read_stream_counters(env, plan.stream)
-        values = [v - c for v, c in zip(values, counts[plan.stream])]
-        faults += counter_faults(after, plan.stream, values, start, end, skip=(7,))
-    for port in range(2):
-        values = [v - c for v, c in zip(await env.port_counters(port), ports[port])]
-        expected = after.port_counters(port)[:7]
-        if values != expected:
-            faults.append(f"port {port} outcomes on the new period: expected {expected}, read {values}")
-    await Timer(10, "us")
-    free = await env.read(regs.FREE_CELLS)
-    if free != regs.NUM_CELLS:
-        faults.append(f"FREE_CELLS {free} after all traffic played out")
+    faults += await played_faults(env, after, [plan.stream for plan in plans], 2, base=counts)
+    faults += await port_faults(env, after, "on the new period", base=ports)
+    faults += await drained_faults(env)
     irq = await env.read(regs.IRQ_STATUS)
     if irq & (regs.IRQ_ALIGN_ERROR | regs.IRQ_LAST_GUARD | regs.IRQ_ARM_MISSED):
         faults.append(f"IRQ_STATUS {irq:#x} across the period change")
@@ -594,10 +565,7 @@ async def test_stop_before_arm(dut):
         if not least <= read[stream] <= most:
             faults.append(f"stream {stream}: {read[stream]} messages discarded by the stop, expected {least} to {most}")
 
-    await Timer(10, "us")
-    free = await env.read(regs.FREE_CELLS)
-    if free != regs.NUM_CELLS:
-        faults.append(f"FREE_CELLS {free} after all traffic played out")
+    faults += await drained_faults(env)
     env.write_pcap("stop_before_arm.pcap")
     report(env, faults)
 
@@ -647,14 +615,11 @@ async def test_radio_reset_pending_load(dut):
     await env.wait_radio(epochs[arm + 2] + plan.cfg.ta + D_ALIGN + 200)
 
     spans = {3: (plan.cfg, env.streams[3][1], None)}
-    model = pulse_model(env, spans, env.coefs, env.mac_monitor.arrivals, env.radio_cycle(), since=restart)
+    model = span_model(env, spans, env.coefs, env.mac_monitor.arrivals, env.radio_cycle(), since=restart)
     faults += model.warnings
     log_model(model)
-    faults += strobe_check(env, model, 3, 2)[0]
-    values, start, end = await read_stream_counters(env, 3)
-    faults += counter_faults(model, 3, values, start, end, skip=(7,))
-    faults += [f"port {port} outcomes: expected {want}, read {seen}" for port in range(2)
-               for want, seen in [(model.port_counters(port)[:7], await env.port_counters(port))] if want != seen]
+    faults += await played_faults(env, model, [3], 2)
+    faults += await port_faults(env, model, "on the new period")
     irq = await env.read(regs.IRQ_STATUS)
     if irq & (regs.IRQ_ALIGN_ERROR | regs.IRQ_LAST_GUARD | regs.IRQ_ARM_MISSED):
         faults.append(f"IRQ_STATUS {irq:#x} on the new period")
@@ -751,22 +716,12 @@ async def test_overlapping_resets(dut):
     await env.wait_radio(epochs[arm + 2] + max(p.cfg.ta for p in plans) + D_ALIGN + 200)
 
     spans = {plan.stream: (plan.cfg, env.streams[plan.stream][1], None) for plan in plans}
-    model = pulse_model(env, spans, env.coefs, env.mac_monitor.arrivals[cut:], env.radio_cycle(), since=restart)
+    model = span_model(env, spans, env.coefs, env.mac_monitor.arrivals[cut:], env.radio_cycle(), since=restart)
     faults += model.warnings
     log_model(model)
-    for plan in plans:
-        faults += strobe_check(env, model, plan.stream, 2)[0]
-        values, start, end = await read_stream_counters(env, plan.stream)
-        faults += counter_faults(model, plan.stream, values, start, end, skip=(7,))
-    for port in range(2):
-        values = await env.port_counters(port)
-        expected = model.port_counters(port)[:7]
-        if values != expected:
-            faults.append(f"port {port} outcomes after both resets: expected {expected}, read {values}")
-    await Timer(10, "us")
-    free = await env.read(regs.FREE_CELLS)
-    if free != regs.NUM_CELLS:
-        faults.append(f"FREE_CELLS {free} after all traffic played out")
+    faults += await played_faults(env, model, [plan.stream for plan in plans], 2)
+    faults += await port_faults(env, model, "after both resets")
+    faults += await drained_faults(env)
     irq = await env.read(regs.IRQ_STATUS)
     if irq & ~regs.IRQ_SATURATION:
         faults.append(f"IRQ_STATUS {irq:#x} after both resets and a new run")

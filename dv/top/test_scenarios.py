@@ -85,9 +85,10 @@ def strobe_check(env, model, stream, frames):
     return faults, zeros, unsure, expected
 
 
-def span_model(env, spans, coefs, arrivals, until):
+def span_model(env, spans, coefs, arrivals, until, load=None, since=None):
     """Model of the streams in `spans` (stream: (cfg, enable cycle, stop cycle or None)) on the given
-    arrivals, with coefficient sets as they were during those spans."""
+    arrivals, with coefficient sets as they were during those spans. `load` is a frame number load as
+    (value, cycle of the pulse that takes it), and `since` the first pulse to take."""
     model = BbyModel(env.period)
     for (port, entry), (eaxc_id, stream, valid) in env.eaxc.items():
         model.set_eaxc(port, entry, eaxc_id, stream, valid)
@@ -98,6 +99,10 @@ def span_model(env, spans, coefs, arrivals, until):
         if stop is not None:
             model.stop(stream, stop)
     for cycle in env.timing.pulses:
+        if since is not None and cycle < since:
+            continue
+        if load is not None and cycle == load[1]:
+            model.timebase.load(load[0])
         model.pulse(cycle)
     for arrival in arrivals:
         model.add_frame(arrival.port, arrival.data, arrival.bad_fcs, arrival.time)
