@@ -131,6 +131,12 @@ Design weaknesses
        three registers that repeat what the list flags say. Their agreement
        is checked by assertions in simulation. The free-list proof passes
        without knowing the relation, so it is not proved.
+   * - Repeated queue logic
+     - Several small queues keep their own head, tail and fill registers
+       (the playout return queue, and the read, return and step queues of
+       unpack) instead of instantiating the cell manager's FIFO core, which
+       the link-write queue now uses. Each carries its own overflow and
+       underflow assertions, but the pointer logic is written more than once.
    * - Synthesis spread
      - Synthesis of the same RTL is repeatable, but a change in one unit
        moves the slack of untouched paths elsewhere by up to about 200 ps,
