@@ -59,7 +59,9 @@ tests, the simulation runs of the formal harnesses and the model's own
 tests, and ends with a line of passed and failed counts. `make elab`
 elaborates the whole design and refuses latches, combinational loops and
 undriven or multiply driven nets. `make coverage` measures line and branch
-coverage and the test plan's cover points under Verilator. `make formal` runs
+coverage and the test plan's cover points under Verilator, from every unit
+run and the top-level lines chosen in `dv/coverage/top_runs.txt` (the others
+add no line, branch or cover point, which `--all-top` checks). `make formal` runs
 the SymbiYosys proofs. `make mutants` applies 30 deliberate one-line faults to
 copies of the RTL and runs each against its unit test.
 
@@ -69,7 +71,8 @@ Outside CI, `make model` runs the protocol models, `make synth` and
 `make gate-test` the synthesized netlist in the simulator. The
 tools behind each target and their versions are listed in `tools/README.rst`.
 Python packages are pinned in `dv/requirements.txt`, and `.ci/run` installs
-them and the eCPRI dissector.
+them and the eCPRI dissector. On a clean clone held to two cores, `.ci/run`
+took 31 minutes for release 1.0.
 
 ## Measured results
 
