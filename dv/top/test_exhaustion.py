@@ -29,6 +29,18 @@ TA = 200
 BURST_LEAD = 50_000
 
 
+async def program_single_tap_streams(env, arm):
+    """Eight streams at 1/1 through a single tap from coefficient set 0, each on its own eAxC entry."""
+    await env.set_coefficients(0, [1 << 16])
+    plans = []
+    for stream in range(8):
+        cfg = StreamConfig(rate=2, packing=PACK_16, L=1, M=1, coef_set=0, early=EARLY_WIDE, late=LATE, ta=TA,
+                           arm=arm, gain=0x3FFFF)
+        plans.append(StreamPlan(stream, cfg, stream % 2, 0x0300 + stream, stream, MESSAGE_SAMPLES))
+    for plan in plans:
+        await program_stream(env, plan)
+    return plans
+
 @cocotb.test(timeout_time=3000, timeout_unit="us")
 async def test_exhaustion_missing_head(dut):
     """Eight streams with their head message lost run the buffer dry, and playout goes on by time."""
@@ -38,14 +50,7 @@ async def test_exhaustion_missing_head(dut):
 
     # A single tap at 1/1 makes every output sample depend on one input sample, so a message lost for
     # lack of cells shows as zeros over exactly its own samples.
-    await env.set_coefficients(0, [1 << 16])
-    plans = []
-    for stream in range(8):
-        cfg = StreamConfig(rate=2, packing=PACK_16, L=1, M=1, coef_set=0, early=EARLY_WIDE, late=LATE, ta=TA,
-                           arm=arm, gain=0x3FFFF)
-        plans.append(StreamPlan(stream, cfg, stream % 2, 0x0300 + stream, stream, MESSAGE_SAMPLES))
-    for plan in plans:
-        await program_stream(env, plan)
+    plans = await program_single_tap_streams(env, arm)
     await env.write(regs.IRQ_ENABLE, regs.IRQ_NO_CELL)
 
     # Seq 0 is never sent. The anchor (head 0) goes first, then the higher numbers and last the lower ones,

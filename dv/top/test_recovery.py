@@ -20,8 +20,8 @@ from playout import CLASS_DUPLICATE, CLASS_ON_TIME, StreamConfig  # noqa: E402
 from resampler import D_ALIGN, design_taps  # noqa: E402
 from stimulus import (EARLY, LATE, StreamPlan, build_messages, counter_faults, packet_of,  # noqa: E402
                       program_stream, read_stream_counters)
-from test_exhaustion import (ANCHOR, BURST_LEAD, EARLY_WIDE, MESSAGE_SAMPLES, MESSAGES_PER_FRAME, TA,  # noqa: E402
-                             P as EXHAUSTION_PERIOD)
+from test_exhaustion import (ANCHOR, BURST_LEAD, MESSAGE_SAMPLES, MESSAGES_PER_FRAME,  # noqa: E402
+                             P as EXHAUSTION_PERIOD, program_single_tap_streams)
 from test_scenarios import schedule, span_model, strobe_check, wait_stopped  # noqa: E402
 from test_top import bring_up, log_model, report  # noqa: E402
 from timebase import TimeBase  # noqa: E402
@@ -305,14 +305,7 @@ async def test_exhaustion_recovery(dut):
     env, first, faults = await bring_up(dut, period)
     rng = random.Random(63)
     arm = await env.frame_now() + 2
-    await env.set_coefficients(0, [1 << 16])
-    plans = []
-    for stream in range(8):
-        cfg = StreamConfig(rate=2, packing=PACK_16, L=1, M=1, coef_set=0, early=EARLY_WIDE, late=LATE, ta=TA,
-                           arm=arm, gain=0x3FFFF)
-        plans.append(StreamPlan(stream, cfg, stream % 2, 0x0300 + stream, stream, MESSAGE_SAMPLES))
-    for plan in plans:
-        await program_stream(env, plan)
+    plans = await program_single_tap_streams(env, arm)
 
     # the anchor first, then the higher numbers and last the lower ones; seq 0 only for streams 6 and 7
     frames = list(range(arm, arm + 64 // MESSAGES_PER_FRAME))
