@@ -270,13 +270,16 @@ module bby_cellmgr
     end
   end
 
-  bby_cellmgr_rr #(
+  bby_arbiter #(
       .REQUESTERS(LINK_REQUESTERS)
   ) u_link_arbiter (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .request_i(link_request),
-      .grant_o  (link_grant)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .request_i    (link_request),
+      .advance_i    (1'b1),
+      .grant_o      (link_grant),
+      .grant_valid_o(),
+      .grant_index_o()
   );
 
   assign link_queue_pop = link_grant[LINK_WRITE0+:NUM_PORTS];

@@ -76,13 +76,16 @@ module bby_cellmgr_free
     end
   end
 
-  bby_cellmgr_rr #(
+  bby_arbiter #(
       .REQUESTERS(RETURN_PORTS)
   ) u_return_arbiter (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .request_i(return_request),
-      .grant_o  (return_grant)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .request_i    (return_request),
+      .advance_i    (1'b1),
+      .grant_o      (return_grant),
+      .grant_valid_o(),
+      .grant_index_o()
   );
 
   assign ret_ready_o   = return_grant;
@@ -108,7 +111,7 @@ module bby_cellmgr_free
   // A prefetch queue is never searched, so its storage outputs stay open
   /* verilator lint_off PINCONNECTEMPTY */
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_prefetch
-    bby_cellmgr_fifo #(
+    bby_fifo #(
         .WIDTH(CELL_W),
         .DEPTH(PREFETCH_DEPTH)
     ) u_queue (

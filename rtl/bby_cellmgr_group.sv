@@ -33,13 +33,16 @@ module bby_cellmgr_group
 
   assign request = {read_valid_i, write_valid_i};
 
-  bby_cellmgr_rr #(
+  bby_arbiter #(
       .REQUESTERS(REQUESTERS)
   ) u_arbiter (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .request_i(request),
-      .grant_o  (grant)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .request_i    (request),
+      .advance_i    (1'b1),
+      .grant_o      (grant),
+      .grant_valid_o(),
+      .grant_index_o()
   );
 
   assign write_grant_o = grant[NUM_PORTS-1:0];

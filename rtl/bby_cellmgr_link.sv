@@ -41,7 +41,7 @@ module bby_cellmgr_link
   assign push_entry.id   = push_id_i;
   assign push_entry.next = push_next_i;
 
-  bby_cellmgr_fifo #(
+  bby_fifo #(
       .WIDTH($bits(link_entry_t)),
       .DEPTH(DEPTH)
   ) u_fifo (

@@ -1,6 +1,8 @@
 +incdir+.
 bby_pkg.sv
 bby_src_pkg.sv
+bby_arbiter.sv
+bby_fifo.sv
 bby_airtime.sv
 bby_align.sv
 bby_align_cadence.sv
@@ -12,12 +14,10 @@ bby_cdc_fifo.sv
 bby_cdc_gray.sv
 bby_cdc_hold.sv
 bby_cellmgr.sv
-bby_cellmgr_fifo.sv
 bby_cellmgr_free.sv
 bby_cellmgr_group.sv
 bby_cellmgr_link.sv
 bby_cellmgr_read.sv
-bby_cellmgr_rr.sv
 bby_csr.sv
 bby_csr_coef.sv
 bby_csr_counter.sv

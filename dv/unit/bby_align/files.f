@@ -1,5 +1,7 @@
 +incdir+../../../rtl
 ../../../rtl/bby_pkg.sv
+../../../rtl/bby_arbiter.sv
+../../../rtl/bby_fifo.sv
 ../../../rtl/bby_sync_bit.sv
 ../../../rtl/bby_sync_reset.sv
 ../../../rtl/bby_timebase.sv

@@ -1,10 +1,10 @@
 +incdir+../../../rtl
 -F ../../../rtl/sim_macros.f
 ../../../rtl/bby_pkg.sv
+../../../rtl/bby_fifo.sv
 ../../../rtl/bby_ram_sp.sv
-../../../rtl/bby_cellmgr_fifo.sv
 ../../../rtl/bby_cellmgr_link.sv
-../../../rtl/bby_cellmgr_rr.sv
+../../../rtl/bby_arbiter.sv
 ../../../rtl/bby_cellmgr_group.sv
 ../../../rtl/bby_cellmgr_free.sv
 ../../../rtl/bby_cellmgr_read.sv

@@ -1,5 +1,7 @@
 +incdir+../../../rtl
 ../../../rtl/bby_pkg.sv
+../../../rtl/bby_arbiter.sv
+../../../rtl/bby_fifo.sv
 ../../../rtl/bby_src_pkg.sv
 ../../../rtl/bby_src_history.sv
 ../../../rtl/bby_src_sched.sv

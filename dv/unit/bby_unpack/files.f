@@ -1,5 +1,7 @@
 +incdir+../../../rtl
 ../../../rtl/bby_pkg.sv
+../../../rtl/bby_arbiter.sv
+../../../rtl/bby_fifo.sv
 ../../../rtl/bby_unpack_queue.sv
 ../../../rtl/bby_unpack_read.sv
 ../../../rtl/bby_unpack_decode.sv

@@ -1,7 +1,7 @@
-// Small register FIFO of the cell manager
+// Small register FIFO
 `include "bby_assert.svh"
 
-module bby_cellmgr_fifo #(
+module bby_fifo #(
     parameter  int unsigned WIDTH   = 13,
     parameter  int unsigned DEPTH   = 4,
     localparam int unsigned LEVEL_W = $clog2(DEPTH + 1),
@@ -16,7 +16,7 @@ module bby_cellmgr_fifo #(
     output logic                          empty_o,
     output logic                          full_o,
     output logic [LEVEL_W-1:0]            level_o,
-    // Storage, for a search beside the queue
+    // Storage, for a user that searches beside the queue
     output logic [  DEPTH-1:0][WIDTH-1:0] entry_o,
     output logic [INDEX_W-1:0]            read_index_o
 );
