@@ -46,8 +46,6 @@ module bby_playout
     output logic        [NUM_STREAMS-1:0] stream_stopped_o
 );
 
-  localparam int unsigned RETURN_DEPTH = NUM_STREAMS;
-  localparam int unsigned RETURN_COUNT_W = $clog2(RETURN_DEPTH) + 1;
   localparam int unsigned RUN_W = $clog2(ZERO_RUN_MAX) + 1;
   localparam int unsigned GATE_OFFSET_W = TA_W + 2;
   localparam int unsigned INDEX_HALF_W = INDEX_W / 2;
@@ -78,9 +76,7 @@ module bby_playout
   frame_t [NUM_STREAMS-1:0] cursor_frame_d, cursor_frame_q;
   index_t [NUM_STREAMS-1:0] cursor_index_d, cursor_index_q;
   logic [NUM_STREAMS-1:0] busy_d, busy_q;
-  logic [NUM_STREAMS-1:0] pending_d, pending_q;
-  logic [NUM_STREAMS-1:0] pending_stopping_d, pending_stopping_q;
-  logic [NUM_STREAMS-1:0][RUN_W-1:0] pending_count_d, pending_count_q;
+  logic [NUM_STREAMS-1:0] pending;
   logic [NUM_STREAMS-1:0] flush_done;
 
   // Border registers
@@ -134,21 +130,16 @@ module bby_playout
     end
   end
 
-  // Return queue
-  logic [RETURN_COUNT_W-1:0] return_count;
-  logic [RETURN_COUNT_W-1:0] return_reserved_d, return_reserved_q;
-  logic return_pop;
+  // Return queue room
+  logic return_full;
+  logic return_empty;
 
   // Issue
   logic [NUM_STREAMS-1:0] issue_request;
+  logic [NUM_STREAMS-1:0] issue_grant;
   logic issue_fire;
   stream_t issue_stream;
-  stream_t issue_last_q;
   logic issue_flush;
-  logic [NUM_STREAMS-1:0] issue_after_q;
-  logic [NUM_STREAMS-1:0] issue_after;
-  logic [NUM_STREAMS-1:0] issue_eligible;
-  logic [NUM_STREAMS-1:0] issue_grant;
   frame_t issue_frame;
   index_t issue_index;
 
@@ -157,59 +148,34 @@ module bby_playout
       issue_request[s] = !busy_q[s] && cmd_room_i[s] &&
           (state_q[s] == STATE_RUNNING || state_q[s] == STATE_FLUSHING);
     end
-    if (return_reserved_q >= RETURN_COUNT_W'(RETURN_DEPTH)) begin
+    if (return_full) begin
       issue_request = '0;
     end
   end
 
-  // Round-robin from a registered mask of the streams after the last one
-  // issued, as for the decide request below
+  bby_arbiter #(
+      .REQUESTERS(NUM_STREAMS)
+  ) u_issue_arbiter (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .request_i    (issue_request),
+      .advance_i    (1'b1),
+      .grant_o      (issue_grant),
+      .grant_valid_o(issue_fire),
+      .grant_index_o(issue_stream)
+  );
+
+  // Cursor of the issued stream
   always_comb begin
-    logic [NUM_STREAMS-1:0] earlier;
-    issue_eligible = (issue_request & issue_after_q) != '0 ? issue_request & issue_after_q :
-        issue_request;
-    earlier = '0;
-    for (int s = 1; s < NUM_STREAMS; s++) begin
-      earlier[s] = earlier[s-1] || issue_eligible[s-1];
-    end
-    issue_grant  = issue_eligible & ~earlier;
-    issue_stream = '0;
-    issue_frame  = '0;
-    issue_index  = '0;
-    issue_flush  = 1'b0;
+    issue_frame = '0;
+    issue_index = '0;
+    issue_flush = 1'b0;
     for (int s = 0; s < NUM_STREAMS; s++) begin
       if (issue_grant[s]) begin
-        issue_stream |= stream_t'(s);
         issue_frame |= cursor_frame_q[s];
         issue_index |= cursor_index_q[s];
         issue_flush |= state_q[s] == STATE_FLUSHING;
       end
-    end
-  end
-
-  assign issue_fire = issue_request != '0;
-
-  always_comb begin
-    for (int s = 0; s < NUM_STREAMS; s++) begin
-      if (issue_fire) begin
-        issue_after[s] = (issue_grant & ((NUM_STREAMS'(1) << s) - NUM_STREAMS'(1))) != '0;
-      end else begin
-        issue_after[s] = stream_t'(s) > issue_last_q;
-      end
-    end
-  end
-
-  // A flush decide skips the gate and waits one cycle to be queued
-  logic flush_q;
-  stream_t flush_stream_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      flush_q        <= 1'b0;
-      flush_stream_q <= '0;
-    end else begin
-      flush_q        <= issue_flush;
-      flush_stream_q <= issue_stream;
     end
   end
 
@@ -220,17 +186,13 @@ module bby_playout
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      issue_last_q  <= '0;
-      issue_after_q <= {{(NUM_STREAMS - 1) {1'b1}}, 1'b0};
       gate_issue_q  <= 1'b0;
       gate_stream_q <= '0;
       gate_frame_q  <= '0;
       gate_index_q  <= '0;
     end else begin
-      issue_after_q <= issue_after;
-      gate_issue_q  <= issue_fire && !issue_flush;
+      gate_issue_q <= issue_fire && !issue_flush;
       if (issue_fire) begin
-        issue_last_q  <= issue_stream;
         gate_stream_q <= issue_stream;
         gate_frame_q  <= issue_frame;
         gate_index_q  <= issue_index;
@@ -284,86 +246,29 @@ module bby_playout
   assign gate_reject = distance_valid && !(gate_open && state_q[distance_stream] == STATE_RUNNING);
 
   // Decide request
-  //
-  // The round-robin keeps a registered mask of the streams after the last one
-  // sent, and the one-hot grant selects the request fields by AND-OR. The
-  // mask is reloaded from the last stream whenever nothing is sent, so it
-  // never drifts from it.
-  logic [NUM_STREAMS-1:0] send_after_q;
-  logic [NUM_STREAMS-1:0] send_after;
-  logic [NUM_STREAMS-1:0] send_request;
-  logic [NUM_STREAMS-1:0] send_grant;
-  logic send_load;
-  stream_t send_stream;
-  stream_t send_last_q;
-  logic dec_valid_q;
-  decide_req_t dec_q;
-  decide_req_t send_fields;
+  logic gate_pass;
 
-  always_comb begin
-    logic [NUM_STREAMS-1:0] earlier;
-    send_request = (pending_q & send_after_q) != '0 ? pending_q & send_after_q : pending_q;
-    earlier = '0;
-    for (int s = 1; s < NUM_STREAMS; s++) begin
-      earlier[s] = earlier[s-1] || send_request[s-1];
-    end
-    send_grant  = send_request & ~earlier;
-    send_stream = '0;
-    send_fields = '0;
-    for (int s = 0; s < NUM_STREAMS; s++) begin
-      if (send_grant[s]) begin
-        send_stream |= stream_t'(s);
-        send_fields.frame |= cursor_frame_q[s];
-        send_fields.index |= cursor_index_q[s];
-        send_fields.ready_count |= INDEX_W'(pending_count_q[s]);
-        send_fields.stopping |= pending_stopping_q[s];
-      end
-    end
-    send_fields.stream = send_stream;
-  end
+  assign gate_pass = distance_valid && !gate_reject;
 
-  // The request register is loaded only when empty, which keeps reorder's
-  // ready out of its enables at the cost of one idle cycle per decide.
-  assign send_load = pending_q != '0 && !dec_valid_q;
+  bby_playout_decide #(
+      .RUN_W(RUN_W)
+  ) u_decide (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .cursor_frame_i(cursor_frame_q),
+      .cursor_index_i(cursor_index_q),
+      .flush_i       (issue_flush),
+      .flush_stream_i(issue_stream),
+      .ready_i       (gate_pass),
+      .ready_stream_i(distance_stream),
+      .ready_count_i (ready_count),
+      .pending_o     (pending),
+      .dec_valid_o   (dec_valid_o),
+      .dec_o         (dec_o),
+      .dec_ready_i   (dec_ready_i)
+  );
 
-  always_comb begin
-    for (int s = 0; s < NUM_STREAMS; s++) begin
-      if (send_load) begin
-        send_after[s] = (send_grant & ((NUM_STREAMS'(1) << s) - NUM_STREAMS'(1))) != '0;
-      end else begin
-        send_after[s] = stream_t'(s) > send_last_q;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      dec_valid_q  <= 1'b0;
-      dec_q        <= '0;
-      send_last_q  <= '0;
-      send_after_q <= {{(NUM_STREAMS - 1) {1'b1}}, 1'b0};
-    end else begin
-      send_after_q <= send_after;
-      if (send_load) begin
-        dec_valid_q <= 1'b1;
-        send_last_q <= send_stream;
-        dec_q       <= send_fields;
-      end else if (dec_ready_i) begin
-        dec_valid_q <= 1'b0;
-      end
-    end
-  end
-
-  assign dec_valid_o = dec_valid_q;
-  assign dec_o       = dec_q;
-
-  // Decide response
-  logic response_valid_q;
-  // verilator lint_off UNUSEDSIGNAL
-  // The empty flag is reorder's own and playout does not need it.
-  decide_rsp_t response_q;
-  // verilator lint_on UNUSEDSIGNAL
-
+  // Cursor of the answered stream
   index_t response_cursor_q;
   index_t response_count_q;
   index_t response_remaining_q;
@@ -371,16 +276,12 @@ module bby_playout
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      response_valid_q      <= 1'b0;
-      response_q            <= '0;
       response_cursor_q     <= '0;
       response_count_q      <= '0;
       response_remaining_q  <= '0;
       response_next_frame_q <= '0;
     end else begin
-      response_valid_q <= dec_rsp_valid_i;
       if (dec_rsp_valid_i) begin
-        response_q <= dec_rsp_i;
         response_cursor_q <= cursor_index_q[dec_rsp_i.stream];
         response_count_q <= dec_rsp_i.outcome == DECIDE_RELEASE ? index_t'(dec_rsp_i.body.count) :
             dec_rsp_i.zero_count;
@@ -390,173 +291,104 @@ module bby_playout
     end
   end
 
-  // Response outcome
-  //
-  // A release that lands after the stop began goes back to the cell manager
-  // as a discard, since unpack is already dropping the stream.
-  stream_t response_stream;
-  logic response_running;
-  logic response_flushing;
-  logic push_data;
-  logic push_zero;
-  logic push_return;
-  logic advance;
+  // Decide response
+  logic [NUM_STREAMS-1:0] running;
+  logic [NUM_STREAMS-1:0] flushing;
   logic start_of_frame;
-
-  assign response_stream = response_q.stream;
-  assign response_running = state_q[response_stream] == STATE_RUNNING;
-  assign response_flushing = state_q[response_stream] == STATE_FLUSHING;
-  assign start_of_frame = response_cursor_q == '0;
-  assign push_data = response_valid_q && response_running && response_q.outcome == DECIDE_RELEASE;
-  assign push_zero = response_valid_q && response_running && response_q.outcome == DECIDE_ZERO;
-  assign push_return = response_valid_q && (response_q.outcome == DECIDE_DISCARD ||
-      (response_q.outcome == DECIDE_RELEASE && !response_running));
-  assign advance = push_data || push_zero;
+  logic advance;
+  logic decision;
+  stream_t response_stream;
+  logic done_valid;
+  stream_t done_stream;
 
   always_comb begin
-    flush_done = '0;
-    if (response_valid_q && response_flushing && response_q.outcome == DECIDE_NONE) begin
-      flush_done[response_stream] = 1'b1;
+    for (int s = 0; s < NUM_STREAMS; s++) begin
+      running[s]  = state_q[s] == STATE_RUNNING;
+      flushing[s] = state_q[s] == STATE_FLUSHING;
     end
   end
 
-  logic cmd_valid_q;
-  stream_t cmd_stream_q;
-  run_cmd_t cmd_q;
-  logic zero_valid_q;
-  logic [INDEX_W-1:0] zero_count_q;
-  logic discard_valid_q;
-  logic done_valid_q;
-  stream_t done_stream_q;
-  logic advance_valid_q;
+  assign start_of_frame = response_cursor_q == '0;
+
+  bby_playout_result u_result (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .running_i        (running),
+      .flushing_i       (flushing),
+      .reserve_i        (issue_fire),
+      .unreserve_i      (gate_reject),
+      .return_full_o    (return_full),
+      .return_empty_o   (return_empty),
+      .dec_rsp_valid_i  (dec_rsp_valid_i),
+      .dec_rsp_i        (dec_rsp_i),
+      .start_of_frame_i (start_of_frame),
+      .run_valid_o      (advance),
+      .decision_o       (decision),
+      .response_stream_o(response_stream),
+      .flush_done_o     (flush_done),
+      .done_valid_o     (done_valid),
+      .done_stream_o    (done_stream),
+      .cmd_valid_o      (cmd_valid_o),
+      .cmd_stream_o     (cmd_stream_o),
+      .cmd_o            (cmd_o),
+      .zero_valid_o     (zero_valid_o),
+      .zero_stream_o    (zero_stream_o),
+      .zero_count_o     (zero_count_o),
+      .discard_valid_o  (discard_valid_o),
+      .discard_stream_o (discard_stream_o),
+      .ret_valid_o      (ret_valid_o),
+      .ret_chain_o      (ret_chain_o),
+      .ret_ready_i      (ret_ready_i)
+  );
+
+  // Cursor move, a cycle after the run
+  logic   advance_valid_q;
   index_t advance_index_q;
-  logic advance_wrap_q;
+  logic   advance_wrap_q;
   frame_t advance_frame_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      cmd_valid_q     <= 1'b0;
-      cmd_stream_q    <= '0;
-      cmd_q           <= '0;
-      zero_valid_q    <= 1'b0;
-      zero_count_q    <= '0;
-      discard_valid_q <= 1'b0;
-      done_valid_q    <= 1'b0;
-      done_stream_q   <= '0;
       advance_valid_q <= 1'b0;
       advance_index_q <= '0;
       advance_wrap_q  <= 1'b0;
       advance_frame_q <= '0;
     end else begin
-      cmd_valid_q     <= push_data || push_zero;
-      zero_valid_q    <= push_zero;
-      discard_valid_q <= push_return;
-      done_valid_q    <= response_valid_q;
+      // The sums follow the answer register, which holds still between
+      // answers, so they need no enable.
       advance_valid_q <= advance;
-      if (response_valid_q) begin
-        cmd_stream_q         <= response_stream;
-        done_stream_q        <= response_stream;
-        cmd_q.kind           <= push_zero ? RUN_ZERO : RUN_DATA;
-        cmd_q.start_of_frame <= start_of_frame;
-        cmd_q.count          <= push_zero ? count_t'(response_q.zero_count) : response_q.body.count;
-        cmd_q.packing        <= response_q.body.packing;
-        cmd_q.chain          <= push_zero ? '0 : response_q.body.chain;
-        zero_count_q         <= response_q.zero_count;
-        advance_index_q      <= add_select(response_cursor_q, response_count_q, 1'b0);
-        // A run never passes the frame end, so it reaches it exactly when it
-        // covers all samples left
-        advance_wrap_q       <= response_count_q == response_remaining_q;
-        advance_frame_q      <= response_next_frame_q;
-      end
-    end
-  end
-
-  assign cmd_valid_o      = cmd_valid_q;
-  assign cmd_stream_o     = cmd_stream_q;
-  assign cmd_o            = cmd_q;
-  assign zero_valid_o     = zero_valid_q;
-  assign zero_stream_o    = done_stream_q;
-  assign zero_count_o     = zero_count_q;
-  assign discard_valid_o  = discard_valid_q;
-  assign discard_stream_o = done_stream_q;
-
-  // Return queue
-  bby_playout_return #(
-      .DEPTH (RETURN_DEPTH),
-      .FILL_W(RETURN_COUNT_W)
-  ) u_return (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .push_i      (push_return),
-      .push_chain_i(response_q.body.chain),
-      .pop_o       (return_pop),
-      .count_o     (return_count),
-      .ret_valid_o (ret_valid_o),
-      .ret_chain_o (ret_chain_o),
-      .ret_ready_i (ret_ready_i)
-  );
-
-  // Every decide holds a return slot until it retires, so a burst of discards
-  // never finds the queue full.
-  always_comb begin
-    return_reserved_d = return_reserved_q;
-    if (issue_fire) begin
-      return_reserved_d = return_reserved_d + RETURN_COUNT_W'(1);
-    end
-    if (gate_reject) begin
-      return_reserved_d = return_reserved_d - RETURN_COUNT_W'(1);
-    end
-    if (response_valid_q && !push_return) begin
-      return_reserved_d = return_reserved_d - RETURN_COUNT_W'(1);
-    end
-    if (return_pop) begin
-      return_reserved_d = return_reserved_d - RETURN_COUNT_W'(1);
+      advance_index_q <= add_select(response_cursor_q, response_count_q, 1'b0);
+      // A run never passes the frame end, so it reaches it exactly when it
+      // covers all samples left
+      advance_wrap_q  <= response_count_q == response_remaining_q;
+      advance_frame_q <= response_next_frame_q;
     end
   end
 
   // Per-stream state, cursor and decide tracking
   always_comb begin
-    state_d            = state_q;
-    cursor_frame_d     = cursor_frame_q;
-    cursor_index_d     = cursor_index_q;
-    busy_d             = busy_q;
-    pending_d          = pending_q;
-    pending_stopping_d = pending_stopping_q;
-    pending_count_d    = pending_count_q;
+    state_d        = state_q;
+    cursor_frame_d = cursor_frame_q;
+    cursor_index_d = cursor_index_q;
+    busy_d         = busy_q;
 
     if (issue_fire) begin
       busy_d[issue_stream] = 1'b1;
     end
-    if (flush_q) begin
-      pending_d[flush_stream_q]          = 1'b1;
-      pending_stopping_d[flush_stream_q] = 1'b1;
-      pending_count_d[flush_stream_q]    = RUN_W'(1);
-    end
-
-    if (distance_valid) begin
-      if (gate_reject) begin
-        busy_d[distance_stream] = 1'b0;
-      end else begin
-        pending_d[distance_stream]          = 1'b1;
-        pending_stopping_d[distance_stream] = 1'b0;
-        pending_count_d[distance_stream]    = ready_count;
-      end
-    end
-
-    if (send_load) begin
-      pending_d &= ~send_grant;
+    if (gate_reject) begin
+      busy_d[distance_stream] = 1'b0;
     end
 
     if (advance_valid_q) begin
       if (advance_wrap_q) begin
-        cursor_frame_d[done_stream_q] = advance_frame_q;
-        cursor_index_d[done_stream_q] = '0;
+        cursor_frame_d[done_stream] = advance_frame_q;
+        cursor_index_d[done_stream] = '0;
       end else begin
-        cursor_index_d[done_stream_q] = advance_index_q;
+        cursor_index_d[done_stream] = advance_index_q;
       end
     end
-    if (done_valid_q) begin
-      busy_d[done_stream_q] = 1'b0;
+    if (done_valid) begin
+      busy_d[done_stream] = 1'b0;
     end
 
     for (int s = 0; s < NUM_STREAMS; s++) begin
@@ -584,7 +416,7 @@ module bby_playout
           end
         end
         STATE_RADIO_STOP: begin
-          if (unpack_idle_i[s] && !radio_run_ack_i[s] && !busy_q[s] && return_count == '0) begin
+          if (unpack_idle_i[s] && !radio_run_ack_i[s] && !busy_q[s] && return_empty) begin
             state_d[s] = STATE_STOPPED;
           end
         end
@@ -595,23 +427,15 @@ module bby_playout
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q            <= {NUM_STREAMS{STATE_STOPPED}};
-      cursor_frame_q     <= '0;
-      cursor_index_q     <= '0;
-      busy_q             <= '0;
-      pending_q          <= '0;
-      pending_stopping_q <= '0;
-      pending_count_q    <= '0;
-      return_reserved_q  <= '0;
+      state_q        <= {NUM_STREAMS{STATE_STOPPED}};
+      cursor_frame_q <= '0;
+      cursor_index_q <= '0;
+      busy_q         <= '0;
     end else begin
-      state_q            <= state_d;
-      cursor_frame_q     <= cursor_frame_d;
-      cursor_index_q     <= cursor_index_d;
-      busy_q             <= busy_d;
-      pending_q          <= pending_d;
-      pending_stopping_q <= pending_stopping_d;
-      pending_count_q    <= pending_count_d;
-      return_reserved_q  <= return_reserved_d;
+      state_q        <= state_d;
+      cursor_frame_q <= cursor_frame_d;
+      cursor_index_q <= cursor_index_d;
+      busy_q         <= busy_d;
     end
   end
 
@@ -664,7 +488,7 @@ module bby_playout
     `BBY_ASSERT(a_one_in_flight, outstanding_q[s] <= 2'd1)
     `BBY_ASSERT(a_response_expected,
         dec_rsp_valid_i && dec_rsp_i.stream == stream_t'(s) |-> outstanding_q[s] == 2'd1)
-    `BBY_ASSERT(a_pending_busy, pending_q[s] |-> busy_q[s])
+    `BBY_ASSERT(a_pending_busy, pending[s] |-> busy_q[s])
     `BBY_ASSERT(a_stopped_quiet,
         stream_stopped_o[s] |-> !busy_q[s] && !radio_run_o[s] && !unpack_drop_o[s])
     `BBY_ASSERT(a_run_with_state, radio_run_o[s] == (state_q[s] == STATE_RUNNING))
@@ -674,14 +498,9 @@ module bby_playout
 `endif
 
   `BBY_ASSERT(a_advance_in_frame,
-      advance_valid_q |-> advance_index_q <= frame_length_q[done_stream_q])
+      advance_valid_q |-> advance_index_q <= frame_length_q[done_stream])
   `BBY_ASSERT(a_advance_wrap,
-      advance_valid_q |-> advance_wrap_q == (advance_index_q >= frame_length_q[done_stream_q]))
-  `BBY_ASSERT(a_return_reserved,
-      return_reserved_q <= RETURN_COUNT_W'(RETURN_DEPTH) && return_count <= return_reserved_q)
-  `BBY_ASSERT(a_ready_count,
-      dec_valid_o |-> dec_o.ready_count != '0 && dec_o.ready_count <= INDEX_W'(ZERO_RUN_MAX))
-  `BBY_ASSERT(a_dec_stable, dec_valid_o && !dec_ready_i |=> dec_valid_o && $stable(dec_o))
+      advance_valid_q |-> advance_wrap_q == (advance_index_q >= frame_length_q[done_stream]))
   `BBY_ASSERT(a_known,
       !$isunknown({dec_valid_o, cmd_valid_o, ret_valid_o, zero_valid_o, discard_valid_o}))
 
@@ -708,10 +527,6 @@ module bby_playout
   int unsigned last_closed_q[NUM_STREAMS];
   logic [NUM_STREAMS-1:0] closed_seen_q;
   logic [NUM_STREAMS-1:0] held_q;
-  logic decision;
-
-  assign decision = response_valid_q && response_running && response_q.outcome != DECIDE_NONE;
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cycle_q         <= 0;
@@ -744,8 +559,8 @@ module bby_playout
             last_closed_q[s] <= cycle_q - 2;
             closed_seen_q[s] <= 1'b1;
           end
-          if (state_q[s] == STATE_RUNNING && !busy_q[s] && (!cmd_room_i[s] ||
-              return_reserved_q >= RETURN_COUNT_W'(RETURN_DEPTH))) begin
+          if (state_q[s] == STATE_RUNNING && !busy_q[s] && (!cmd_room_i[s] || return_full))
+          begin
             held_q[s] <= 1'b1;
           end
         end
@@ -761,11 +576,7 @@ module bby_playout
       || (closed_seen_q[response_stream] && cycle_q - last_closed_q[response_stream]
           <= GATE_DECISION_CYCLES + extra_q[response_stream]))
 
-  // Decide outcomes and the stop sequence
-  `BBY_COVER(c_release, push_data)
-  `BBY_COVER(c_zero_run, push_zero)
-  `BBY_COVER(c_zero_run_behind_stored, push_zero && !response_q.empty)
-  `BBY_COVER(c_discard, push_return && response_q.outcome == DECIDE_DISCARD)
+  // Decisions by the gate and the stop sequence
   `BBY_COVER(c_decided_by_gate,
       decision && !held_q[response_stream] && closed_seen_q[response_stream])
 

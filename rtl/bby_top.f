@@ -25,8 +25,9 @@ bby_csr_counters.sv
 bby_csr_enable_check.sv
 bby_csr_irq.sv
 bby_csr_streams.sv
+bby_playout_decide.sv
 bby_playout_gate.sv
-bby_playout_return.sv
+bby_playout_result.sv
 bby_playout.sv
 bby_ram_sp.sv
 bby_reorder.sv
