@@ -527,6 +527,7 @@ module bby_playout
   int unsigned last_closed_q[NUM_STREAMS];
   logic [NUM_STREAMS-1:0] closed_seen_q;
   logic [NUM_STREAMS-1:0] held_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cycle_q         <= 0;
