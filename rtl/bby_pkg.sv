@@ -297,19 +297,4 @@ package bby_pkg;
     endcase
   endfunction
 
-  // Round-robin pick in ascending stream order from the one after last, with
-  // the top bit set for a pick
-  function automatic logic [STREAM_W:0] round_robin(logic [NUM_STREAMS-1:0] request, stream_t last);
-    logic    [STREAM_W:0] result;
-    stream_t              candidate;
-    result = '0;
-    for (int step = NUM_STREAMS; step >= 1; step--) begin
-      candidate = stream_t'(last + stream_t'(step));
-      if (request[candidate]) begin
-        result = {1'b1, candidate};
-      end
-    end
-    return result;
-  endfunction
-
 endpackage

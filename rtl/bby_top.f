@@ -49,6 +49,5 @@ bby_unpack_decode.sv
 bby_unpack_merge.sv
 bby_unpack_queue.sv
 bby_unpack_read.sv
-bby_unpack_return.sv
 bby_window.sv
 bby_top.sv

@@ -35,8 +35,8 @@ module bby_unpack
 );
 
   localparam int unsigned STEP_DEPTH = 4;
-  localparam int unsigned STEP_PTR_W = $clog2(STEP_DEPTH);
-  localparam int unsigned STEP_COUNT_W = STEP_PTR_W + 1;
+  localparam int unsigned STEP_COUNT_W = $clog2(STEP_DEPTH + 1);
+  localparam int unsigned RETURN_DEPTH = 2;
   localparam int unsigned CARRY_BYTES = 36;
   localparam int unsigned CARRY_W = CARRY_BYTES * 8;
   localparam int unsigned WINDOW_BYTES = CARRY_BYTES + CELL_BYTES;
@@ -119,9 +119,11 @@ module bby_unpack
   assign clear = drop_i & ~busy_q;
 
   // Step queue, read requests and read data
-  step_t [STEP_DEPTH-1:0] step_q;
-  logic [STEP_PTR_W-1:0] step_head_q, step_tail_q;
-  logic [STEP_COUNT_W-1:0] step_count_q;
+  step_t step_push_entry;
+  step_t step_head;
+  logic [STEP_COUNT_W-1:0] step_count;
+  logic step_empty;
+  logic step_full;
   logic step_push;
   logic step_pop;
 
@@ -133,6 +135,7 @@ module bby_unpack
   // Return queue
   logic return_push;
   chain_t return_push_chain;
+  logic return_pop;
   logic return_full;
   logic return_empty;
 
@@ -148,18 +151,15 @@ module bby_unpack
   // context cannot change in between. No read is picked in the cycle after a
   // pick, so the request register is sure to be free when the read issues.
   logic [NUM_STREAMS-1:0] pick_request;
-  logic [STREAM_W:0] pick;
   logic pick_fire;
   stream_t pick_stream;
-  stream_t pick_last_q;
   logic pick_valid_q;
   stream_t pick_stream_q;
   logic pick_read;
   cell_t pick_cell;
   logic steps_full;
 
-  assign steps_full = step_count_q == STEP_COUNT_W'(STEP_DEPTH) ||
-      (pick_valid_q && step_count_q == STEP_COUNT_W'(STEP_DEPTH - 1));
+  assign steps_full = step_full || (pick_valid_q && step_count == STEP_COUNT_W'(STEP_DEPTH - 1));
 
   always_comb begin
     logic fifo_room;
@@ -174,19 +174,28 @@ module bby_unpack
     end
   end
 
-  assign pick        = round_robin(pick_request, pick_last_q);
-  assign pick_fire   = pick[STREAM_W];
-  assign pick_stream = pick[STREAM_W-1:0];
+  // A pick is never refused, so the arbiter advances on every grant
+  /* verilator lint_off PINCONNECTEMPTY */
+  bby_arbiter #(
+      .REQUESTERS(NUM_STREAMS)
+  ) u_pick_arbiter (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .request_i    (pick_request),
+      .advance_i    (1'b1),
+      .grant_o      (),
+      .grant_valid_o(pick_fire),
+      .grant_index_o(pick_stream)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pick_last_q   <= '0;
       pick_valid_q  <= 1'b0;
       pick_stream_q <= '0;
     end else begin
       pick_valid_q <= pick_fire;
       if (pick_fire) begin
-        pick_last_q   <= pick_stream;
         pick_stream_q <= pick_stream;
       end
     end
@@ -214,23 +223,26 @@ module bby_unpack
       .pop_i         (data_pop)
   );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      step_q       <= '0;
-      step_head_q  <= '0;
-      step_tail_q  <= '0;
-      step_count_q <= '0;
-    end else begin
-      if (step_push) begin
-        step_q[step_tail_q] <= '{stream: pick_stream_q, read: pick_read};
-        step_tail_q <= step_tail_q + STEP_PTR_W'(1);
-      end
-      if (step_pop) begin
-        step_head_q <= step_head_q + STEP_PTR_W'(1);
-      end
-      step_count_q <= step_count_q + STEP_COUNT_W'(step_push) - STEP_COUNT_W'(step_pop);
-    end
-  end
+  assign step_push_entry = '{stream: pick_stream_q, read: pick_read};
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  bby_fifo #(
+      .WIDTH($bits(step_t)),
+      .DEPTH(STEP_DEPTH)
+  ) u_step_queue (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_i      (step_push),
+      .push_data_i (step_push_entry),
+      .pop_i       (step_pop),
+      .head_o      (step_head),
+      .empty_o     (step_empty),
+      .full_o      (step_full),
+      .level_o     (step_count),
+      .entry_o     (),
+      .read_index_o()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // Engine: take a step and snapshot its stream
   engine_state_e engine_state_q;
@@ -250,9 +262,9 @@ module bby_unpack
   logic [CARRY_W-1:0] engine_carry_q;
   logic [OFFSET_W-1:0] engine_carry_length_q;
 
-  assign take_step = step_q[step_head_q];
+  assign take_step = step_head;
   assign take_cmd = head_cmd[take_step.stream];
-  assign take = step_count_q != '0 && (engine_state_q == ENGINE_IDLE ||
+  assign take = !step_empty && (engine_state_q == ENGINE_IDLE ||
       (engine_state_q == ENGINE_RUN && last_chunk && run_advance));
   assign step_pop = take;
 
@@ -521,17 +533,28 @@ module bby_unpack
   assign return_push = (engine_return && run_advance) || drop_return;
   assign return_push_chain = engine_return ? engine_chain_q : head_cmd[drop_stream].chain;
 
-  bby_unpack_return u_return (
+  assign return_pop = !return_empty && ret_ready_i;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  bby_fifo #(
+      .WIDTH($bits(chain_t)),
+      .DEPTH(RETURN_DEPTH)
+  ) u_return_queue (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .push_i      (return_push),
-      .push_chain_i(return_push_chain),
-      .full_o      (return_full),
+      .push_data_i (return_push_chain),
+      .pop_i       (return_pop),
+      .head_o      (ret_chain_o),
       .empty_o     (return_empty),
-      .ret_valid_o (ret_valid_o),
-      .ret_chain_o (ret_chain_o),
-      .ret_ready_i (ret_ready_i)
+      .full_o      (return_full),
+      .level_o     (),
+      .entry_o     (),
+      .read_index_o()
   );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  assign ret_valid_o = !return_empty;
 
   // Queue and context updates
   logic engine_step_end;
@@ -655,8 +678,8 @@ module bby_unpack
   end
 `endif
 
-  `BBY_ASSERT(a_step_no_overflow,
-      step_push |-> step_count_q < STEP_COUNT_W'(STEP_DEPTH) || step_pop)
+  `BBY_ASSERT(a_return_stable,
+      ret_valid_o && !ret_ready_i |=> ret_valid_o && $stable(ret_chain_o))
 
   `BBY_ASSERT(a_chain_once, !chain_unknown_q)
 

@@ -20,13 +20,13 @@ module bby_unpack_queue
 );
 
   localparam int unsigned DEPTH = 2;
-  localparam int unsigned ENTRY_COUNT_W = 2;
 
-  run_cmd_t [NUM_STREAMS-1:0][DEPTH-1:0] entry_q;
-  logic [NUM_STREAMS-1:0] head_q;
+  run_cmd_t [NUM_STREAMS-1:0][DEPTH-1:0] entry;
+  logic [NUM_STREAMS-1:0] read_index;
+  logic [NUM_STREAMS-1:0] empty;
+  logic [NUM_STREAMS-1:0] full;
   run_kind_e [NUM_STREAMS-1:0] head_kind_q;
   packing_e [NUM_STREAMS-1:0] head_packing_q;
-  logic [NUM_STREAMS-1:0][ENTRY_COUNT_W-1:0] count_q;
   logic [NUM_STREAMS-1:0] push;
 
   always_comb begin
@@ -34,43 +34,53 @@ module bby_unpack_queue
     push[push_stream_i] = push_i;
   end
 
+  /* verilator lint_off PINCONNECTEMPTY */
+  for (genvar s = 0; s < NUM_STREAMS; s++) begin : g_stream
+    bby_fifo #(
+        .WIDTH($bits(run_cmd_t)),
+        .DEPTH(DEPTH)
+    ) u_queue (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .push_i      (push[s]),
+        .push_data_i (push_cmd_i),
+        .pop_i       (pop_i[s]),
+        .head_o      (head_o[s]),
+        .empty_o     (empty[s]),
+        .full_o      (full[s]),
+        .level_o     (),
+        .entry_o     (entry[s]),
+        .read_index_o(read_index[s])
+    );
+
+    assign head_kind_o[s]    = head_kind_q[s];
+    assign head_packing_o[s] = head_packing_q[s];
+    assign filled_o[s]       = !empty[s];
+    assign room_o[s]         = !full[s];
+  end
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // Registered head kind and packing
+  //
+  // A full queue takes no push, so the pop only enables the copy and never
+  // selects its data. The entry behind the head is the other one of two.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      entry_q        <= '0;
-      head_q         <= '0;
       head_kind_q    <= {NUM_STREAMS{RUN_DATA}};
       head_packing_q <= {NUM_STREAMS{PACK_16BIT}};
-      count_q        <= '0;
     end else begin
       for (int s = 0; s < NUM_STREAMS; s++) begin
-        if (push[s]) begin
-          entry_q[s][head_q[s]^count_q[s][0]] <= push_cmd_i;
-        end
-        if (pop_i[s]) begin
-          head_q[s] <= !head_q[s];
-        end
-        // A full queue takes no push, so the pop only enables the copy and
-        // never selects its data.
-        if (pop_i[s] || (push[s] && count_q[s] == '0)) begin
-          if (count_q[s] == ENTRY_COUNT_W'(DEPTH)) begin
-            head_kind_q[s]    <= entry_q[s][!head_q[s]].kind;
-            head_packing_q[s] <= entry_q[s][!head_q[s]].packing;
+        if (pop_i[s] || (push[s] && empty[s])) begin
+          if (full[s]) begin
+            head_kind_q[s]    <= entry[s][!read_index[s]].kind;
+            head_packing_q[s] <= entry[s][!read_index[s]].packing;
           end else begin
             head_kind_q[s]    <= push_cmd_i.kind;
             head_packing_q[s] <= push_cmd_i.packing;
           end
         end
-        count_q[s] <= count_q[s] + ENTRY_COUNT_W'(push[s]) - ENTRY_COUNT_W'(pop_i[s]);
       end
     end
-  end
-
-  for (genvar s = 0; s < NUM_STREAMS; s++) begin : g_stream
-    assign head_o[s]         = entry_q[s][head_q[s]];
-    assign head_kind_o[s]    = head_kind_q[s];
-    assign head_packing_o[s] = head_packing_q[s];
-    assign filled_o[s]       = count_q[s] != '0;
-    assign room_o[s]         = count_q[s] < ENTRY_COUNT_W'(DEPTH);
   end
 
   // verilog_format: off

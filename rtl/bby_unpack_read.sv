@@ -21,8 +21,7 @@ module bby_unpack_read
 );
 
   localparam int unsigned DEPTH = 4;
-  localparam int unsigned PTR_W = 2;
-  localparam int unsigned FILL_W = 3;
+  localparam int unsigned FILL_W = $clog2(DEPTH + 1);
 
   // Request
   logic  rd_req_valid_q;
@@ -46,38 +45,43 @@ module bby_unpack_read
   assign rd_req_cell_o  = rd_req_cell_q;
 
   // Responses come without backpressure, so every request reserves its entry
-  cell_read_rsp_t [DEPTH-1:0] entry_q;
-  logic [PTR_W-1:0] head_q, tail_q;
-  logic [FILL_W-1:0] filled_q;
+  logic [FILL_W-1:0] filled;
   logic [FILL_W-1:0] reserved_q;
+  logic empty;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  bby_fifo #(
+      .WIDTH($bits(cell_read_rsp_t)),
+      .DEPTH(DEPTH)
+  ) u_queue (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_i      (rd_rsp_valid_i),
+      .push_data_i (rd_rsp_i),
+      .pop_i       (pop_i),
+      .head_o      (head_o),
+      .empty_o     (empty),
+      .full_o      (),
+      .level_o     (filled),
+      .entry_o     (),
+      .read_index_o()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      entry_q    <= '0;
-      head_q     <= '0;
-      tail_q     <= '0;
-      filled_q   <= '0;
       reserved_q <= '0;
     end else begin
-      if (rd_rsp_valid_i) begin
-        entry_q[tail_q] <= rd_rsp_i;
-        tail_q <= tail_q + PTR_W'(1);
-      end
-      if (pop_i) begin
-        head_q <= head_q + PTR_W'(1);
-      end
-      filled_q   <= filled_q + FILL_W'(rd_rsp_valid_i) - FILL_W'(pop_i);
       reserved_q <= reserved_q + FILL_W'(issue_i) - FILL_W'(pop_i);
     end
   end
 
   assign issue_room_o = (!rd_req_valid_q || rd_req_ready_i) && reserved_q < FILL_W'(DEPTH);
-  assign head_valid_o = filled_q != '0;
-  assign head_o       = entry_q[head_q];
+  assign head_valid_o = !empty;
 
   // verilog_format: off
   `BBY_ASSERT(a_issue_room, issue_i |-> issue_room_o)
-  `BBY_ASSERT(a_response_expected, rd_rsp_valid_i |-> reserved_q > filled_q)
+  `BBY_ASSERT(a_response_expected, rd_rsp_valid_i |-> reserved_q > filled)
   `BBY_ASSERT(a_pop_filled, pop_i |-> head_valid_o)
   `BBY_ASSERT(a_request_stable,
       rd_req_valid_o && !rd_req_ready_i |=> rd_req_valid_o && $stable(rd_req_cell_o))

@@ -6,5 +6,4 @@
 ../../../rtl/bby_unpack_read.sv
 ../../../rtl/bby_unpack_decode.sv
 ../../../rtl/bby_unpack_merge.sv
-../../../rtl/bby_unpack_return.sv
 ../../../rtl/bby_unpack.sv
