@@ -148,8 +148,10 @@ stream is registered, and the step is queued and its cell read issued one
 cycle later. No read is picked in the cycle after a pick, which still keeps
 up with the engine, because a step takes at least two cycles there. The
 scheduler sees a registered copy of each queue head's kind and packing. The
-decoder takes the group's shift from a register loaded one cycle ahead and
-works in two stages, first the 16-byte chunk out of the window, then the
+pick is made by the shared arbiter (``bby_arbiter``), and the run-command,
+step, read and return queues are instances of the shared FIFO (``bby_fifo``).
+The decoder takes the group's shift from a register loaded one cycle ahead
+and works in two stages, first the 16-byte chunk out of the window, then the
 mantissas.
 
 ``bby_csr`` serves the APB4 registers with a fixed access of five cycles.

@@ -133,15 +133,15 @@ Design weaknesses
        without knowing the relation, so it is not proved.
    * - Repeated queue logic
      - Several small queues keep their own head, tail and fill registers
-       (the playout return queue, and the read, return and step queues of
-       unpack) instead of instantiating the cell manager's FIFO core, which
-       the link-write queue now uses. Each carries its own overflow and
+       (the playout return queue) instead of instantiating the cell
+       manager's FIFO core, which the link-write queue now uses. Each
+       carries its own overflow and
        underflow assertions, but the pointer logic is written more than once.
    * - Repeated round-robin logic
      - The resampler scheduler and the two pickers of playout (decide
        request and issue) each write their own masked round-robin, while
-       the cell manager has an arbiter module (``bby_cellmgr_rr``) and the
-       package a ``round_robin`` function. Playout also keeps the last
+       the cell manager has an arbiter module (``bby_cellmgr_rr``). Playout
+       also keeps the last
        stream served beside the registered mask, although the mask alone
        holds the same information. One arbiter module with a registered mask
        could serve all of them. The change was left out of this release
