@@ -120,7 +120,7 @@ module bby_unpack
 
   // Step queue, read requests and read data
   step_t step_push_entry;
-  step_t step_head;
+  step_t take_step;
   logic [STEP_COUNT_W-1:0] step_count;
   logic step_empty;
   logic step_full;
@@ -235,7 +235,7 @@ module bby_unpack
       .push_i      (step_push),
       .push_data_i (step_push_entry),
       .pop_i       (step_pop),
-      .head_o      (step_head),
+      .head_o      (take_step),
       .empty_o     (step_empty),
       .full_o      (step_full),
       .level_o     (step_count),
@@ -246,7 +246,6 @@ module bby_unpack
 
   // Engine: take a step and snapshot its stream
   engine_state_e engine_state_q;
-  step_t take_step;
   run_cmd_t take_cmd;
   logic take;
   logic run_advance;
@@ -262,7 +261,6 @@ module bby_unpack
   logic [CARRY_W-1:0] engine_carry_q;
   logic [OFFSET_W-1:0] engine_carry_length_q;
 
-  assign take_step = step_head;
   assign take_cmd = head_cmd[take_step.stream];
   assign take = !step_empty && (engine_state_q == ENGINE_IDLE ||
       (engine_state_q == ENGINE_RUN && last_chunk && run_advance));
