@@ -131,19 +131,6 @@ Design weaknesses
        three registers that repeat what the list flags say. Their agreement
        is checked by assertions in simulation. The free-list proof passes
        without knowing the relation, so it is not proved.
-   * - Repeated queue logic
-     - Several small queues keep their own head, tail and fill registers
-       (the read, return and step queues of unpack) instead of
-       instantiating the cell manager's FIFO core, which
-       the link-write queue now uses. Each carries its own overflow and
-       underflow assertions, but the pointer logic is written more than once.
-   * - Repeated round-robin logic
-     - The resampler scheduler writes its own masked round-robin, while
-       the cell manager has an arbiter module (``bby_cellmgr_rr``) and the
-       package a ``round_robin`` function. One arbiter module with a
-       registered mask could serve all of them. The change was left out of this release
-       because it alters the netlists that layout and the equivalence checks
-       were run on.
    * - Synthesis spread
      - Synthesis of the same RTL is repeatable, but a change in one unit
        moves the slack of untouched paths elsewhere by up to about 200 ps,
