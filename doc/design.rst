@@ -68,8 +68,14 @@ high-water mark follows it two cycles late.
 The link RAM is shared by link writes, pops, splices and the link reads of
 unpack. Reads and the other three take turns at first place, one cycle each,
 so each side gets the port at least every other cycle whatever the other
-asks. Among the others, link writes go first, then pops and splices in
-turn. A read never waits for queued link writes: in the cycle of its link
+asks. Among the others, every queued link write goes first, the two ports in
+turn, and pops and splices then take turns as well. This order is written
+out in the cell manager itself and not left to the shared round-robin
+arbiter, because a pop or splice that passed a queued link write could
+follow a stale link and hand a cell out twice. The link address and write
+data registers are loaded from the requests alone, and the grants only set
+the enable and write strobes, which keeps the grant logic off the address
+path. A read never waits for queued link writes: in the cycle of its link
 read it looks the cell up in both link-write queues and takes a queued link
 from there. A returned chain is spliced only after the link writes that were
 queued before it, so a pop never follows a link that is still queued. The

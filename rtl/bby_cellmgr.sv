@@ -48,12 +48,6 @@ module bby_cellmgr
   localparam int unsigned READ_SLOTS = 4;
   localparam int unsigned LINK_LEVEL_W = $clog2(LINK_QUEUE_DEPTH + 1);
 
-  // Link port requesters behind the unpack reads
-  localparam int unsigned LINK_WRITE0 = 0;
-  localparam int unsigned LINK_POP = NUM_PORTS;
-  localparam int unsigned LINK_SPLICE = NUM_PORTS + 1;
-  localparam int unsigned LINK_REQUESTERS = NUM_PORTS + 2;
-
   // Bank groups
   // Each port's write is registered whole every cycle, so the groups steer a
   // granted write into their banks from flops one cycle after the grant.
@@ -168,8 +162,9 @@ module bby_cellmgr
   cell_t splice_tail;
   cell_t splice_head;
   cell_t link_rdata;
-  logic [LINK_REQUESTERS-1:0] link_request;
-  logic [LINK_REQUESTERS-1:0] link_grant;
+  logic [NUM_PORTS-1:0] write_grant;
+  logic pop_grant;
+  logic splice_grant;
   logic read_link_grant;
 
   bby_cellmgr_free #(
@@ -191,11 +186,11 @@ module bby_cellmgr
       .link_done_i       (link_queue_pop),
       .pop_request_o     (pop_request),
       .pop_cell_o        (pop_cell),
-      .pop_grant_i       (link_grant[LINK_POP]),
+      .pop_grant_i       (pop_grant),
       .splice_request_o  (splice_request),
       .splice_tail_o     (splice_tail),
       .splice_head_o     (splice_head),
-      .splice_grant_i    (link_grant[LINK_SPLICE]),
+      .splice_grant_i    (splice_grant),
       .link_rdata_i      (link_rdata),
       .free_count_o      (free_count_o),
       .high_water_o      (high_water_o),
@@ -231,15 +226,22 @@ module bby_cellmgr
       .bank_rdata_i  (bank_rdata)
   );
 
-  // Link port arbiter
-  // Unpack reads and the other requesters take turns at first place, so each
-  // side gets the port at least every other cycle whatever the other asks.
-  // Reads never wait for queued link writes, because they take a queued link
-  // from its queue. Among the others, link writes go ahead of pops and
-  // splices because the ports cannot wait.
+  // Link port order
+  // Unpack reads and the others take turns at first place, so each side gets
+  // the port at least every other cycle whatever the other asks. Reads never
+  // wait for queued link writes, because they take a queued link from its
+  // queue. Among the others, every queued link write goes first, because the
+  // ports cannot wait and a pop or splice must never pass a link it may
+  // follow. Pops and splices then take the port in turn, and so do the two
+  // ports' link writes.
   logic link_write_waiting;
   logic maintenance_request;
   logic read_link_turn;
+  logic maintenance_turn;
+  logic write_port;
+  logic splice_first;
+  logic write_turn_q;
+  logic splice_turn_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -253,70 +255,70 @@ module bby_cellmgr
   assign maintenance_request = link_write_waiting || pop_request || splice_request;
   assign read_link_grant = read_link_request && (read_turn_q || !maintenance_request);
 
-  // The others only ask when there is maintenance to do, and then a read wins
-  // exactly on its turn. We mask them with the turn rather than with the read
-  // grant, so the pop and splice requests reach the arbiter without first
-  // passing through the read grant.
+  // The others are held off by the read's turn rather than by its grant, so
+  // the pop and splice requests need not pass through the read grant.
   assign read_link_turn = read_link_request && read_turn_q;
+  assign maintenance_turn = !read_link_turn;
+
+  // Port 1 writes first only after a write of port 0, and a splice goes
+  // first only after a pop
+  assign write_port = link_queue_empty[0] || (write_turn_q && !link_queue_empty[1]);
+  assign splice_first = splice_request && (splice_turn_q || !pop_request);
 
   always_comb begin
-    link_request = '0;
-    if (!read_link_turn) begin
-      for (int unsigned port = 0; port < NUM_PORTS; port++) begin
-        link_request[LINK_WRITE0+port] = !link_queue_empty[port];
-      end
-      link_request[LINK_POP] = pop_request && !link_write_waiting;
-      link_request[LINK_SPLICE] = splice_request && !link_write_waiting;
+    write_grant = '0;
+    write_grant[write_port] = maintenance_turn && link_write_waiting;
+  end
+
+  assign splice_grant = maintenance_turn && !link_write_waiting && splice_first;
+  assign pop_grant = maintenance_turn && !link_write_waiting && pop_request && !splice_first;
+  assign link_queue_pop = write_grant;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_turn_q  <= 1'b0;
+      splice_turn_q <= 1'b0;
+    end else if (maintenance_turn && maintenance_request) begin
+      write_turn_q  <= write_grant[0];
+      splice_turn_q <= pop_grant;
     end
   end
 
-  bby_arbiter #(
-      .REQUESTERS(LINK_REQUESTERS)
-  ) u_link_arbiter (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .request_i    (link_request),
-      .advance_i    (1'b1),
-      .grant_o      (link_grant),
-      .grant_valid_o(),
-      .grant_index_o()
-  );
-
-  assign link_queue_pop = link_grant[LINK_WRITE0+:NUM_PORTS];
-
   // Link command register
-  logic  link_enable_q;
-  logic  link_write_q;
-  cell_t link_address_q;
-  cell_t link_wdata_q;
+  // The address and data are chosen from the requests alone, without the
+  // grants, to keep the grant logic off this path. They only matter in a
+  // cycle with a grant, which picks the same source.
+  logic link_enable_q;
+  logic link_write_q;
+  cell_t link_address_q, link_address_d;
+  cell_t link_wdata_q, link_wdata_d;
+
+  always_comb begin
+    if (read_link_turn || !maintenance_request) begin
+      link_address_d = read_link_cell;
+    end else if (link_write_waiting) begin
+      link_address_d = link_queue_id[write_port];
+    end else if (splice_first) begin
+      link_address_d = splice_tail;
+    end else begin
+      link_address_d = pop_cell;
+    end
+    link_wdata_d = link_write_waiting ? link_queue_next[write_port] : splice_head;
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       link_enable_q <= 1'b0;
       link_write_q  <= 1'b0;
     end else begin
-      link_enable_q <= |{read_link_grant, link_grant};
-      link_write_q  <= |{link_grant[LINK_SPLICE], link_grant[LINK_WRITE0+:NUM_PORTS]};
+      link_enable_q <= read_link_grant || (maintenance_turn && maintenance_request);
+      link_write_q  <= |write_grant || splice_grant;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    for (int unsigned port = 0; port < NUM_PORTS; port++) begin
-      if (link_grant[LINK_WRITE0+port]) begin
-        link_address_q <= link_queue_id[port];
-        link_wdata_q   <= link_queue_next[port];
-      end
-    end
-    if (link_grant[LINK_POP]) begin
-      link_address_q <= pop_cell;
-    end
-    if (read_link_grant) begin
-      link_address_q <= read_link_cell;
-    end
-    if (link_grant[LINK_SPLICE]) begin
-      link_address_q <= splice_tail;
-      link_wdata_q   <= splice_head;
-    end
+    link_address_q <= link_address_d;
+    link_wdata_q   <= link_wdata_d;
   end
 
   bby_ram_sp #(
@@ -389,9 +391,11 @@ module bby_cellmgr
   // A read that takes its link from a link-write queue
   `BBY_COVER(c_read_forwarded, read_link_grant && link_forward_hit)
 
-  `BBY_ASSERT(a_read_mask_exact, link_request != '0 |-> !read_link_grant)
+  `BBY_ASSERT(a_read_mask_exact, maintenance_turn && maintenance_request |-> !read_link_grant)
 
-  `BBY_ASSERT(a_link_one_access, $onehot0({read_link_grant, link_grant}))
+  `BBY_ASSERT(a_link_one_access, $onehot0({read_link_grant, write_grant, pop_grant, splice_grant}))
+
+  `BBY_ASSERT(a_writes_first, link_write_waiting |-> !pop_grant && !splice_grant)
 
   `BBY_ASSERT(a_read_response_known, !$isunknown(rd_rsp_valid_o))
 

@@ -108,8 +108,6 @@ module bby_cellmgr_free
   logic [NUM_PORTS-1:0] alloc_take;
   cell_t refill_cell;
 
-  // A prefetch queue is never searched, so its storage outputs stay open
-  /* verilator lint_off PINCONNECTEMPTY */
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_prefetch
     bby_fifo #(
         .WIDTH(CELL_W),
@@ -128,7 +126,6 @@ module bby_cellmgr_free
         .read_index_o()
     );
   end
-  /* verilator lint_on PINCONNECTEMPTY */
 
   assign alloc_valid_o = ~prefetch_empty;
   assign alloc_take = alloc_valid_o & alloc_ready_i;
@@ -156,10 +153,12 @@ module bby_cellmgr_free
   logic [LISTS-1:0] single_q, single_d;
   logic fresh_left;
 
-  assign fresh_left = fresh_q != cell_count_t'(CELL_COUNT);
+  // Less-than against the power-of-two count is a single bit, and this flag
+  // starts the link port's longest path
+  assign fresh_left = fresh_q < cell_count_t'(CELL_COUNT);
 
   // Lengths compared two cycles early, which keeps the comparison off the
-  // link arbiter's path. A stale choice only costs balance between the lists.
+  // link port's path. A stale choice only costs balance between the lists.
   logic pop_prefer;
   logic splice_prefer_q;
 
@@ -279,9 +278,12 @@ module bby_cellmgr_free
         single_d[list] = chain_single &&
             ((pop_fire && pop_list == list[0]) ? single_q[list] : empty_q[list]);
         tail_d[list] = hold_chain_q.tail;
-        if (splice_into_empty) begin
-          head_d[list] = hold_chain_q.head;
-        end
+      end
+
+      // A splice onto an empty list sets the head without a grant, so the
+      // grant is kept out of the head's select
+      if (hold_ready && splice_into_empty && splice_list == list[0]) begin
+        head_d[list] = hold_chain_q.head;
       end
     end
   end
