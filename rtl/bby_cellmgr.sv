@@ -227,13 +227,10 @@ module bby_cellmgr
   );
 
   // Link port order
-  // Unpack reads and the others take turns at first place, so each side gets
-  // the port at least every other cycle whatever the other asks. Reads never
-  // wait for queued link writes, because they take a queued link from its
-  // queue. Among the others, every queued link write goes first, because the
-  // ports cannot wait and a pop or splice must never pass a link it may
-  // follow. Pops and splices then take the port in turn, and so do the two
-  // ports' link writes.
+  // Reads and the others take turns at first place, so each side gets the
+  // port at least every other cycle. A read takes a still-queued link from
+  // its queue and never waits for link writes. Every queued link write goes
+  // before any pop or splice, which could otherwise follow a stale link.
   logic link_write_waiting;
   logic maintenance_request;
   logic read_link_turn;
@@ -390,6 +387,9 @@ module bby_cellmgr
 
   // A read that takes its link from a link-write queue
   `BBY_COVER(c_read_forwarded, read_link_grant && link_forward_hit)
+
+  `BBY_ASSERT_INIT(a_two_ports, NUM_PORTS == 2,
+      "bby_cellmgr: the link port order is written for two ports")
 
   `BBY_ASSERT(a_read_mask_exact, maintenance_turn && maintenance_request |-> !read_link_grant)
 
