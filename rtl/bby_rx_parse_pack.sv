@@ -217,8 +217,12 @@ module bby_rx_parse_pack
     end
   end
 
+  // Every word of a frame is written, stored or not, which keeps the store
+  // decision off the wide slot enable. A word that is not stored goes to a
+  // slot that the next stored words overwrite in order, or to one past the
+  // end of a message, where a cell carries stale words anyway.
   always_ff @(posedge clk_i) begin
-    if (store_word) begin
+    if (word) begin
       cell_data_q[slot_now] <= token_word_i;
     end
   end
