@@ -24,6 +24,25 @@ for group in SEQ_RVT_SS_nldm_220123.lib INVBUF_RVT_SS_nldm_220122.lib.gz \
   libs+=(--lib "$lib_dir/asap7sc7p5t_$group")
 done
 
+# Macros from their Liberty files, last, never from their simulation models
+for macro in fakeram7_2048x39 fakeram_256x128; do
+  libs+=(--lib "$lib_dir/$macro.lib")
+done
+unit_list=$build/files.f
+: >"$unit_list"
+while read -r line; do
+  case $line in
+    -F*sim_macros.f | -f*sim_macros.f) continue ;;
+    +incdir+/*) echo "$line" >>"$unit_list" ;;
+    +incdir+*) echo "+incdir+$(dirname "$list")/${line#+incdir+}" >>"$unit_list" ;;
+    -[Ff]\ /*) echo "$line" >>"$unit_list" ;;
+    -[Ff]\ *) echo "${line%% *} $(dirname "$list")/${line#* }" >>"$unit_list" ;;
+    -* | '' | '#'* | '//'*) echo "$line" >>"$unit_list" ;;
+    /*) echo "$line" >>"$unit_list" ;;
+    *) echo "$(dirname "$list")/$line" >>"$unit_list" ;;
+  esac
+done <"$list"
+
 # The ASAP7 libraries count time in picoseconds
 period_ps=$(awk -v ns="$period_ns" 'BEGIN { printf "%.0f", ns * 1000 }')
 sdc=$build/$top.sdc
@@ -37,7 +56,7 @@ log=$build/synth.log
 status=0
 gatesyn --top "$top" "${libs[@]}" --sdc "$sdc" --threads "$(nproc)" \
   --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' --dont-use 'SDF*' --dont-use 'ICG*' \
-  --same-polarity --stat "$build/cells.txt" -o "$build/$top.v" -F "$list" >"$log" 2>&1 || status=$?
+  --same-polarity --stat "$build/cells.txt" -o "$build/$top.v" -F "$unit_list" >"$log" 2>&1 || status=$?
 if [ "$status" -ne 0 ]; then
   tail -n 40 "$log"
   echo "synth_unit: FAILED (exit $status), see $log"
