@@ -3,8 +3,9 @@
 // Each block from the resampler is scaled by its stream's gain, rounded once
 // and saturated in a shared pipeline, then handed to the stream's own output
 // buffer and cadence. Skip notices of the resampler are delayed to stay in
-// order with its blocks. Every stream also captures its configuration at run
-// rise and controls its FIFO and resampler state.
+// order with its blocks, and its grant notices let each stream count the
+// outputs still in flight. Every stream also captures its configuration at
+// run rise and controls its FIFO and resampler state.
 
 `include "bby_assert.svh"
 
@@ -35,6 +36,7 @@ module bby_align
     output logic         [NUM_STREAMS-1:0][ RATIO_W-1:0] obuf_release_o,
     output logic         [NUM_STREAMS-1:0]               skip_req_o,
     input  logic         [NUM_STREAMS-1:0]               skip_done_i,
+    input  logic         [NUM_STREAMS-1:0]               grant_notice_i,
     // Up-converter
     output logic         [NUM_STREAMS-1:0]               duc_valid_o,
     output logic         [NUM_STREAMS-1:0][SAMPLE_W-1:0] duc_i_o,
@@ -135,7 +137,9 @@ module bby_align
   logic [NUM_STREAMS-1:0] stream_valid;
 
   for (genvar s = 0; s < NUM_STREAMS; s++) begin : g_stream
-    bby_align_stream u_stream (
+    bby_align_stream #(
+        .GRANT_LATENCY(SKIP_DELAY)
+    ) u_stream (
         .clk_i            (clk_i),
         .rst_ni           (rst_ni),
         .clear_i          (pkt_in_reset_i),
@@ -157,6 +161,7 @@ module bby_align
         .block_saturated_i(sat_i | sat_q),
         .skip_i           (skip_pipe_q[SKIP_DELAY-1][s]),
         .skip_issue_i     (skip_done_i[s]),
+        .grant_notice_i   (grant_notice_i[s]),
         .skip_req_o       (skip_req_o[s]),
         .release_o        (obuf_release_o[s]),
         .valid_o          (stream_valid[s]),

@@ -13,7 +13,8 @@
 module bby_align_stream
   import bby_pkg::*;
 #(
-    parameter int unsigned CLEAR_CYCLES = 16
+    parameter int unsigned CLEAR_CYCLES  = 16,
+    parameter int unsigned GRANT_LATENCY = SRC_LATENCY + ALIGN_GAIN_LATENCY
 ) (
     input  logic                         clk_i,
     input  logic                         rst_ni,
@@ -38,8 +39,9 @@ module bby_align_stream
     input  sample_t      [RATIO_MAX-1:0] block_q_i,
     input  logic         [RATIO_MAX-1:0] block_saturated_i,
     input  logic                         skip_i,
-    // Skips as the resampler takes them
+    // Grants of blocks and skips as the resampler makes them
     input  logic                         skip_issue_i,
+    input  logic                         grant_notice_i,
     output logic                         skip_req_o,
     output ratio_t                       release_o,
     // Up-converter
@@ -55,10 +57,7 @@ module bby_align_stream
   localparam int unsigned DEBT_W = 12;
   localparam logic [DEBT_W-1:0] DEBT_MAX = '1;
   localparam int unsigned PAY_W = PTR_W + 1;
-  localparam int unsigned INFLIGHT_W = 8;
-  localparam int unsigned OWED_W = 7;
   localparam int unsigned GAP_W = 6;
-  localparam int unsigned RELEASE_MAX = (1 << RATIO_W) - 1;
   localparam int unsigned SEARCH_W = ADDR_W + 1;
 
   // Control and cadence
@@ -110,13 +109,13 @@ module bby_align_stream
   logic [GAP_W-1:0] gap_now;
   logic [GAP_W-1:0] head_zeros_d, head_zeros_q;
   logic [PTR_W-1:0] head_d, head_q;
-  logic [PTR_W-1:0] head_last_q;
   logic [PTR_W-1:0] tail_d, tail_q;
   logic [ADDR_W-1:0] tail_neg_q;
   logic [ADDR_W-1:0] head_neg_q;
   logic [ADDR_W-1:0] read_index;
   logic [PTR_W-1:0] fill;
   logic [ADDR_W-1:0] head_index;
+  logic [ADDR_W-1:0] found_index;
   logic [PTR_W-1:0] written;
 
   // Strobe decision
@@ -126,6 +125,8 @@ module bby_align_stream
   logic debt_step;
   logic gap_take;
   logic gap_zero;
+  logic jump;
+  logic found_live;
   logic starve;
   logic sent;
 
@@ -163,15 +164,10 @@ module bby_align_stream
   logic [1:0][PTR_W-1:0] step_drop;
   logic [PTR_W-1:0] drop;
   logic [GAP_W-1:0] excess;
-  logic [INFLIGHT_W-1:0] inflight_d, inflight_q;
-  logic skip_req_d, skip_req_q;
-  logic starved_d, starved_q;
   logic write;
   logic skip;
 
-  // Release and outputs
-  logic [OWED_W-1:0] owed_d, owed_q;
-  ratio_t release_d, release_q;
+  // Outputs
   logic valid_d, valid_q;
   sample_t i_d, i_q;
   sample_t q_d, q_q;
@@ -179,6 +175,9 @@ module bby_align_stream
 
   assign fill = tail_q - head_q;
   assign head_index = head_q[ADDR_W-1:0];
+  assign found_index = found_ptr_q[ADDR_W-1:0];
+  // The search ran a cycle ago, so its mark may have left with a sent head
+  assign found_live = (found_ptr_q - head_q) < fill;
   // The sample read takes its index from a negated copy of the head, which
   // keeps the wide read multiplexer off the head pointer
   assign read_index = -head_neg_q;
@@ -277,6 +276,7 @@ module bby_align_stream
     debt_step = 1'b0;
     gap_take  = 1'b0;
     gap_zero  = 1'b0;
+    jump      = 1'b0;
     starve    = 1'b0;
     sent      = 1'b0;
     valid_d   = 1'b0;
@@ -289,9 +289,12 @@ module bby_align_stream
       event_d.last_guard = 1'b1;
       event_d.align_error = early || late;
       // The head entry's mark decides only between a restart and a sent
-      // sample, which keeps it off the debt arithmetic
+      // sample, which keeps it off the debt arithmetic. After an early pulse
+      // the frame's first sample may already wait behind the head, and then
+      // it is sent and the entries before it are dropped.
       if (window_start) begin
-        restart = owing || empty_q || !entry_mark_q[head_index];
+        jump    = !owing && !entry_mark_q[head_index] && found_q && found_live;
+        restart = (owing || empty_q || !entry_mark_q[head_index]) && !jump;
         sent    = !restart;
       end else if (owing) begin
         debt_step = (debt_q != DEBT_MAX);
@@ -309,9 +312,9 @@ module bby_align_stream
       end
       if (sent) begin
         event_d.last_guard = 1'b0;
-        event_d.saturated = entry_sat_q[read_index];
-        i_d = entry_i_q[read_index];
-        q_d = entry_q_q[read_index];
+        event_d.saturated = jump ? entry_sat_q[found_index] : entry_sat_q[read_index];
+        i_d = jump ? entry_i_q[found_index] : entry_i_q[read_index];
+        q_d = jump ? entry_q_q[found_index] : entry_q_q[read_index];
       end
     end
     event_d.arm_missed = capture && arm_missed;
@@ -430,7 +433,9 @@ module bby_align_stream
       excess   = step_excess[debt_step];
     end
 
-    if (sent) begin
+    if (jump) begin
+      head_d = found_ptr_q + PTR_W'(1);
+    end else if (sent) begin
       head_d = head_q + PTR_W'(1);
     end else if (skip_ends_flush) begin
       head_d = tail_q;
@@ -443,7 +448,9 @@ module bby_align_stream
 
     // Every head candidate is compared with the tail before the strobe
     // decision picks one, which keeps the decision off the compare
-    if (sent) begin
+    if (jump) begin
+      empty_d = (tail_d == found_ptr_q + PTR_W'(1));
+    end else if (sent) begin
       empty_d = (tail_d == head_q + PTR_W'(1));
     end else if (skip_ends_flush) begin
       empty_d = (tail_d == tail_q);
@@ -476,15 +483,6 @@ module bby_align_stream
       head_zeros_d = gap_zero ? head_zeros_q + GAP_W'(1) : head_zeros_q;
     end
 
-    starved_d  = (starved_q && !skip_issue_i) || starve;
-    inflight_d = inflight_q;
-    if (skip_issue_i) begin
-      inflight_d = inflight_d + INFLIGHT_W'(interp);
-    end
-    if (skip_i) begin
-      inflight_d = inflight_d - INFLIGHT_W'(interp);
-    end
-
     if (capture) begin
       flushing_d = !arm_missed;
       debt_d     = '0;
@@ -496,53 +494,40 @@ module bby_align_stream
       flushing_d   = capture && !arm_missed;
       debt_d       = '0;
       gap_d        = '0;
-      inflight_d   = '0;
       head_zeros_d = '0;
-      starved_d    = 1'b0;
       empty_d      = 1'b1;
     end
   end
 
-  // Skip requests, with skips still in flight counted against the debt. We ask
-  // for a skip as soon as any debt is left uncovered and after every strobe
-  // that found the buffer empty, even for a debt below L. Paying a small debt
-  // by dropping computed samples leaves the buffer as empty as before, and on a
-  // full engine that repeats on every block, while a skip costs no engine cycle.
-  always_comb begin
-    logic signed [DEBT_W+1:0] uncovered;
-    logic [INFLIGHT_W-1:0] inflight_now;
-    inflight_now = inflight_q + (skip_issue_i ? INFLIGHT_W'(interp) : '0);
-    uncovered = $signed((DEBT_W + 2)'(debt_q)) - $signed((DEBT_W + 2)'(fill)) -
-        $signed((DEBT_W + 2)'(inflight_now));
-    if (flushing_q) begin
-      skip_req_d = (debt_q >= DEBT_W'(interp));
-    end else begin
-      skip_req_d = (uncovered > 0) || starved_q;
-    end
-    if (!active || state_change) begin
-      skip_req_d = 1'b0;
-    end
-  end
-
-  // Credit back to the resampler, at most RELEASE_MAX per cycle. It is taken
-  // from the head one cycle late to keep the head logic off this path.
-  always_comb begin
-    logic [OWED_W-1:0] owed_all;
-    logic [ PTR_W-1:0] advance;
-    advance  = head_q - head_last_q;
-    owed_all = owed_q + OWED_W'(advance);
-    if (!active) begin
-      owed_all = '0;
-    end
-    release_d = (owed_all > OWED_W'(RELEASE_MAX)) ? ratio_t'(RELEASE_MAX) : ratio_t'(owed_all);
-    owed_d = owed_all - OWED_W'(release_d);
-  end
+  // Skip requests and buffer credit
+  bby_align_credit #(
+      .GRANT_LATENCY(GRANT_LATENCY),
+      .DEBT_W       (DEBT_W)
+  ) u_credit (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .active_i      (active),
+      .state_change_i(state_change),
+      .rate_i        (shadow.rate),
+      .shadow_interp_i(shadow.interp),
+      .shadow_decim_i(shadow.decim),
+      .interp_i      (interp),
+      .flushing_i    (flushing_q),
+      .debt_i        (debt_q),
+      .fill_i        (fill),
+      .head_i        (head_q),
+      .starve_i      (starve),
+      .notice_i      (grant_notice_i),
+      .skip_issue_i  (skip_issue_i),
+      .arrive_i      (write || skip),
+      .skip_req_o    (skip_req_o),
+      .release_o     (release_o)
+  );
 
   // Registers
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       head_q          <= '0;
-      head_last_q     <= '0;
       tail_q          <= '0;
       tail_neg_q      <= '0;
       head_neg_q      <= '0;
@@ -559,18 +544,12 @@ module bby_align_stream
       debt_q          <= '0;
       gap_q           <= '0;
       head_zeros_q    <= '0;
-      inflight_q      <= '0;
-      skip_req_q      <= 1'b0;
-      starved_q       <= 1'b0;
-      owed_q          <= '0;
-      release_q       <= '0;
       valid_q         <= 1'b0;
       i_q             <= '0;
       q_q             <= '0;
       event_q         <= '0;
     end else begin
       head_q          <= head_d;
-      head_last_q     <= head_q;
       tail_q          <= tail_d;
       tail_neg_q      <= -tail_d[ADDR_W-1:0];
       head_neg_q      <= -head_d[ADDR_W-1:0];
@@ -587,11 +566,6 @@ module bby_align_stream
       debt_q          <= debt_d;
       gap_q           <= gap_d;
       head_zeros_q    <= head_zeros_d;
-      inflight_q      <= inflight_d;
-      skip_req_q      <= skip_req_d;
-      starved_q       <= starved_d;
-      owed_q          <= owed_d;
-      release_q       <= release_d;
       valid_q         <= valid_d && !clear_i;
       i_q             <= i_d;
       q_q             <= q_d;
@@ -619,8 +593,6 @@ module bby_align_stream
   assign shadow_cfg_o = shadow;
   assign src_run_o    = active;
   assign src_clear_o  = !active;
-  assign skip_req_o   = skip_req_q;
-  assign release_o    = release_q;
   assign valid_o      = valid_q && !clear_i;
   assign i_o          = i_q;
   assign q_o          = q_q;
@@ -640,9 +612,6 @@ module bby_align_stream
 
   `BBY_ASSERT_MESSAGE(a_no_strobe_unless_running, valid_q |-> $past(active),
       "align_stream: strobe outside a run")
-
-  `BBY_ASSERT_MESSAGE(a_inflight_bound, skip_i && active |-> inflight_q != '0,
-      "align_stream: skip retired that was never issued")
 
   `BBY_ASSERT_MESSAGE(a_pointer_copies,
       (tail_neg_q == -tail_q[ADDR_W-1:0]) && (head_neg_q == -head_q[ADDR_W-1:0])

@@ -4,7 +4,8 @@
 // new samples have entered, the stream asks for an engine cycle, and a
 // round-robin scheduler grants one stream per cycle while its output buffer
 // has room for L more outputs. The engine returns the block of L exact sums
-// SRC_LATENCY cycles after the grant.
+// SRC_LATENCY cycles after the grant, and every grant of a block or a skip is
+// also told to the aligner.
 
 `include "bby_assert.svh"
 
@@ -26,7 +27,8 @@ module bby_src
     output block_out_t                                   block_o,
     input  logic         [NUM_STREAMS-1:0][ RATIO_W-1:0] obuf_release_i,
     input  logic         [NUM_STREAMS-1:0]               skip_req_i,
-    output logic         [NUM_STREAMS-1:0]               skip_done_o
+    output logic         [NUM_STREAMS-1:0]               skip_done_o,
+    output logic         [NUM_STREAMS-1:0]               grant_notice_o
 );
 
   ratio_t [NUM_STREAMS-1:0] interp;
@@ -40,6 +42,8 @@ module bby_src
   sample_t [NUM_STREAMS-1:0][WINDOW-1:0] window_i;
   sample_t [NUM_STREAMS-1:0][WINDOW-1:0] window_q;
   logic [NUM_STREAMS-1:0][FILL_W-1:0] fill;
+  logic [NUM_STREAMS-1:0] waited_d, waited_q;
+  logic [NUM_STREAMS-1:0] skip_take;
 
   always_comb begin
     for (int s = 0; s < NUM_STREAMS; s++) begin
@@ -48,6 +52,25 @@ module bby_src
       coef_set[s] = stream_cfg_i[s].coef_set;
     end
   end
+
+  // A skip is taken only for a block that has waited for the engine since
+  // the stream's last grant. A stream that is granted as soon as it is ready
+  // pays its debt by dropping computed samples, and no skip goes past it.
+  always_comb begin
+    waited_d = (waited_q | (request & ~grant)) & ~grant;
+    waited_d &= ~stream_clear_i;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      waited_q <= '0;
+    end else begin
+      waited_q <= waited_d;
+    end
+  end
+
+  assign skip_take = skip_req_i & waited_q;
+  assign grant_notice_o = grant | skip_done_o;
 
   // Staging and history
   for (genvar s = 0; s < NUM_STREAMS; s++) begin : g_stream
@@ -62,7 +85,7 @@ module bby_src
         .fifo_valid_i(fifo_valid_i[s]),
         .fifo_word_i (fifo_word_i[s]),
         .fifo_ready_o(fifo_ready_o[s]),
-        .skip_req_i  (skip_req_i[s]),
+        .skip_req_i  (skip_take[s]),
         .skip_done_o (skip_done_o[s]),
         .request_o   (request[s]),
         .start_tag_o (start_tag[s]),

@@ -27,20 +27,6 @@ module bby_src_sched
   typedef logic [CREDIT_W-1:0] credit_t;
   typedef logic [NUM_STREAMS-1:0] streams_t;
 
-  // Streams below a stream
-  function automatic streams_t below(int stream);
-    return streams_t'((1 << stream) - 1);
-  endfunction
-
-  // Lowest stream of a set
-  function automatic streams_t first_one(streams_t bits);
-    streams_t first;
-    for (int s = 0; s < NUM_STREAMS; s++) begin
-      first[s] = bits[s] && ((bits & below(s)) == '0);
-    end
-    return first;
-  endfunction
-
   // Room for L more outputs
   function automatic logic fits(credit_t outstanding, ratio_t interp);
     return ROOM_W'(outstanding) + ROOM_W'(interp) <= ROOM_W'(OBUF_DEPTH);
@@ -48,34 +34,22 @@ module bby_src_sched
 
   credit_t [NUM_STREAMS-1:0] outstanding_d, outstanding_q;
   streams_t room_d, room_q;
-  streams_t after_d, after_q;
   streams_t eligible;
-  streams_t masked;
 
   // Arbitration, streams after the last grant first
   assign eligible = request_i & room_q & ~clear_i;
-  assign masked   = eligible & after_q;
 
-  always_comb begin
-    grant_o = (masked != '0) ? first_one(masked) : first_one(eligible);
-    grant_valid_o = (eligible != '0);
-    grant_stream_o = '0;
-    for (int s = 0; s < NUM_STREAMS; s++) begin
-      if (grant_o[s]) begin
-        grant_stream_o |= stream_t'(s);
-      end
-    end
-  end
-
-  // The search starts after the granted stream
-  always_comb begin
-    after_d = after_q;
-    if (grant_valid_o) begin
-      for (int s = 0; s < NUM_STREAMS; s++) begin
-        after_d[s] = (grant_o & below(s)) != '0;
-      end
-    end
-  end
+  bby_arbiter #(
+      .REQUESTERS(NUM_STREAMS)
+  ) u_arbiter (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .request_i    (eligible),
+      .advance_i    (1'b1),
+      .grant_o      (grant_o),
+      .grant_valid_o(grant_valid_o),
+      .grant_index_o(grant_stream_o)
+  );
 
   // Outstanding outputs and room for the next block
   //
@@ -108,27 +82,15 @@ module bby_src_sched
     if (!rst_ni) begin
       outstanding_q <= '0;
       room_q        <= '1;
-      after_q       <= '0;
     end else begin
       outstanding_q <= outstanding_d;
       room_q        <= room_d;
-      after_q       <= after_d;
     end
   end
 
   // Assertions
   // verilog_format: off
   `BBY_ASSERT_MESSAGE(a_one_grant, $onehot0(grant_o), "sched: more than one grant in a cycle")
-
-  // The search mask is empty or covers every stream above the last grant
-`ifndef SYNTHESIS
-  streams_t behind;
-
-  assign behind = ~after_q;
-`endif
-
-  `BBY_ASSERT_MESSAGE(a_after_shape, behind[0] && (behind & (behind + 1'b1)) == '0,
-      "sched: search mask is not a run of upper streams")
 
 `ifndef SYNTHESIS
   for (genvar s = 0; s < NUM_STREAMS; s++) begin : g_assert

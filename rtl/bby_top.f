@@ -6,6 +6,7 @@ bby_fifo.sv
 bby_airtime.sv
 bby_align.sv
 bby_align_cadence.sv
+bby_align_credit.sv
 bby_align_gain.sv
 bby_align_stream.sv
 bby_cdc.sv

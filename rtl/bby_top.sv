@@ -191,6 +191,7 @@ module bby_top
   logic [NUM_STREAMS-1:0][RATIO_W-1:0] obuf_release;
   logic [NUM_STREAMS-1:0] skip_req;
   logic [NUM_STREAMS-1:0] skip_done;
+  logic [NUM_STREAMS-1:0] grant_notice;
 
   // MAC ports as arrays
   assign mac_tdata     = {mac1_tdata_i, mac0_tdata_i};
@@ -429,7 +430,8 @@ module bby_top
       .block_o       (block),
       .obuf_release_i(obuf_release),
       .skip_req_i    (skip_req),
-      .skip_done_o   (skip_done)
+      .skip_done_o   (skip_done),
+      .grant_notice_o(grant_notice)
   );
 
   // Gain, cadence and alignment
@@ -452,6 +454,7 @@ module bby_top
       .obuf_release_o(obuf_release),
       .skip_req_o    (skip_req),
       .skip_done_i   (skip_done),
+      .grant_notice_i(grant_notice),
       .duc_valid_o   (duc_valid_o),
       .duc_i_o       (duc_i_o),
       .duc_q_o       (duc_q_o),

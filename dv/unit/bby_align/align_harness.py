@@ -175,6 +175,7 @@ class AlignBench:
         dut.block_valid_i.value = 0
         dut.block_i.value = 0
         dut.skip_done_i.value = 0
+        dut.grant_notice_i.value = 0
         for _ in range(3):
             await RisingEdge(dut.clk_i)
         dut.rst_ni.value = 1
@@ -184,7 +185,7 @@ class AlignBench:
         await FallingEdge(dut.clk_i)
         dut.period_valid_i.value = 0
         self.driven = {"pkt_in_reset_i": 0, "frame_pulse_i": 0, "stream_cfg_i": 0, "run_i": 0,
-                       "block_valid_i": 0, "block_i": 0, "skip_done_i": 0}
+                       "block_valid_i": 0, "block_i": 0, "skip_done_i": 0, "grant_notice_i": 0}
         self.cycle = self.read("cycle_o")
         self.src_latency = self.read("src_latency_o")
 
@@ -292,6 +293,7 @@ class AlignBench:
             src.granted += 1
             src.next_action = self.cycle + src.decim
         self.drive("skip_done_i", skip_done)
+        self.drive("grant_notice_i", skip_done | (0 if grant is None else 1 << grant))
         if self.pipe and self.pipe[0][0] == self.cycle:
             self.drive("block_valid_i", 1)
             self.drive("block_i", self.pipe.pop(0)[1])

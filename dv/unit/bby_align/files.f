@@ -7,6 +7,7 @@
 ../../../rtl/bby_timebase.sv
 ../../../rtl/bby_align_cadence.sv
 ../../../rtl/bby_align_gain.sv
+../../../rtl/bby_align_credit.sv
 ../../../rtl/bby_align_stream.sv
 ../../../rtl/bby_align.sv
 tb_align.sv

@@ -5,6 +5,7 @@
 ../../../rtl/bby_timebase.sv
 ../../../rtl/bby_src_pkg.sv
 ../../../rtl/bby_src_history.sv
+../../../rtl/bby_arbiter.sv
 ../../../rtl/bby_src_sched.sv
 ../../../rtl/bby_src_route.sv
 ../../../rtl/bby_src_multiply.sv
@@ -13,6 +14,7 @@
 ../../../rtl/bby_src.sv
 ../../../rtl/bby_align_cadence.sv
 ../../../rtl/bby_align_gain.sv
+../../../rtl/bby_align_credit.sv
 ../../../rtl/bby_align_stream.sv
 ../../../rtl/bby_align.sv
 tb_radio.sv

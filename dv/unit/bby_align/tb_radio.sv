@@ -35,6 +35,7 @@ module tb_radio
   logic block_valid;
   block_out_t block;
   logic [NUM_STREAMS-1:0][RATIO_W-1:0] obuf_release;
+  logic [NUM_STREAMS-1:0] grant_notice;
 
   bby_timebase u_timebase (
       .clk_i             (clk_i),
@@ -65,7 +66,8 @@ module tb_radio
       .block_o       (block),
       .obuf_release_i(obuf_release),
       .skip_req_i    (skip_req_o),
-      .skip_done_o   (skip_done_o)
+      .skip_done_o   (skip_done_o),
+      .grant_notice_o(grant_notice)
   );
 
   bby_align u_align (
@@ -87,6 +89,7 @@ module tb_radio
       .obuf_release_o(obuf_release),
       .skip_req_o    (skip_req_o),
       .skip_done_i   (skip_done_o),
+      .grant_notice_i(grant_notice),
       .duc_valid_o   (duc_valid_o),
       .duc_i_o       (duc_i_o),
       .duc_q_o       (duc_q_o),

@@ -39,6 +39,8 @@ class Stream:
         self.grants = []
         self.skips = []
         self.skip_grants = []
+        self.waited_skip_grants = []
+        self.waited = False
         self.held = 0
         self.fifo_peak = 0
         self.expect = None
@@ -65,6 +67,8 @@ class Stream:
         self.grants = []
         self.skips = []
         self.skip_grants = []
+        self.waited_skip_grants = []
+        self.waited = False
         self.held = 0
         self.fifo_peak = 0
 
@@ -186,11 +190,24 @@ class Bench:
         for s, stream in enumerate(self.streams):
             if (skips >> s) & 1:
                 stream.skips.append(self.cycle)
+        grant = 0
         if int(dut.u_sched.grant_valid_o.value):
+            grant = 1 << int(dut.u_sched.grant_stream_o.value)
             granted = self.streams[int(dut.u_sched.grant_stream_o.value)]
             granted.grants.append(self.cycle)
             if granted.skip:
                 granted.skip_grants.append(self.cycle)
+                if granted.waited:
+                    granted.waited_skip_grants.append(self.cycle)
+        notice = int(dut.grant_notice_o.value)
+        if notice != grant | skips:
+            self.errors.append(f"grant notice {notice:#x} at cycle {self.cycle}, grants {grant:#x}"
+                               f" and skips {skips:#x}")
+        # A skip request takes a ready block only once it has waited since the stream's last grant
+        request = int(dut.u_sched.request_i.value)
+        for s, stream in enumerate(self.streams):
+            waiting = (request >> s) & 1 and not (grant >> s) & 1
+            stream.waited = (stream.waited or waiting) and not (grant >> s) & 1 and not stream.clear
         if int(dut.block_valid_o.value):
             stream_index, count, start, i_sum, q_sum = unpack_block(int(dut.block_o.value))
             stream = self.streams[stream_index]
@@ -229,7 +246,7 @@ class Bench:
                 assert not stream.tags[first_input], f"stream {stream.index}: tagged block {block_index} skipped"
                 continue
             arrival, count, start, i_sum, q_sum = next(outputs)
-            if cycle in stream.skip_grants:
+            if cycle in stream.waited_skip_grants:
                 assert stream.tags[first_input], \
                     f"stream {stream.index}: untagged block {block_index} granted during skip"
             assert arrival - cycle == LATENCY, \

@@ -1,0 +1,200 @@
+// Skip requests and buffer credit of one stream
+//
+// The resampler sends a notice on every grant of a block or a skip, and we
+// count those outputs until they reach the buffer. A skip is asked for while
+// the debt exceeds the buffer fill plus the outputs in flight, less the
+// strobes due before a newly granted block could land. Head moves go back to
+// the resampler's scheduler as released buffer credit.
+
+`include "bby_assert.svh"
+
+module bby_align_credit
+  import bby_pkg::*;
+#(
+    // Cycles from a grant notice to its block or skip at the buffer
+    parameter  int unsigned GRANT_LATENCY = SRC_LATENCY + ALIGN_GAIN_LATENCY,
+    parameter  int unsigned DEBT_W        = 12,
+    localparam int unsigned PTR_W         = $clog2(OBUF_DEPTH) + 1
+) (
+    input  logic              clk_i,
+    input  logic              rst_ni,
+    input  logic              active_i,
+    input  logic              state_change_i,
+    input  rate_e             rate_i,
+    input  ratio_t            shadow_interp_i,
+    input  ratio_t            shadow_decim_i,
+    input  ratio_t            interp_i,
+    // Buffer state
+    input  logic              flushing_i,
+    input  logic [DEBT_W-1:0] debt_i,
+    input  logic [ PTR_W-1:0] fill_i,
+    input  logic [ PTR_W-1:0] head_i,
+    // Resampler
+    input  logic              starve_i,
+    input  logic              notice_i,
+    input  logic              skip_issue_i,
+    input  logic              arrive_i,
+    output logic              skip_req_o,
+    output ratio_t            release_o
+);
+
+  localparam int unsigned INFLIGHT_W = 8;
+  localparam int unsigned DUE_W = 6;
+  localparam int unsigned RATES = 4;
+  localparam int unsigned DUE_ENTRIES = RATES * RATIO_MAX * RATIO_MAX;
+  localparam int unsigned MARGIN_W = DEBT_W + 2;
+  localparam int unsigned OWED_W = 7;
+  localparam int unsigned RELEASE_MAX = (1 << RATIO_W) - 1;
+
+  // Strobes due within the grant latency, ceil(latency x L / (M x cps)), for
+  // every rate code, L and M. The table is a constant, so no divider is built.
+  function automatic logic [DUE_ENTRIES*DUE_W-1:0] due_table();
+    logic [DUE_ENTRIES*DUE_W-1:0] table_bits;
+    table_bits = '0;
+    for (int rate = 0; rate < RATES; rate++) begin
+      for (int interp = 1; interp <= RATIO_MAX; interp++) begin
+        for (int decim = 1; decim <= RATIO_MAX; decim++) begin
+          int cadence;
+          int index;
+          cadence = decim << ((rate == 1) ? 3 : (rate == 2) ? 4 : 2);
+          index = (rate * RATIO_MAX + interp - 1) * RATIO_MAX + decim - 1;
+          table_bits[index*DUE_W+:DUE_W] = DUE_W'((GRANT_LATENCY * interp + cadence - 1) / cadence);
+        end
+      end
+    end
+    return table_bits;
+  endfunction
+
+  localparam logic [DUE_ENTRIES*DUE_W-1:0] DUE_TABLE = due_table();
+
+  logic [DUE_W-1:0] due_d, due_q;
+  logic [INFLIGHT_W-1:0] inflight_d, inflight_q;
+  logic skip_req_d, skip_req_q;
+  logic starved_d, starved_q;
+  logic [PTR_W-1:0] head_last_q;
+  logic [OWED_W-1:0] owed_d, owed_q;
+  ratio_t release_d, release_q;
+
+  // Due strobes of the captured ratio, registered once the shadow settles
+  always_comb begin
+    logic [$clog2(DUE_ENTRIES)-1:0] index;
+    index = {rate_i, 3'(shadow_interp_i - ratio_t'(1)), 3'(shadow_decim_i - ratio_t'(1))};
+    due_d = DUE_TABLE[index*DUE_W+:DUE_W];
+  end
+
+  // Outputs in flight
+  always_comb begin
+    inflight_d = inflight_q;
+    if (notice_i) begin
+      inflight_d = inflight_d + INFLIGHT_W'(interp_i);
+    end
+    if (arrive_i) begin
+      inflight_d = inflight_d - INFLIGHT_W'(interp_i);
+    end
+    if (!active_i) begin
+      inflight_d = '0;
+    end
+  end
+
+  // Skip requests. The margin is taken from registers alone, and this cycle's
+  // notice only selects the threshold. In a flush the buffered samples and
+  // those in flight are dropped anyway, so only whole blocks of debt count.
+  //
+  // A stream whose every block lands one strobe late sends a zero and pays
+  // it with the same block, so its debt never shows in a register. A strobe
+  // that finds the buffer empty therefore keeps a skip asked for until one is
+  // taken, or until a second block of cover has built up.
+  always_comb begin
+    logic signed [MARGIN_W-1:0] margin;
+    logic short;
+    margin = $signed(MARGIN_W'(debt_i)) + $signed(MARGIN_W'(due_q)) - $signed(MARGIN_W'(fill_i))
+        - $signed(MARGIN_W'(inflight_q));
+    if (notice_i) begin
+      short = (margin > $signed(MARGIN_W'(interp_i))) && (debt_i != '0);
+    end else begin
+      short = (margin > 0) && (debt_i != '0);
+    end
+
+    starved_d = starve_i || (starved_q && !skip_issue_i
+        && (margin > -$signed(MARGIN_W'({interp_i, 1'b0}))));
+    if (flushing_i) begin
+      skip_req_d = (debt_i >= DEBT_W'(interp_i));
+    end else begin
+      skip_req_d = short || starved_q;
+    end
+    if (!active_i || state_change_i) begin
+      skip_req_d = 1'b0;
+      starved_d  = 1'b0;
+    end
+  end
+
+  // Credit back to the resampler, at most RELEASE_MAX per cycle. It is taken
+  // from the head one cycle late to keep the head logic off this path.
+  always_comb begin
+    logic [OWED_W-1:0] owed_all;
+    logic [ PTR_W-1:0] advance;
+    advance  = head_i - head_last_q;
+    owed_all = owed_q + OWED_W'(advance);
+    if (!active_i) begin
+      owed_all = '0;
+    end
+    release_d = (owed_all > OWED_W'(RELEASE_MAX)) ? ratio_t'(RELEASE_MAX) : ratio_t'(owed_all);
+    owed_d = owed_all - OWED_W'(release_d);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      due_q       <= '0;
+      inflight_q  <= '0;
+      skip_req_q  <= 1'b0;
+      starved_q   <= 1'b0;
+      head_last_q <= '0;
+      owed_q      <= '0;
+      release_q   <= '0;
+    end else begin
+      due_q       <= due_d;
+      inflight_q  <= inflight_d;
+      skip_req_q  <= skip_req_d;
+      starved_q   <= starved_d;
+      head_last_q <= head_i;
+      owed_q      <= owed_d;
+      release_q   <= release_d;
+    end
+  end
+
+  assign skip_req_o = skip_req_q;
+  assign release_o  = release_q;
+
+  // Notices of the last grant latency, for the checks
+`ifndef SYNTHESIS
+  logic [GRANT_LATENCY-1:0] notice_history;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      notice_history <= '0;
+    end else begin
+      notice_history <= {notice_history[GRANT_LATENCY-2:0], notice_i};
+    end
+  end
+`endif
+
+  // verilog_format: off
+  // Assertions
+  `BBY_ASSERT_MESSAGE(a_inflight_underflow, arrive_i && active_i |-> inflight_q >= INFLIGHT_W'(interp_i),
+      "align_credit: block or skip arrived that was never granted")
+
+  `BBY_ASSERT_MESSAGE(a_inflight_bound,
+      inflight_q <= INFLIGHT_W'(GRANT_LATENCY) * INFLIGHT_W'(interp_i),
+      "align_credit: more outputs in flight than the grant latency allows")
+
+  `BBY_ASSERT_MESSAGE(a_arrival_latency, arrive_i && active_i |-> notice_history[GRANT_LATENCY-1],
+      "align_credit: arrival without a notice one grant latency earlier")
+
+  `BBY_ASSERT_MESSAGE(a_owed_bound, owed_q <= OWED_W'(OBUF_DEPTH),
+      "align_credit: more credit owed than the buffer holds")
+
+  `BBY_COVER(c_skip_for_small_debt, skip_req_q && !flushing_i && (debt_i < DEBT_W'(interp_i)))
+  `BBY_COVER(c_notice_covers_debt, notice_i && !flushing_i && (debt_i != '0) && !skip_req_d)
+  // verilog_format: on
+
+endmodule
