@@ -71,6 +71,7 @@ module bby_align_credit
   logic [INFLIGHT_W-1:0] inflight_d, inflight_q;
   logic skip_req_d, skip_req_q;
   logic starved_d, starved_q;
+  logic skipped_d, skipped_q;
   logic [PTR_W-1:0] head_last_q;
   logic [OWED_W-1:0] owed_d, owed_q;
   ratio_t release_d, release_q;
@@ -104,9 +105,15 @@ module bby_align_credit
   // it with the same block, so its debt never shows in a register. A strobe
   // that finds the buffer empty therefore keeps a skip asked for until one is
   // taken, or until a second block of cover has built up.
+  //
+  // A skip for less than a block of debt is followed by a granted block
+  // before the next one. Without that, a stream on a full engine whose ready
+  // block waits for its turn skips every block, and its skips land as zeros
+  // one strobe late again and again.
   always_comb begin
     logic signed [MARGIN_W-1:0] margin;
     logic short;
+    logic whole;
     margin = $signed(MARGIN_W'(debt_i)) + $signed(MARGIN_W'(due_q)) - $signed(MARGIN_W'(fill_i))
         - $signed(MARGIN_W'(inflight_q));
     if (notice_i) begin
@@ -114,17 +121,20 @@ module bby_align_credit
     end else begin
       short = (margin > 0) && (debt_i != '0);
     end
+    whole = short && (debt_i >= DEBT_W'(interp_i));
 
     starved_d = starve_i || (starved_q && !skip_issue_i
         && (margin > -$signed(MARGIN_W'({interp_i, 1'b0}))));
+    skipped_d = (skipped_q || skip_issue_i) && !(notice_i && !skip_issue_i);
     if (flushing_i) begin
       skip_req_d = (debt_i >= DEBT_W'(interp_i));
     end else begin
-      skip_req_d = short || starved_q;
+      skip_req_d = whole || ((short || starved_q) && !skipped_d);
     end
     if (!active_i || state_change_i) begin
       skip_req_d = 1'b0;
       starved_d  = 1'b0;
+      skipped_d  = 1'b0;
     end
   end
 
@@ -148,6 +158,7 @@ module bby_align_credit
       inflight_q  <= '0;
       skip_req_q  <= 1'b0;
       starved_q   <= 1'b0;
+      skipped_q   <= 1'b0;
       head_last_q <= '0;
       owed_q      <= '0;
       release_q   <= '0;
@@ -156,6 +167,7 @@ module bby_align_credit
       inflight_q  <= inflight_d;
       skip_req_q  <= skip_req_d;
       starved_q   <= starved_d;
+      skipped_q   <= skipped_d;
       head_last_q <= head_i;
       owed_q      <= owed_d;
       release_q   <= release_d;

@@ -8,7 +8,7 @@ from cocotb.triggers import FallingEdge, RisingEdge
 
 import resampler as model
 from align_harness import (CLOCK_PS, CPS, D_ALIGN, EVENT_ALIGN_ERROR, EVENT_LAST_GUARD,
-                           EVENT_SATURATED, NUM_STREAMS, AlignBench, StreamSource)
+                           EVENT_SATURATED, NUM_STREAMS, OBUF_DEPTH, AlignBench, StreamSource)
 
 FIRST_PULSE = 200
 LANES = 4
@@ -89,6 +89,7 @@ class RadioBench(AlignBench):
                        "fifo_valid_i": 0, "fifo_word_i": 0}
         self.skips = {s: 0 for s in range(NUM_STREAMS)}
         self.ready_before = 0
+        self.gaps = getattr(self, "gaps", {})
         self.cycle = self.read("cycle_o")
 
     def _source(self):
@@ -105,6 +106,9 @@ class RadioBench(AlignBench):
                 src.next_word += 1
         valid = 0
         for s, src in self.streams.items():
+            gap = self.gaps.get(s)
+            if gap is not None and gap[0] <= self.cycle <= gap[1]:
+                continue
             if src.next_word < len(src.words):
                 valid |= 1 << s
                 word_all &= ~(((1 << width) - 1) << (width * s))
@@ -113,9 +117,10 @@ class RadioBench(AlignBench):
         self.drive("fifo_valid_i", valid)
 
 
-async def run_bench(dut, seed, period, plans, pulses, frames):
+async def run_bench(dut, seed, period, plans, pulses, frames, gaps=None):
     rng = random.Random(seed)
     bench = RadioBench(dut, seed, period)
+    bench.gaps = gaps or {}
     for s, (rate, interp, decim, drop, ta, tap_count) in enumerate(plans):
         taps = [rng.randint(-12000, 12000) for _ in range(tap_count)]
         bench.add_stream(FedStream(rng, s, rate, interp, decim, drop, ta, taps, period, frames))
@@ -135,6 +140,40 @@ def span(bench, stream, frame):
     src = bench.streams[stream]
     start = bench.timing.pulses[frame] + src.ta + D_ALIGN
     return start, start + bench.period - 1
+
+
+def ceil_div(a, b):
+    return -(-a // b)
+
+
+def exact_limit(src):
+    """Largest cut C that the specification gives exactly zero last-guard zeros for."""
+    return OBUF_DEPTH - 2 * src.interp - ceil_div(OBUF_DEPTH * src.interp, src.decim * src.cps)
+
+
+def cut_outputs(bench, stream, frame):
+    """Outputs of a frame that the next pulse cuts off before they are strobed."""
+    src = bench.streams[stream]
+    distance = bench.timing.pulses[frame + 1] - bench.timing.pulses[frame]
+    strobed = sum(1 for k in range(src.n_out)
+                  if model.output_offset(k, src.interp, src.decim, src.cps) < distance)
+    return src.n_out - strobed
+
+
+def early_window_end(bench, stream, frame, cut):
+    """Last cycle after an early pulse that may carry a last-guard zero."""
+    src = bench.streams[stream]
+    return span(bench, stream, frame)[0] + 2 * (src.decim + 1) * ceil_div(cut, src.interp) + 160
+
+
+def underrun_window_end(src, first, last):
+    """Last cycle after an input gap from first to last that may carry a last-guard zero."""
+    rate = src.decim * (src.cps - 1) - 1
+    return last + ceil_div((last - first) * (src.decim + 1), rate) + 160
+
+
+def strobes_between(bench, stream, first, last):
+    return sum(1 for t in bench.strobes[stream] if first <= t[0] <= last)
 
 
 @cocotb.test()
@@ -164,8 +203,13 @@ async def test_early_pulse_full_engine(dut):
     pulses += [early + n * period for n in range(3)]
     bench = await run_bench(dut, 32, period, plans, pulses, 6)
     for s in range(NUM_STREAMS):
+        cut = cut_outputs(bench, s, 3)
+        end = early_window_end(bench, s, 4, cut)
         guards = bench.check_stream(s, [2, 3, 4, 5], span(bench, s, 2)[0], span(bench, s, 5)[1],
-                                    exact_after=span(bench, s, 4)[0] + 700, log=dut._log)
+                                    exact_after=end, log=dut._log)
+        last = max(bench.events[s][EVENT_LAST_GUARD])
+        dut._log.info(f"stream {s}: cut {cut}, last guard zero {last - span(bench, s, 4)[0]}"
+                      f" cycles after the first strobe, bound {end - span(bench, s, 4)[0]}")
         assert guards > 0 and bench.skips[s] > 0, f"stream {s}: no recovery through skips"
         assert len(bench.events[s][EVENT_ALIGN_ERROR]) == 1
         assert len([c for c in bench.events[s][EVENT_LAST_GUARD] if c <= span(bench, s, 5)[1]]) \
@@ -253,3 +297,94 @@ async def test_full_scale_alternating_saturation(dut):
                       f" {extremes} at full scale")
     assert all(count > 0 for count in saturated_by_ratio.values()), saturated_by_ratio
     assert unsaturated_extremes > 0
+
+
+async def underrun(dut, seed, plans, stream, length):
+    """Inputs of one stream withheld for a while in frame 3, every stream checked to frame 5."""
+    period = 1536
+    pulses = [FIRST_PULSE + n * period for n in range(7)]
+    first = pulses[3] + 400
+    last = first + length - 1
+    bench = await run_bench(dut, seed, period, plans, pulses, 5, gaps={stream: (first, last)})
+    for s in range(len(plans)):
+        src = bench.streams[s]
+        end = underrun_window_end(src, first, last) if s == stream else 0
+        guards = bench.check_stream(s, [2, 3, 4, 5], span(bench, s, 2)[0], span(bench, s, 5)[1],
+                                    exact_after=end, log=dut._log)
+        zeros = bench.events[s][EVENT_LAST_GUARD]
+        assert not bench.events[s][EVENT_ALIGN_ERROR]
+        if s != stream:
+            assert guards == 0, f"stream {s}: {guards} guard zeros without an underrun"
+            continue
+        assert guards > 0, f"stream {s}: the gap of {length} cycles sent no guard zero"
+        assert min(zeros) >= first, f"stream {s}: guard zero at {min(zeros)} before the gap"
+        assert guards <= strobes_between(bench, s, first, end)
+        dut._log.info(f"stream {s}: gap of {length} cycles, {guards} guard zeros, the last"
+                      f" {max(zeros) - last} cycles after the gap, bound {end - last},"
+                      f" {bench.skips[s]} skips")
+    return bench
+
+
+FULL_3_2 = [(0, 3, 2, 4, 30 + 8 * s, 48) for s in range(NUM_STREAMS)]
+FULL_4_1 = [(0, 4, 1, 3, 20 + 16 * s, 48) for s in range(4)]
+
+
+@cocotb.test()
+async def test_underrun_full_engine_3_2_short(dut):
+    """Eight 3/2 streams fill the engine and stream 3 loses its inputs for 90 cycles."""
+    bench = await underrun(dut, 41, FULL_3_2, 3, 90)
+    assert bench.skips[3] > 0, "stream 3 recovered without a skip on a full engine"
+
+
+@cocotb.test()
+async def test_underrun_full_engine_3_2_long(dut):
+    """Eight 3/2 streams fill the engine and stream 3 loses its inputs for 400 cycles."""
+    bench = await underrun(dut, 42, FULL_3_2, 3, 400)
+    assert bench.skips[3] > 0, "stream 3 recovered without a skip on a full engine"
+
+
+@cocotb.test()
+async def test_underrun_four_streams_4_1_short(dut):
+    """Four 4/1 streams fill the engine at one output per cycle, stream 2 loses 90 cycles."""
+    await underrun(dut, 43, FULL_4_1, 2, 90)
+
+
+@cocotb.test()
+async def test_underrun_four_streams_4_1_long(dut):
+    """Four 4/1 streams fill the engine at one output per cycle, stream 2 loses 400 cycles."""
+    await underrun(dut, 44, FULL_4_1, 2, 400)
+
+
+@cocotb.test()
+async def test_early_pulse_exact(dut):
+    """With spare engine cycles, a pulse early by at most B outputs sends no last-guard zero."""
+    period = 1536
+    plans = [(0, 3, 2, 0, 30, 48), (1, 1, 1, 5, 100, 17), (2, 2, 3, 9, 500, 30), (0, 5, 4, 2, 13, 7)]
+    pulses = [FIRST_PULSE + n * period for n in range(4)]
+    # Frame 3 is cut by 24 cycles, frame 5 by 39, which cuts stream 0 by exactly its B of 14
+    pulses.append(pulses[-1] + period - 24)
+    pulses.append(pulses[-1] + period)
+    pulses.append(pulses[-1] + period - 39)
+    pulses.append(pulses[-1] + period)
+    bench = await run_bench(dut, 45, period, plans, pulses, 7)
+    exact_seen = 0
+    for s in range(len(plans)):
+        src = bench.streams[s]
+        limit = exact_limit(src)
+        first, last = span(bench, s, 2)[0], span(bench, s, 6)[1]
+        exact_after = 0
+        for frame in (3, 5):
+            cut = cut_outputs(bench, s, frame)
+            assert cut >= 1, f"stream {s}: frame {frame} was not cut"
+            if cut <= limit:
+                exact_seen += 1
+                dut._log.info(f"stream {s}: frame {frame} cut by {cut} of at most {limit}, exact")
+            else:
+                exact_after = max(exact_after, early_window_end(bench, s, frame + 1, cut))
+                dut._log.info(f"stream {s}: frame {frame} cut by {cut}, above {limit}")
+        guards = bench.check_stream(s, [2, 3, 4, 5, 6], first, last, exact_after=exact_after,
+                                    log=dut._log)
+        if exact_after == 0:
+            assert guards == 0, f"stream {s}: {guards} guard zeros after early pulses within B"
+        assert len(bench.events[s][EVENT_ALIGN_ERROR]) == 2
+    assert exact_seen >= 6
