@@ -388,3 +388,10 @@ async def test_early_pulse_exact(dut):
             assert guards == 0, f"stream {s}: {guards} guard zeros after early pulses within B"
         assert len(bench.events[s][EVENT_ALIGN_ERROR]) == 2
     assert exact_seen >= 6
+
+
+@cocotb.test()
+async def test_underrun_alone(dut):
+    """A 3/2 stream alone on the engine loses 400 cycles of input and pays by dropping."""
+    bench = await underrun(dut, 46, [(0, 3, 2, 4, 30, 48)], 0, 400)
+    assert bench.skips[0] == 0, f"{bench.skips[0]} skips with the engine to itself"
