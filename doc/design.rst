@@ -253,6 +253,16 @@ following the optimum polyphase realization of "Polyphase Realisation of
 Fractional Sample Rate Converters" (Section 2). It leaves its sums exact, and
 a block leaves the engine eight cycles after its grant (``SRC_LATENCY``).
 
+The scheduler grants one stream per cycle through the shared round-robin
+arbiter (``bby_arbiter``), among the streams with a ready block and room for
+L more outputs in their output buffer. The room is decided a cycle ahead from
+the outstanding count. Every grant of a block or a skip also goes to the
+stream's aligner as a grant notice. A skip request takes a ready block only
+once that block has waited for the engine since the stream's last grant. A
+stream that the engine serves at once therefore never skips, and pays what
+it owes by dropping computed samples, which costs it no more time than a
+skip would, since the history takes M + 1 cycles per block either way.
+
 Tap t of the filter serves output l of a block when t mod L = (lM) mod L, so
 we sort the 48 complex MAC slots by that residue and every residue owns a run
 of neighbouring slots. Products are first summed into 20 fixed groups of
@@ -345,7 +355,7 @@ registered, and in the carries that the trees keep.
 ``bby_align`` applies the gain, rounds once, saturates, buffers the outputs
 and strobes them on the stream's cadence. It also checks alignment at every
 frame, sends last-guard zeros and asks the resampler to skip blocks when a
-stream owes dropped samples.
+stream cannot pay what it owes from blocks already granted.
 
 The gain takes eight cycles from the resampler's output, its input register
 included (``ALIGN_GAIN_LATENCY``). The 40-bit sum is cut in three slices and
@@ -381,6 +391,27 @@ sample read its index from a negated copy of the head, which keeps the wide
 decoders off the pointers. Stream control and the cadence are in
 ``bby_align_cadence``. A stream holds 1,662 flops, 1,280 of them in the
 32-entry buffer.
+
+At the first strobe of a frame whose mark is not at the head, the mark found
+by the search of the previous cycle is sent if it still lies between head and
+tail, and the entries before it are dropped. This is the case after an early
+pulse whose new frame has already reached the buffer, and it needs a second
+read multiplexer on the registered search result.
+
+``bby_align_credit`` holds the skip request and the credit released to the
+scheduler. It counts the outputs of every grant notice until the block or the
+skip reaches the buffer, 16 cycles later, and asks for skips while the debt
+is larger than the fill plus those outputs, less the strobes due within the
+16 cycles. The due count comes from a constant table indexed by rate, L and M,
+so no divider is built, and the margin is formed from registers with the
+cycle's notice only choosing the threshold. Two cases need more than that
+count. A stream on a full engine whose blocks each land one strobe late
+sends a zero and pays it with the same block, so its debt is never seen in a
+register. A strobe that finds the buffer empty therefore asks for a skip until
+one is taken. A skip for less than a block of debt must then be followed by a
+granted block before the next, because a stream whose ready block waits for
+its turn would otherwise skip every block and never compute again. Both were
+found by the unit tests at full engine load.
 
 Internal interfaces
 -------------------

@@ -103,16 +103,6 @@ Design weaknesses
 
    * - Item
      - State and reason
-   * - Aligner recovery
-     - Recovery follows only a fault, an early frame pulse or a strobe that
-       found the buffer empty. In it the aligner asks the resampler for a skip even when fewer than L samples
-       are owed, and a skip request does not count blocks already granted and
-       still in the engine or gain pipeline. The samples of such a skip
-       beyond the debt go out as zeros in place of data. Each is flagged and
-       counted as a last-guard zero, alignment stays exact, and every sample
-       is still its message's value or zero. The first
-       cause is needed for a stream to catch up on a full engine, and the
-       second needs a grant notice from the resampler to the aligner.
    * - Output buffer margin
      - The output buffer of 32 samples covers L - 1 + 7 + 8 engine cycles +
        8 gain cycles + 2 for every allowed ratio, with one sample to spare at

@@ -16,26 +16,26 @@ module bby_align_credit
     parameter  int unsigned DEBT_W        = 12,
     localparam int unsigned PTR_W         = $clog2(OBUF_DEPTH) + 1
 ) (
-    input  logic              clk_i,
-    input  logic              rst_ni,
-    input  logic              active_i,
-    input  logic              state_change_i,
-    input  rate_e             rate_i,
-    input  ratio_t            shadow_interp_i,
-    input  ratio_t            shadow_decim_i,
-    input  ratio_t            interp_i,
+    input  logic                clk_i,
+    input  logic                rst_ni,
+    input  logic                active_i,
+    input  logic                state_change_i,
+    input  rate_e               rate_i,
+    input  ratio_t              shadow_interp_i,
+    input  ratio_t              shadow_decim_i,
+    input  ratio_t              interp_i,
     // Buffer state
-    input  logic              flushing_i,
-    input  logic [DEBT_W-1:0] debt_i,
-    input  logic [ PTR_W-1:0] fill_i,
-    input  logic [ PTR_W-1:0] head_i,
+    input  logic                flushing_i,
+    input  logic   [DEBT_W-1:0] debt_i,
+    input  logic   [ PTR_W-1:0] fill_i,
+    input  logic   [ PTR_W-1:0] head_i,
     // Resampler
-    input  logic              starve_i,
-    input  logic              notice_i,
-    input  logic              skip_issue_i,
-    input  logic              arrive_i,
-    output logic              skip_req_o,
-    output ratio_t            release_o
+    input  logic                starve_i,
+    input  logic                notice_i,
+    input  logic                skip_issue_i,
+    input  logic                arrive_i,
+    output logic                skip_req_o,
+    output ratio_t              release_o
 );
 
   localparam int unsigned INFLIGHT_W = 8;
@@ -114,8 +114,8 @@ module bby_align_credit
     logic signed [MARGIN_W-1:0] margin;
     logic short;
     logic whole;
-    margin = $signed(MARGIN_W'(debt_i)) + $signed(MARGIN_W'(due_q)) - $signed(MARGIN_W'(fill_i))
-        - $signed(MARGIN_W'(inflight_q));
+    margin = $signed(MARGIN_W'(debt_i)) + $signed(MARGIN_W'(due_q)) - $signed(MARGIN_W'(fill_i)) -
+        $signed(MARGIN_W'(inflight_q));
     if (notice_i) begin
       short = (margin > $signed(MARGIN_W'(interp_i))) && (debt_i != '0);
     end else begin
@@ -123,8 +123,8 @@ module bby_align_credit
     end
     whole = short && (debt_i >= DEBT_W'(interp_i));
 
-    starved_d = starve_i || (starved_q && !skip_issue_i
-        && (margin > -$signed(MARGIN_W'({interp_i, 1'b0}))));
+    starved_d = starve_i ||
+        (starved_q && !skip_issue_i && (margin > -$signed(MARGIN_W'({interp_i, 1'b0}))));
     skipped_d = (skipped_q || skip_issue_i) && !(notice_i && !skip_issue_i);
     if (flushing_i) begin
       skip_req_d = (debt_i >= DEBT_W'(interp_i));

@@ -504,24 +504,24 @@ module bby_align_stream
       .GRANT_LATENCY(GRANT_LATENCY),
       .DEBT_W       (DEBT_W)
   ) u_credit (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .active_i      (active),
-      .state_change_i(state_change),
-      .rate_i        (shadow.rate),
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .active_i       (active),
+      .state_change_i (state_change),
+      .rate_i         (shadow.rate),
       .shadow_interp_i(shadow.interp),
-      .shadow_decim_i(shadow.decim),
-      .interp_i      (interp),
-      .flushing_i    (flushing_q),
-      .debt_i        (debt_q),
-      .fill_i        (fill),
-      .head_i        (head_q),
-      .starve_i      (starve),
-      .notice_i      (grant_notice_i),
-      .skip_issue_i  (skip_issue_i),
-      .arrive_i      (write || skip),
-      .skip_req_o    (skip_req_o),
-      .release_o     (release_o)
+      .shadow_decim_i (shadow.decim),
+      .interp_i       (interp),
+      .flushing_i     (flushing_q),
+      .debt_i         (debt_q),
+      .fill_i         (fill),
+      .head_i         (head_q),
+      .starve_i       (starve),
+      .notice_i       (grant_notice_i),
+      .skip_issue_i   (skip_issue_i),
+      .arrive_i       (write || skip),
+      .skip_req_o     (skip_req_o),
+      .release_o      (release_o)
   );
 
   // Registers

@@ -54,8 +54,8 @@ module bby_src
   end
 
   // A skip is taken only for a block that has waited for the engine since
-  // the stream's last grant. A stream that is granted as soon as it is ready
-  // pays its debt by dropping computed samples, and no skip goes past it.
+  // the stream's last grant. A stream that the engine serves as soon as it is
+  // ready pays its debt by dropping computed samples and never skips.
   always_comb begin
     waited_d = (waited_q | (request & ~grant)) & ~grant;
     waited_d &= ~stream_clear_i;
@@ -206,6 +206,12 @@ module bby_src
 
   `BBY_ASSERT_MESSAGE(a_skip_no_grant, (skip_done_o & grant) == '0,
       "src: block both skipped and granted")
+
+  `BBY_ASSERT_MESSAGE(a_skip_waited, (skip_done_o & ~waited_q) == '0,
+      "src: block skipped that never waited for the engine")
+
+  `BBY_ASSERT_MESSAGE(a_notice_one_hot_per_stream, grant_notice_o == (grant | skip_done_o),
+      "src: grant notice differs from the grants and skips")
 
   `BBY_ASSERT_MESSAGE(a_block_count,
       block_valid_o |-> block_o.count >= ratio_t'(1) && block_o.count <= ratio_t'(RATIO_MAX),
