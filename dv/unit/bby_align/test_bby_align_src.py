@@ -395,3 +395,34 @@ async def test_underrun_alone(dut):
     """A 3/2 stream alone on the engine loses 400 cycles of input and pays by dropping."""
     bench = await underrun(dut, 46, [(0, 3, 2, 4, 30, 48)], 0, 400)
     assert bench.skips[0] == 0, f"{bench.skips[0]} skips with the engine to itself"
+
+
+@cocotb.test()
+async def test_early_pulse_exact_eight_streams(dut):
+    """Eight streams at 90 % engine load, pulses 24 and 12 cycles early, exact where C <= B."""
+    period = 1536
+    plans = [(0, 2, 1, 3, 0, 48), (0, 1, 1, 0, 40, 24), (0, 5, 2, 7, 80, 48), (1, 3, 2, 2, 120, 36),
+             (0, 7, 8, 1, 160, 48), (2, 4, 3, 4, 200, 40), (1, 3, 1, 5, 240, 48), (1, 1, 2, 0, 280, 12)]
+    pulses = [FIRST_PULSE + n * period for n in range(4)]
+    pulses.append(pulses[-1] + period - 24)
+    pulses.append(pulses[-1] + period)
+    pulses.append(pulses[-1] + period - 12)
+    pulses.append(pulses[-1] + period)
+    bench = await run_bench(dut, 47, period, plans, pulses, 7)
+    exact_seen = 0
+    for s in range(len(plans)):
+        src = bench.streams[s]
+        limit = exact_limit(src)
+        exact_after = 0
+        for frame in (3, 5):
+            cut = cut_outputs(bench, s, frame)
+            if cut <= limit:
+                exact_seen += cut >= 1
+            else:
+                exact_after = max(exact_after, early_window_end(bench, s, frame + 1, cut))
+            dut._log.info(f"stream {s}: frame {frame} cut by {cut}, exact limit {limit}")
+        guards = bench.check_stream(s, [2, 3, 4, 5, 6], span(bench, s, 2)[0], span(bench, s, 6)[1],
+                                    exact_after=exact_after, log=dut._log)
+        if exact_after == 0:
+            assert guards == 0, f"stream {s}: {guards} guard zeros after early pulses within B"
+    assert exact_seen >= 10
