@@ -1,8 +1,9 @@
 // Output buffer and alignment of one stream
 //
 // Finished samples wait in a buffer, and the sample K after every tagged one
-// is marked as output 0 of a frame. A frame whose first strobe finds no mark
-// at the head flushes to the next mark, and every zero sent in place of a
+// is marked as output 0 of a frame. A frame whose first strobe finds its mark
+// further on in the buffer sends it and drops the entries before it, and one
+// that finds no mark flushes to the next one. Every zero sent in place of a
 // missing sample becomes debt, paid by dropping buffered samples or by
 // resampler skips. Each strobe is decided from registered state alone. Owed
 // samples are dropped in the cycle they become available, so a strobe only
