@@ -128,6 +128,8 @@ module bby_align_stream
   logic gap_zero;
   logic jump;
   logic found_live;
+  logic owing_last_d, owing_last_q;
+  logic sent_mark_d, sent_mark_q;
   logic starve;
   logic sent;
 
@@ -177,8 +179,10 @@ module bby_align_stream
   assign fill = tail_q - head_q;
   assign head_index = head_q[ADDR_W-1:0];
   assign found_index = found_ptr_q[ADDR_W-1:0];
-  // The search ran a cycle ago, so its mark may have left with a sent head
-  assign found_live = (found_ptr_q - head_q) < fill;
+  // The search ran a cycle ago, so its mark may have left since. With nothing
+  // owed in either cycle the head only moves by a sent sample, so the mark is
+  // gone only if that sample was it.
+  assign found_live = !owing_last_q && !sent_mark_q;
   // The sample read takes its index from a negated copy of the head, which
   // keeps the wide read multiplexer off the head pointer
   assign read_index = -head_neg_q;
@@ -271,6 +275,8 @@ module bby_align_stream
 
   // Strobe decision
   assign owing = flushing_q || (debt_q != '0);
+  assign owing_last_d = owing;
+  assign sent_mark_d = sent && entry_mark_q[head_index];
 
   always_comb begin
     restart   = 1'b0;
@@ -549,6 +555,8 @@ module bby_align_stream
       i_q             <= '0;
       q_q             <= '0;
       event_q         <= '0;
+      owing_last_q    <= 1'b1;
+      sent_mark_q     <= 1'b0;
     end else begin
       head_q          <= head_d;
       tail_q          <= tail_d;
@@ -571,6 +579,8 @@ module bby_align_stream
       i_q             <= i_d;
       q_q             <= q_d;
       event_q         <= clear_i ? '0 : event_d;
+      owing_last_q    <= owing_last_d || !active;
+      sent_mark_q     <= sent_mark_d;
     end
   end
 
@@ -643,6 +653,10 @@ module bby_align_stream
   `BBY_ASSERT_MESSAGE(a_search_end_reached,
       flushing_q && !found_q |-> (search_end_q - head_q) <= fill,
       "align_stream: flush would drop past the tail")
+
+  `BBY_ASSERT_MESSAGE(a_jump_in_buffer,
+      jump |-> ((found_ptr_q - head_q) < fill) && entry_mark_q[found_index],
+      "align_stream: frame start sent a mark outside the buffer")
 
   `BBY_ASSERT_MESSAGE(a_sent_owes_nothing, sent |-> debt_now == '0 && !seeking,
       "align_stream: sample sent while samples are owed")
