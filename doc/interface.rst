@@ -430,20 +430,72 @@ Alignment and last guard
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
 At the first strobe of every frame the aligner checks that the next sample is
-output sample 0 of that frame. A strobe that finds no sample ready sends a
-zero, counted as a last-guard zero, and the stream then owes one sample. Owed
-samples are paid by dropping samples as they arrive, or by the resampler
-skipping whole blocks of input without an engine cycle, so a stream recovers
-even when the engine is fully loaded. A skip that goes past what is owed sends
-zeros in place of the samples it skipped, also counted as last-guard zeros.
-At most 4,095 samples can be owed, and a longer loss realigns at the next
-frame.
+output sample 0 of that frame. A sample that is in the stream's output buffer
+when its strobe comes is always sent. A strobe whose sample has not reached
+the buffer sends a zero instead, flagged and counted as a last-guard zero,
+and the stream then owes one sample. Owed samples are paid by dropping
+computed samples as they reach the buffer, or by the resampler skipping a
+whole block of M inputs without an engine cycle. At most 4,095 samples can be
+owed, and a longer loss realigns at the next frame.
 
-If a pulse comes early, the rest of the previous frame is dropped, the
-stream's strobes carry last-guard zeros until its samples are aligned again,
-and an alignment error is counted. The first strobe of a frame whose output
-sample 0 is not at the head of the buffer always carries a last-guard zero. If
-a pulse comes late, the valid strobe stays low after N_out samples until the
+On every grant of a block or a skip the resampler tells the stream's aligner
+that L outputs are on their way. The aligner asks for skips while the owed
+samples exceed the samples in the buffer plus the outputs granted and not yet
+in it, less the strobes due within the 16 cycles from a grant to the buffer,
+ceil(16 x L / (M x cps)). The resampler takes a skip only for a ready block
+that has had to wait for the engine since the stream's last grant, so a
+stream whose blocks are granted as soon as they are ready pays what it owes
+by dropping computed samples. On a fully loaded engine a stream catches up
+only through skips, and because a skip is a whole block it is taken even when
+fewer than L samples are owed. The skipped outputs beyond what is owed are
+then sent as last-guard zeros. This is the only case in which a zero takes
+the place of a sample that would otherwise have been sent.
+
+Every strobe of a frame carries either its own output sample or a last-guard
+zero. The strobes of a stream between cycles x and y inclusive, taken from the
+cadence under Radio side and output timing, are written S(x, y) below.
+
+Early pulse
+    A pulse is early when it comes before the previous frame has had its N_out
+    strobes. The previous frame (the cut frame) is cut at the new frame's first
+    strobe S0 = pulse + TA + D_align. Every strobe of the cut frame before S0
+    comes at its normal cycle and carries the same output as it would without
+    the early pulse, and the strobes of the cut frame from S0 on do not occur.
+    Let C be the number of outputs of the cut frame that are never strobed,
+    N_out minus its strobes before S0. An alignment error is counted.
+
+Early pulse, exact case
+    Let B = 32 - 2 x L - ceil(32 x L / (M x cps)). If the stream has sent no
+    last-guard zero in the cut frame, the inputs of the cut frame and of the
+    new frame's first blocks are already in the stream's FIFO, the block rates
+    of the running streams add up to less than 491.52 MHz, no other frame
+    pulse comes between, and 1 <= C <= B, then output sample 0 of the new frame
+    is in the buffer at S0. The new frame then has exactly zero last-guard
+    zeros, and its strobe k carries output k for every k. Where B is below 1,
+    no early pulse is in this case.
+
+Early pulse, other cases
+    Otherwise the new frame's strobes from S0 on carry last-guard zeros until
+    its samples reach the buffer. While the stream's FIFO keeps inputs ready
+    for the resampler, every strobe after cycle
+    S0 + ceil(C x M / L) + 160 carries its output. The new frame's last-guard
+    zeros are therefore at most S(S0, S0 + ceil(C x M / L) + 160).
+
+Underrun
+    If the stream's FIFO offers the resampler no input from cycle a to cycle
+    b (an underrun of b - a cycles), the stream sends last-guard zeros only on
+    strobes between a and E = b + ceil((b - a) / cps) + 160, so their number
+    is at most S(a, E). Every strobe after E carries its output, at full engine
+    load as well as with spare engine cycles.
+
+The FIFO is refilled across the clock crossing in two or three radio cycles,
+depending on the phase of the two clocks, so identical traffic can give
+last-guard counts that differ by one for every refill after an underrun or a
+flush. Exact counts are stated only where the inputs are already in the FIFO.
+A test at the top level that checks the bounds above adds one strobe to S for
+every refill.
+
+If a pulse comes late, the valid strobe stays low after N_out samples until the
 first strobe of the new frame, and an alignment error is counted. Only samples
 that are sent are checked for saturation.
 
