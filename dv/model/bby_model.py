@@ -6,7 +6,7 @@ import numpy as np
 
 from ecpri import RX_ACCEPTED, parse_frame
 from playout import CLASS_DELAY, Message, StreamConfig, StreamState
-from resampler import D_ALIGN, OUT_MAX, OUT_MIN, output_offset, upfirdn_int64
+from resampler import D_ALIGN, OUT_MAX, OUT_MIN, block_load, output_offset, upfirdn_int64
 from timebase import TimeBase, frame_distance
 
 NUM_STREAMS = 8
@@ -21,6 +21,53 @@ CNT_LAST_GUARD = 9
 CNT_SATURATED = 10
 CNT_ALIGN_ERROR = 11
 
+# Last guard
+GRANT_LATENCY = 16
+BUFFER_SAMPLES = 32
+FIFO_SAMPLES = 64
+RECOVERY_CYCLES = 160
+
+
+def cut_outputs(cfg, period, gap):
+    """Outputs of a frame that are never strobed when the next pulse comes `gap` cycles after its own."""
+    n_out = cfg.n_out(period)
+    if gap <= 0:
+        return n_out
+    strobed = (gap - 1) * cfg.L // (cfg.M * cfg.cps) + 1
+    return max(0, n_out - strobed)
+
+
+def exact_reach(cfg):
+    """B, the most cut outputs for which an early pulse leaves no last-guard zero on a spare engine."""
+    return (BUFFER_SAMPLES - 2 * cfg.L
+            - -(-BUFFER_SAMPLES * cfg.L // (cfg.M * cfg.cps)))
+
+
+def early_recovery_end(cfg, first_strobe, cut):
+    """Last cycle that may carry a last-guard zero after an early pulse, while the FIFO keeps inputs ready."""
+    return first_strobe + -(-cut * cfg.M // cfg.L) + RECOVERY_CYCLES
+
+
+def underrun_recovery_end(cfg, start, end):
+    """E for an underrun of the stream's FIFO from cycle start to cycle end."""
+    return end + -(-(end - start) // cfg.cps) + RECOVERY_CYCLES
+
+
+@dataclass
+class GuardSpan:
+    """Strobes from cycle first to cycle last, and `refills` strobes after last, may carry last-guard zeros."""
+    cause: str
+    first: int
+    last: int
+    refills: int = 0
+
+
+@dataclass
+class EarlyPulse:
+    pulse: int
+    first_strobe: int
+    cut: int
+    exact: bool
 
 
 @dataclass
@@ -36,8 +83,9 @@ class Strobe:
     cycle: int
     i: int
     q: int
-    # set where an early pulse lets the aligner send a last-guard zero instead of the sample
+    # set where an early pulse or an underrun lets the aligner send a last-guard zero instead of the sample
     guard_allowed: bool = False
+    span: int = None
 
 
 def align_vector(y, gain):
@@ -67,6 +115,10 @@ class BbyModel:
         self.streams = {}
         self.warnings = []
         self.saturations = {}
+        self.saturations_guarded = {}
+        self.underruns = {}
+        self.guard_spans = {}
+        self.early_pulses = {}
 
     # Setup
     def set_eaxc(self, port, entry, eaxc_id, stream, valid=True):
@@ -81,6 +133,10 @@ class BbyModel:
 
     def stop(self, stream, time):
         self.stops[stream] = time
+
+    def underrun(self, stream, start, end):
+        """The stream's FIFO offers the resampler no input from cycle start to cycle end."""
+        self.underruns.setdefault(stream, []).append((start, end))
 
     def pulse(self, cycle):
         return self.timebase.pulse(cycle)
@@ -154,45 +210,91 @@ class BbyModel:
         out_q, sat_q = align_vector(y_q[cfg.K:], cfg.gain)
         offsets = [output_offset(k, cfg.L, cfg.M, cfg.cps) for k in range(n_out)]
         strobes = []
-        saturations = []
+        saturated = []
         pulse = self.timebase.pulse_of(cfg.arm, self.enables[stream])
         for rel in range(frames):
             frame_pulse = None if pulse is None else self._pulse_after(pulse, rel)
-            cut, guard_from, guard_until = self._early_pulse_span(pulse, rel, cfg)
+            next_pulse = None if frame_pulse is None else self._pulse_after(pulse, rel + 1)
+            # an early pulse ends the frame at the next frame's first strobe
+            cut = None
+            if next_pulse is not None and cut_outputs(cfg, period, next_pulse - frame_pulse):
+                cut = next_pulse + cfg.ta + D_ALIGN
             for k in range(n_out):
                 j = rel * n_out + k
                 cycle = None if frame_pulse is None else frame_pulse + cfg.ta + D_ALIGN + offsets[k]
-                # an early pulse ends the frame at the next frame's first strobe
-                if cycle is not None and cut is not None and cycle >= cut:
+                if cut is not None and cycle >= cut:
                     break
-                guard = cycle is not None and guard_from is not None and guard_from <= cycle < guard_until
-                strobes.append(Strobe(cycle, int(out_i[j]), int(out_q[j]), guard))
-                if sat_i[j] or sat_q[j]:
-                    saturations.append(cycle)
-        self.saturations[stream] = saturations
+                strobes.append(Strobe(cycle, int(out_i[j]), int(out_q[j])))
+                saturated.append(bool(sat_i[j] or sat_q[j]))
+        self._mark_guard(stream, cfg, pulse, frames, strobes)
+        self.saturations[stream] = [strobe.cycle for strobe, flag in zip(strobes, saturated) if flag]
+        # a last-guard zero sent in place of one of these is not counted as saturated
+        self.saturations_guarded[stream] = [strobe.cycle for strobe, flag in zip(strobes, saturated)
+                                            if flag and strobe.guard_allowed]
         return strobes
 
-    def _early_pulse_span(self, arm_pulse, rel, cfg):
-        """For frame arm + rel: the cycle at which an early next pulse cuts it short, and the span of cycles
-        in which the aligner may send last-guard zeros. That span runs from an early pulse until the first
-        strobe of the frame after the one the pulse started."""
-        if arm_pulse is None:
-            return None, None, None
+    def _mark_guard(self, stream, cfg, arm_pulse, frames, strobes):
+        """Sets guard_allowed on the strobes that may carry last-guard zeros, span by span in time order.
+        An early pulse whose cut frame already allows a zero is never taken as the exact case."""
         period = self.timebase.period
-        this = self._pulse_after(arm_pulse, rel)
-        after = self._pulse_after(arm_pulse, rel + 1)
-        before = self._pulse_after(arm_pulse, rel - 1) if rel > 0 else None
-        if this is None:
-            return None, None, None
-        cut = guard_from = guard_until = None
-        if before is not None and this - before < period:
-            guard_from = this
-            guard_until = after + cfg.ta + D_ALIGN if after is not None else float("inf")
-        if after is not None and after - this < period:
-            cut = after + cfg.ta + D_ALIGN
-            if guard_from is None:
-                guard_from, guard_until = after, cut
-        return cut, guard_from, guard_until
+        spans = [GuardSpan("underrun", start, underrun_recovery_end(cfg, start, end), 1)
+                 for start, end in self.underruns.get(stream, [])]
+        early = []
+        cycles = [strobe.cycle for strobe in strobes]
+        for rel in range(1, frames):
+            if arm_pulse is None:
+                break
+            this = self._pulse_after(arm_pulse, rel)
+            before = self._pulse_after(arm_pulse, rel - 1)
+            if this is None:
+                break
+            cut = cut_outputs(cfg, period, this - before)
+            if cut == 0:
+                continue
+            first_strobe = this + cfg.ta + D_ALIGN
+            cut_start = before + cfg.ta + D_ALIGN
+            after = self._pulse_after(arm_pulse, rel + 1)
+            zero_in_cut = any(span.first <= first_strobe and self._span_end(span, cycles) >= cut_start
+                              for span in spans)
+            exact = (1 <= cut <= exact_reach(cfg) and not zero_in_cut and self._load_below_clock(this)
+                     and (after is None or after > first_strobe))
+            early.append(EarlyPulse(this, first_strobe, cut, exact))
+            if exact:
+                continue
+            if cut * cfg.M <= FIFO_SAMPLES * cfg.L:
+                spans.append(GuardSpan("early pulse", first_strobe, early_recovery_end(cfg, first_strobe, cut), 1))
+            else:
+                # too far to take the dropped inputs from the FIFO, so the bound does not hold and zeros are
+                # allowed up to the next frame's first strobe
+                until = after + cfg.ta + D_ALIGN - 1 if after is not None else float("inf")
+                spans.append(GuardSpan("early pulse", first_strobe, until, 0))
+        for number, span in enumerate(spans):
+            for k in self._span_strobes(span, cycles):
+                if not strobes[k].guard_allowed:
+                    strobes[k].guard_allowed = True
+                    strobes[k].span = number
+        self.guard_spans[stream] = spans
+        self.early_pulses[stream] = early
+
+    @staticmethod
+    def _span_strobes(span, cycles):
+        inside = [k for k, cycle in enumerate(cycles) if cycle is not None and span.first <= cycle <= span.last]
+        following = [k for k, cycle in enumerate(cycles) if cycle is not None and cycle > span.last]
+        return inside + following[:span.refills]
+
+    def _span_end(self, span, cycles):
+        chosen = self._span_strobes(span, cycles)
+        return max((cycles[k] for k in chosen), default=span.last)
+
+    def _load_below_clock(self, cycle):
+        running = [(cfg.rate, cfg.M) for s, cfg in self.configs.items()
+                   if self.enables[s] <= cycle and (self.stops.get(s) is None or self.stops[s] > cycle)]
+        return block_load(running) < 1
+
+    def guard_most(self, stream, strobes, first=None, last=None):
+        """Most last-guard zeros the stream may send on strobes from cycle first to cycle last."""
+        return sum(1 for strobe in strobes if strobe.guard_allowed and strobe.cycle is not None
+                   and (first is None or strobe.cycle >= first) and (last is None or strobe.cycle <= last))
 
     def align_errors(self, stream, t=None):
         """Radio cycles of the pulses that came early or late for a running stream, up to cycle t."""
@@ -208,7 +310,9 @@ class BbyModel:
             cycle = pulses[k]
             if cycle > t or (stop is not None and cycle > stop):
                 break
-            if cycle - pulses[k - 1] != self.timebase.period:
+            # a pulse so little early that the frame had all its strobes is not early
+            gap = cycle - pulses[k - 1]
+            if gap > self.timebase.period or cut_outputs(cfg, self.timebase.period, gap):
                 errors.append(cycle)
         return errors
 

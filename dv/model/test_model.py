@@ -447,6 +447,129 @@ def test_early_and_late_pulse_strobes():
     assert model.align_errors(0, t=pulses[5] - 1) == [pulses[4]]
 
 
+def test_cut_outputs_and_exact_reach():
+    from bby_model import cut_outputs, exact_reach
+    cfg = StreamConfig(rate=0, packing=0, L=3, M=2)
+    # strobe k of a 3/2 frame at 122.88 Msps lies ceil(8k / 3) cycles after the first, 10,080 in a frame
+    assert cut_outputs(cfg, P, P) == 0
+    assert cut_outputs(cfg, P, P - 1) == 0
+    assert cut_outputs(cfg, P, P - 2) == 1
+    assert cut_outputs(cfg, P, P - 16) == 6
+    assert cut_outputs(cfg, P, P - 24) == 9
+    assert cut_outputs(cfg, P, P - 39) == 14
+    assert cut_outputs(cfg, P, P - 40) == 15
+    # B = 32 - 2L - ceil(32L / (M cps))
+    assert exact_reach(cfg) == 32 - 6 - 12
+    assert exact_reach(StreamConfig(rate=0, L=4, M=1)) == 32 - 8 - 32
+    assert exact_reach(StreamConfig(rate=0, L=1, M=1)) == 32 - 2 - 8
+    assert exact_reach(StreamConfig(rate=2, L=2, M=1)) == 32 - 4 - 4
+
+
+def early_pulse_model(cfg, early_by, streams=1):
+    """Frames 2 to 5 of a stream, with the pulse of frame 4 early_by cycles early. Other streams share the
+    configuration and only load the engine."""
+    model = BbyModel(P)
+    model.set_coefficients(0, [1 << 17])
+    for s in range(streams):
+        model.enable(s, cfg, 100)
+    pulses = [1000 + k * P for k in range(4)]
+    pulses += [pulses[-1] + P - early_by, pulses[-1] + 2 * P - early_by]
+    for cycle in pulses:
+        model.pulse(cycle)
+    model.run(until=pulses[-1] + P)
+    return model, pulses
+
+
+def test_early_pulse_exact_case():
+    # four 3/2 streams load half the engine, and 16 cycles early cut 6 outputs, within B = 14
+    cfg = StreamConfig(rate=0, packing=0, L=3, M=2, K=2, early=49152, late=12288, ta=300, arm=2)
+    model, pulses = early_pulse_model(cfg, 16, streams=4)
+    regular, _ = early_pulse_model(cfg, 0)
+    out = model.outputs(0, 4)
+    same = regular.outputs(0, 4)
+    n_out = P // 4 * 3 // 2
+    assert not any(s.guard_allowed for s in out)
+    assert len(out) == 4 * n_out - 6
+    [early] = model.early_pulses[0]
+    assert (early.pulse, early.cut, early.exact) == (pulses[4], 6, True)
+    # the cut frame keeps its first n_out - 6 strobes, the new frame is the same outputs 16 cycles sooner
+    assert [(s.cycle, s.i, s.q) for s in out[:2 * n_out - 6]] == [(s.cycle, s.i, s.q) for s in same[:2 * n_out - 6]]
+    assert [(s.cycle + 16, s.i, s.q) for s in out[2 * n_out - 6:]] == [(s.cycle, s.i, s.q) for s in same[2 * n_out:]]
+    assert out[2 * n_out - 6].cycle == pulses[4] + 300 + 64
+    assert model.guard_most(0, out) == 0
+    assert model.align_errors(0) == [pulses[4]]
+
+
+def test_early_pulse_full_engine_bound():
+    # eight 3/2 streams fill the engine, 24 cycles early cut 9 outputs
+    cfg = StreamConfig(rate=0, packing=0, L=3, M=2, early=49152, late=12288, ta=300, arm=2)
+    model, pulses = early_pulse_model(cfg, 24, streams=8)
+    out = model.outputs(0, 4)
+    [early] = model.early_pulses[0]
+    assert (early.cut, early.exact) == (9, False)
+    first = pulses[4] + 300 + 64
+    # zeros may fall on strobes from S0 to S0 + ceil(9 x 2 / 3) + 160, 63 of them at ceil(8k / 3), and one
+    # strobe more for the refill
+    allowed = [s.cycle - first for s in out if s.guard_allowed]
+    assert allowed == [-(-8 * k // 3) for k in range(64)]
+    assert model.guard_most(0, out) == 64
+    assert model.guard_most(0, out, last=first + 166) == 63
+
+
+def test_early_pulse_past_exact_reach():
+    # one 3/2 stream, 40 cycles early cut 15 outputs, one more than B
+    cfg = StreamConfig(rate=0, packing=0, L=3, M=2, early=49152, late=12288, ta=300, arm=2)
+    model, pulses = early_pulse_model(cfg, 40)
+    out = model.outputs(0, 4)
+    [early] = model.early_pulses[0]
+    assert (early.cut, early.exact) == (15, False)
+    # S0 + 10 + 160 holds strobes 0 to 63, and the refill adds one
+    assert model.guard_most(0, out) == 65
+
+
+def test_pulse_one_cycle_early():
+    # the frame still has all its strobes before the next one starts, so the pulse is not early
+    cfg = StreamConfig(rate=0, packing=0, L=3, M=2, early=49152, late=12288, ta=300, arm=2)
+    model, pulses = early_pulse_model(cfg, 1)
+    out = model.outputs(0, 4)
+    assert len(out) == 4 * (P // 4 * 3 // 2)
+    assert model.early_pulses[0] == [] and model.align_errors(0) == []
+    assert not any(s.guard_allowed for s in out)
+
+
+def test_underrun_span():
+    cfg = StreamConfig(rate=0, packing=0, L=1, M=1, early=49152, late=12288, ta=300, arm=2)
+    model = BbyModel(P)
+    model.set_coefficients(0, [1 << 17])
+    model.enable(0, cfg, 100)
+    for k in range(5):
+        model.pulse(1000 + k * P)
+    start = 1000 + 3 * P + 300 + 64 + 4000
+    # 90 cycles dry: E = b + ceil(90 / 4) + 160 = start + 273, strobes every 4 cycles from start
+    model.underrun(0, start, start + 90)
+    model.run(until=1000 + 5 * P)
+    out = model.outputs(0, 2)
+    allowed = [s.cycle - start for s in out if s.guard_allowed]
+    assert allowed == list(range(0, 273, 4)) + [276]
+    assert model.guard_most(0, out) == 70
+
+
+def test_underrun_takes_early_pulse_out_of_exact_case():
+    cfg = StreamConfig(rate=0, packing=0, L=3, M=2, early=49152, late=12288, ta=300, arm=2)
+    model = BbyModel(P)
+    model.set_coefficients(0, [1 << 17])
+    model.enable(0, cfg, 100)
+    pulses = [1000 + k * P for k in range(4)] + [1000 + 4 * P - 16, 1000 + 5 * P - 16]
+    for cycle in pulses:
+        model.pulse(cycle)
+    model.underrun(0, pulses[3] + 5000, pulses[3] + 5100)
+    model.run(until=pulses[-1] + P)
+    model.outputs(0, 4)
+    [early] = model.early_pulses[0]
+    assert (early.cut, early.exact) == (6, False)
+    assert [span.cause for span in model.guard_spans[0]] == ["underrun", "early pulse"]
+
+
 def test_block_load():
     from fractions import Fraction
     from resampler import block_load

@@ -5,7 +5,7 @@ from pathlib import Path
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import Event, RisingEdge, Timer
+from cocotb.triggers import Event, FallingEdge, RisingEdge, Timer
 from cocotb.utils import get_sim_time
 from cocotbext.apb import ApbBus, ApbMaster
 
@@ -75,7 +75,8 @@ class BbyEnv:
             getattr(dut, name).value = 0
         await Timer(1, "ns")
         self.origin = int(get_sim_time("ps"))
-        Clock(dut.clk_pkt_i, PKT_PERIOD_PS, unit="ps", period_high=PKT_PERIOD_PS // 2, impl="gpi").start()
+        self.pkt_clock = Clock(dut.clk_pkt_i, PKT_PERIOD_PS, unit="ps", period_high=PKT_PERIOD_PS // 2, impl="gpi")
+        self.pkt_clock.start()
         Clock(dut.clk_radio_i, RADIO_PERIOD_PS, unit="ps", period_high=RADIO_PERIOD_PS // 2, impl="gpi").start()
 
         self.timing = TimingUnit(dut, RADIO_PERIOD_PS, self.origin)
@@ -134,6 +135,19 @@ class BbyEnv:
         await Timer(RADIO_PERIOD_PS // 4, "ps")
         self.dut.rst_radio_ni.value = 1
         return start, self.radio_cycle()
+
+    # Packet clock pause
+    async def stop_pkt_clock(self):
+        """Stops the packet clock just after a falling edge, so it rests low. Returns the radio cycle."""
+        await FallingEdge(self.dut.clk_pkt_i)
+        self.pkt_clock.stop()
+        self.dut.clk_pkt_i.value = 0
+        return self.radio_cycle()
+
+    def restart_pkt_clock(self):
+        """Starts the packet clock again with a rising edge now."""
+        self.pkt_clock.start(start_high=True)
+        return self.radio_cycle()
 
     # Registers
     async def _observe_apb(self):
