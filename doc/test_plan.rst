@@ -235,6 +235,33 @@ Numbers in parentheses are rows of the design review.
        sample is bit-exact. The alignment-error counter reads 1 between the
        pulses and 2 after, the last-guard counter equals the zeros seen, and
        the status bits and interrupts are set and cleared.
+   * - An early pulse on a spare engine with the inputs to drop already in
+       the FIFO, cutting between 1 and B outputs (20)
+     - ``bby_align_cadence``: ``c_early_pulse``
+     - ``test_alignment.test_early_pulse_spare_engine``: four 3/2 streams at
+       half engine load see pulses 16 and 39 cycles early, which cut 6 and 14
+       outputs (B is 14). Every strobe is bit-exact with no last-guard zero,
+       through both pulses and the two frames after, the last-guard counter
+       reads 0 and the alignment-error counter 2.
+   * - An early pulse at full engine load (17)
+     - ``bby_align_cadence``: ``c_early_pulse``; ``bby_src``: ``c_skip``
+     - ``test_alignment.test_early_pulse_eight_streams_3_2`` and
+       ``test_alignment.test_early_pulse_four_streams_4_1``: the pulse comes 24
+       cycles early. Zeros are accepted only on the new frame's strobes up to
+       the stated bound plus one strobe for the refill, every other strobe is
+       bit-exact to the end of the two frames after, and the last-guard
+       counter equals the zeros seen.
+   * - An underrun of about 90 and about 400 cycles at full engine load
+       (17, 20)
+     - ``bby_align_stream``: ``c_last_guard_zero``; ``bby_src``: ``c_skip``
+     - ``test_alignment.test_underrun_eight_streams_3_2`` and
+       ``test_alignment.test_underrun_four_streams_4_1`` stop the packet clock,
+       which drains every stream, and start it again 90 or 400 cycles after
+       stream 3 strobes its first zero. Zeros are accepted from the stop to E
+       plus one strobe, taking the FIFO as refilled 64 cycles after the
+       restart, and every stream is bit-exact after that to the end of the two
+       frames after. The last-guard counter is not compared, because the event
+       crossing needs a running packet clock.
    * - Withheld messages, with zero runs decided close to the cycle the
        resampler needs them
      - ``bby_playout``: ``c_zero_run``
