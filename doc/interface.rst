@@ -442,14 +442,17 @@ On every grant of a block or a skip the resampler tells the stream's aligner
 that L outputs are on their way. The aligner asks for skips while the owed
 samples exceed the samples in the buffer plus the outputs granted and not yet
 in it, less the strobes due within the 16 cycles from a grant to the buffer,
-ceil(16 x L / (M x cps)). The resampler takes a skip only for a ready block
-that has had to wait for the engine since the stream's last grant, so a
-stream whose blocks are granted as soon as they are ready pays what it owes
-by dropping computed samples. On a fully loaded engine a stream catches up
-only through skips, and because a skip is a whole block it is taken even when
-fewer than L samples are owed. The skipped outputs beyond what is owed are
-then sent as last-guard zeros. This is the only case in which a zero takes
-the place of a sample that would otherwise have been sent.
+ceil(16 x L / (M x cps)). A block that reaches the buffer one strobe too late
+pays the zero sent in its place at once, so a strobe that finds the buffer
+empty also asks for one skip. The resampler takes a skip only for a ready
+block that has had to wait for the engine since the stream's last grant, so
+a stream whose blocks are granted as soon as they are ready pays what it owes
+by dropping computed samples and never skips. On a fully loaded engine a
+stream catches up only through skips, and because a skip is a whole block it
+is taken even when fewer than L samples are owed. The skipped outputs beyond
+what is owed are then sent as last-guard zeros. This is the only case in
+which a zero takes the place of a sample that would otherwise have been sent.
+While fewer than L samples are owed, a block is granted between two skips.
 
 Every strobe of a frame carries either its own output sample or a last-guard
 zero. The strobes of a stream between cycles x and y inclusive, taken from the
@@ -478,15 +481,20 @@ Early pulse, other cases
     Otherwise the new frame's strobes from S0 on carry last-guard zeros until
     its samples reach the buffer. While the stream's FIFO keeps inputs ready
     for the resampler, every strobe after cycle
-    S0 + ceil(C x M / L) + 160 carries its output. The new frame's last-guard
-    zeros are therefore at most S(S0, S0 + ceil(C x M / L) + 160).
+    E = S0 + 2 x (M + 1) x ceil(C / L) + 160 carries its output. The new
+    frame's last-guard zeros are therefore at most S(S0, E). This holds at
+    full engine load as well as with spare engine cycles.
 
 Underrun
     If the stream's FIFO offers the resampler no input from cycle a to cycle
-    b (an underrun of b - a cycles), the stream sends last-guard zeros only on
-    strobes between a and E = b + ceil((b - a) / cps) + 160, so their number
-    is at most S(a, E). Every strobe after E carries its output, at full engine
-    load as well as with spare engine cycles.
+    b, and keeps inputs ready from b on, the stream sends last-guard zeros
+    only on strobes between a and
+
+        E = b + ceil((b - a) x (M + 1) / (M x (cps - 1) - 1)) + 160
+
+    so their number is at most S(a, E). Every strobe after E carries its
+    output, at full engine load as well as with spare engine cycles. A stream
+    that is the only one running takes no skip.
 
 The FIFO is refilled across the clock crossing in two or three radio cycles,
 depending on the phase of the two clocks, so identical traffic can give
