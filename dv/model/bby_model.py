@@ -44,13 +44,15 @@ def exact_reach(cfg):
 
 
 def early_recovery_end(cfg, first_strobe, cut):
-    """Last cycle that may carry a last-guard zero after an early pulse, while the FIFO keeps inputs ready."""
-    return first_strobe + -(-cut * cfg.M // cfg.L) + RECOVERY_CYCLES
+    """E = S0 + 2 (M + 1) ceil(C / L) + 160, the last cycle that may carry a last-guard zero after an early
+    pulse while the FIFO keeps inputs ready."""
+    return first_strobe + 2 * (cfg.M + 1) * -(-cut // cfg.L) + RECOVERY_CYCLES
 
 
 def underrun_recovery_end(cfg, start, end):
-    """E for an underrun of the stream's FIFO from cycle start to cycle end."""
-    return end + -(-(end - start) // cfg.cps) + RECOVERY_CYCLES
+    """E = b + ceil((b - a) (M + 1) / (M (cps - 1) - 1)) + 160 for an underrun of the FIFO from a to b."""
+    rate = cfg.M * (cfg.cps - 1) - 1
+    return end + -(-(end - start) * (cfg.M + 1) // rate) + RECOVERY_CYCLES
 
 
 @dataclass

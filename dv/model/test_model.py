@@ -508,12 +508,12 @@ def test_early_pulse_full_engine_bound():
     [early] = model.early_pulses[0]
     assert (early.cut, early.exact) == (9, False)
     first = pulses[4] + 300 + 64
-    # zeros may fall on strobes from S0 to S0 + ceil(9 x 2 / 3) + 160, 63 of them at ceil(8k / 3), and one
-    # strobe more for the refill
+    # zeros may fall on strobes from S0 to S0 + 2 x 3 x ceil(9 / 3) + 160, 67 of them at ceil(8k / 3), and
+    # one strobe more for the refill
     allowed = [s.cycle - first for s in out if s.guard_allowed]
-    assert allowed == [-(-8 * k // 3) for k in range(64)]
-    assert model.guard_most(0, out) == 64
-    assert model.guard_most(0, out, last=first + 166) == 63
+    assert allowed == [-(-8 * k // 3) for k in range(68)]
+    assert model.guard_most(0, out) == 68
+    assert model.guard_most(0, out, last=first + 178) == 67
 
 
 def test_early_pulse_past_exact_reach():
@@ -523,8 +523,8 @@ def test_early_pulse_past_exact_reach():
     out = model.outputs(0, 4)
     [early] = model.early_pulses[0]
     assert (early.cut, early.exact) == (15, False)
-    # S0 + 10 + 160 holds strobes 0 to 63, and the refill adds one
-    assert model.guard_most(0, out) == 65
+    # S0 + 2 x 3 x 5 + 160 holds strobes 0 to 71, and the refill adds one
+    assert model.guard_most(0, out) == 73
 
 
 def test_pulse_one_cycle_early():
@@ -545,13 +545,13 @@ def test_underrun_span():
     for k in range(5):
         model.pulse(1000 + k * P)
     start = 1000 + 3 * P + 300 + 64 + 4000
-    # 90 cycles dry: E = b + ceil(90 / 4) + 160 = start + 273, strobes every 4 cycles from start
+    # 90 cycles dry: E = b + ceil(90 x 2 / (3 - 1)) + 160 = start + 340, strobes every 4 cycles from start
     model.underrun(0, start, start + 90)
     model.run(until=1000 + 5 * P)
     out = model.outputs(0, 2)
     allowed = [s.cycle - start for s in out if s.guard_allowed]
-    assert allowed == list(range(0, 273, 4)) + [276]
-    assert model.guard_most(0, out) == 70
+    assert allowed == list(range(0, 341, 4)) + [344]
+    assert model.guard_most(0, out) == 87
 
 
 def test_underrun_takes_early_pulse_out_of_exact_case():

@@ -264,7 +264,7 @@ async def test_early_pulse_eight_streams_3_2(dut):
     """Eight 3/2 streams fill the engine and the pulse of frame arm + 2 comes 24 cycles early.
 
     Nine outputs are cut and the engine has no spare cycle, so last-guard zeros may fall from the new frame's
-    first strobe S0 to S0 + 6 + 160 and on one strobe more for the refill. Every other strobe is bit-exact,
+    first strobe S0 to S0 + 18 + 160 and on one strobe more for the refill. Every other strobe is bit-exact,
     to the end of the two frames after, and the last-guard counter equals the zeros seen."""
     await early_pulse_full_engine(dut, (3, 2), list(range(8)), 72, "early_pulse_eight_streams_3_2.pcap")
 
@@ -274,7 +274,7 @@ async def test_early_pulse_four_streams_4_1(dut):
     """Four 4/1 streams fill the engine and the pulse of frame arm + 2 comes 24 cycles early.
 
     At 4/1 B is below 1, so no early pulse is an exact case. Last-guard zeros may fall from S0 to
-    S0 + 6 + 160 and on one strobe more, and every other strobe is bit-exact."""
+    S0 + 24 + 160 and on one strobe more, and every other strobe is bit-exact."""
     await early_pulse_full_engine(dut, (4, 1), [1, 3, 5, 6], 73, "early_pulse_four_streams_4_1.pcap")
 
 
@@ -286,8 +286,8 @@ async def test_underrun_eight_streams_3_2(dut):
     so the testbench stops the packet clock. Every stream then drains. The clock starts again 90 (then 400)
     radio cycles after stream 3 strobes its first zero. The FIFO runs dry no sooner than the stop and is
     taken to be refilled within REFILL cycles of the restart, and these two cycles are the underrun's a and b.
-    Zeros may fall on strobes from a to E = b + ceil((b - a) / cps) + 160 and on one strobe more, and every
-    other strobe of every stream is bit-exact to the end of the two frames after.
+    Zeros may fall on strobes from a to E = b + ceil((b - a) x (M + 1) / (M x (cps - 1) - 1)) + 160 and on
+    one strobe more, and every other strobe of every stream is bit-exact to the end of the two frames after.
 
     Note that the radio side's event counts cross on a packet clock that is taken to be the faster one, so
     the last-guard counter is logged but not compared, because it cannot follow the zeros sent while the
