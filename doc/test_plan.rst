@@ -230,9 +230,10 @@ Numbers in parentheses are rows of the design review.
      - ``test_scenarios.test_early_and_late_pulse``: one pulse comes three
        quarters of a frame early and a later one 3,000 cycles late, on two
        streams. Every strobe falls on its model cycle. Last-guard zeros are
-       accepted only from the early pulse to the first strobe of the next
-       frame, the early frame's first strobe must be one, and every other
-       sample is bit-exact. The alignment-error counter reads 1 between the
+       accepted only from the early frame's first strobe to the first strobe
+       of the next frame, because the inputs to drop do not fit in the FIFO,
+       the early frame's first strobe must be one, and every other sample,
+       the cut frame's included, is bit-exact. The alignment-error counter reads 1 between the
        pulses and 2 after, the last-guard counter equals the zeros seen, and
        the status bits and interrupts are set and cleared.
    * - An early pulse on a spare engine with the inputs to drop already in
