@@ -169,14 +169,16 @@ async def test_early_pulse_spare_engine(dut):
         cuts = [(e.cut, e.exact) for e in model.early_pulses[s]]
         if cuts != [(6, True), (14, True)]:
             faults.append(f"stream {s}: model takes the early pulses as {cuts}, the test needs two exact cases")
-        if any(want.guard_allowed for want in expected):
-            faults.append(f"stream {s}: model allows last-guard zeros in the exact case")
+        # the exact case fixes the count at none
+        most = model.guard_most(s, expected)
+        if most:
+            faults.append(f"stream {s}: model allows {most} last-guard zeros in the exact case")
         values, start, end = await read_stream_counters(env, s)
         faults += counter_faults(model, s, values, start, end,
                                  skip=(CNT_ZERO_FILLED, CNT_LAST_GUARD, CNT_SATURATED, CNT_ALIGN_ERROR))
         faults += saturation_faults(model, s, values)
-        if values[CNT_LAST_GUARD] != 0:
-            faults.append(f"stream {s}: last-guard counter {values[CNT_LAST_GUARD]}, expected 0")
+        if values[CNT_LAST_GUARD] != most:
+            faults.append(f"stream {s}: last-guard counter {values[CNT_LAST_GUARD]}, expected {most}")
         errors = len(model.align_errors(s))
         if values[CNT_ALIGN_ERROR] != errors:
             faults.append(f"stream {s}: alignment error counter {values[CNT_ALIGN_ERROR]}, expected {errors}")
