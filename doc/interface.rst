@@ -9,8 +9,11 @@ can be seen at the ports and registers. It is the reference for the
 transaction-level model and every test.
 
 The packet side runs on ``clk_pkt_i`` (600 MHz nominal) and the radio side on
-``clk_radio_i`` (491.52 MHz nominal). The two clocks are asynchronous. All
-times in this document are counted in radio cycles unless a unit is given.
+``clk_radio_i`` (491.52 MHz nominal). The two clocks are asynchronous. The
+packet clock must run without pause and faster than the radio clock, because
+the counts of radio-side events cross to the packet side one step per packet
+cycle. All times in this document are counted in radio cycles unless a unit
+is given.
 
 Ports
 -----
@@ -472,7 +475,7 @@ Early pulse, exact case
     last-guard zero in the cut frame, the inputs of the cut frame and of the
     new frame's first blocks are already in the stream's FIFO, the block rates
     of the running streams add up to less than 491.52 MHz, no other frame
-    pulse comes between, and 1 <= C <= B, then output sample 0 of the new frame
+    pulse comes between the early pulse and S0, and 1 <= C <= B, then output sample 0 of the new frame
     is in the buffer at S0. The new frame then has exactly zero last-guard
     zeros, and its strobe k carries output k for every k. Where B is below 1,
     no early pulse is in this case.
@@ -494,14 +497,17 @@ Underrun
 
     so their number is at most S(a, E). Every strobe after E carries its
     output, at full engine load as well as with spare engine cycles. A stream
-    that is the only one running takes no skip.
+    that is the only one running takes no skip. The cycles a and b are those
+    of the FIFO's read side and are not seen at the ports. While both clocks
+    run, no traffic at the ports makes a FIFO run dry, because playout decides
+    every position well before the resampler needs it (see Decision time), so
+    the underrun rule is a last guard against a fault on the packet side.
 
 The FIFO is refilled across the clock crossing in two or three radio cycles,
 depending on the phase of the two clocks, so identical traffic can give
 last-guard counts that differ by one for every refill after an underrun or a
-flush. Exact counts are stated only where the inputs are already in the FIFO.
-A test at the top level that checks the bounds above adds one strobe to S for
-every refill.
+flush. Exact counts are stated only where the inputs are already in the FIFO,
+and a check of the bounds above takes S one strobe longer for every refill.
 
 If a pulse comes late, the valid strobe stays low after N_out samples until the
 first strobe of the new frame, and an alignment error is counted. Only samples
