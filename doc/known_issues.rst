@@ -87,12 +87,6 @@ Verification gaps
    * - Mutant M14
      - Waived: the specification leaves STATUS.UPDATE open for an update
        that a radio reset drops.
-   * - Mutant M36
-     - Waived: the fault changes only the cycle of the aligner's skip request
-       at a state change of an active stream. At a stop the resampler drops
-       the request, and at the arm pulse a flush can ask one cycle earlier.
-       The cycle is internal and not specified, and the arm case was not
-       proved equivalent.
 
 Design weaknesses
 -----------------

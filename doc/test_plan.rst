@@ -42,7 +42,7 @@ Normal operation
      - ``bby_reorder``: ``c_anchor``
      - ``test_bby_reorder.anchoring_and_window_edges``
    * - Decide outcomes: release, zero run and discard
-     - ``bby_playout``: ``c_release``, ``c_zero_run``, ``c_discard``
+     - ``bby_playout_result``: ``c_release``, ``c_zero_run``, ``c_discard``
      - ``test_bby_playout.single_stream_gate``,
        ``test_bby_playout.eight_streams_random``. The reorder side of each
        outcome is checked by ``test_bby_reorder.decide_outcomes``.
@@ -154,7 +154,7 @@ Numbers in parentheses are rows of the design review.
        side's run level falls as the stop starts
    * - Buffer exhaustion while a stream's head is missing, with playout
        going on by time
-     - ``bby_rx_parse``: ``c_outcome_no_cell``; ``bby_playout``:
+     - ``bby_rx_parse``: ``c_outcome_no_cell``; ``bby_playout_result``:
        ``c_zero_run_behind_stored``
      - ``test_exhaustion.test_exhaustion_missing_head``: eight streams lose
        the first message of their arm frame while 63 messages each run the
@@ -262,10 +262,15 @@ Numbers in parentheses are rows of the design review.
        plus one strobe, taking the FIFO as refilled 64 cycles after the
        restart, and every stream is bit-exact after that to the end of the two
        frames after. The last-guard counter is not compared, because the event
-       crossing needs a running packet clock.
+       crossing needs a running packet clock. Both tests stop the packet
+       clock, which the specification does not allow, and are listed as
+       known failures, because no traffic at the ports makes a FIFO run dry.
+       The underrun of one stream alone is tested in
+       ``test_bby_align_src.test_underrun_full_engine_3_2_short`` and its
+       siblings, where the bench withholds the stream's inputs.
    * - Withheld messages, with zero runs decided close to the cycle the
        resampler needs them
-     - ``bby_playout``: ``c_zero_run``
+     - ``bby_playout_result``: ``c_zero_run``
      - ``test_scenarios.test_withheld_messages``: three streams lose 6 to
        10 messages, one stream across a frame boundary. Two run at the
        least late limit the enable allows, and one of those has a delay drop
