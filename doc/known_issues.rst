@@ -1,9 +1,32 @@
 Known issues
 ============
 
-Every test in ``make test`` passes, so no test is listed as a known failure
-in ``dv/known_failures.txt``. This page lists what is weak, unmet or not yet
-built, one line and a reason each.
+This page lists the tests that fail, and what is weak, unmet or not yet
+built, one line and a reason each. The failing tests are also named in
+``dv/known_failures.txt``, so ``make test`` reports them without failing.
+
+Failing tests
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Test
+     - Reason
+   * - ``test_alignment.test_underrun_eight_streams_3_2`` and
+       ``test_alignment.test_underrun_four_streams_4_1``
+     - Both make every stream underrun on a full engine by stopping the
+       packet clock for 90 or 400 radio cycles and more. The specification
+       requires a packet clock that runs without pause and faster than the
+       radio clock, because the counts of radio-side events cross one step
+       per packet cycle, and the crossing's assertion fires, so the simulator
+       exits in error. Their sample checks pass (recovery within the bound,
+       then bit-exact). No traffic at the ports makes a FIFO run dry while
+       both clocks run, so the underrun of one stream at full load is tested
+       in the aligner's bench with the real resampler
+       (``test_bby_align_src.test_underrun_full_engine_3_2_short`` and its
+       siblings).
 
 Targets and sign-off
 --------------------

@@ -47,6 +47,15 @@ def simulation_runs(only):
     return runs
 
 
+def exit_name(name, args):
+    """Name of a run whose simulator failed with every test passed: the test when the run has only one."""
+    module = args[args.index("--module") + 1] if "--module" in args else None
+    cases = args[args.index("--testcase") + 1].split(",") if "--testcase" in args else []
+    if module and len(cases) == 1:
+        return f"{module}.{cases[0]}.exit"
+    return f"{name}.run"
+
+
 def run_simulation(name, args, build, seed):
     cmd = [sys.executable, str(ROOT / "dv" / "run_test.py"), "--build", str(build / name), "--seed", str(seed)]
     cmd += args
@@ -60,7 +69,7 @@ def run_simulation(name, args, build, seed):
             results.append((match.group(2), match.group(1) == "PASS"))
     errors = [l for l in proc.stdout.splitlines() if l.startswith("FAIL ") and ":" in l]
     if proc.returncode != 0 and not any(not ok for _, ok in results):
-        results.append((f"{name}.run", False))
+        results.append((f"{exit_name(name, args)}", False))
     return name, results, errors + proc.stderr.splitlines()[-5:], elapsed
 
 
