@@ -260,89 +260,119 @@ module bby_unpack
   chain_t engine_chain_q;
   logic [CARRY_W-1:0] engine_carry_q;
   logic [OFFSET_W-1:0] engine_carry_length_q;
+  logic [OFFSET_W-1:0] engine_bytes_available_q;
+  logic [OFFSET_W-1:0] engine_groups_bytes_q;
+  logic [STEP_SAMPLES_W-1:0] engine_step_limit_q;
 
   assign take_cmd = head_cmd[take_step.stream];
   assign take = !step_empty && (engine_state_q == ENGINE_IDLE ||
       (engine_state_q == ENGINE_RUN && last_chunk && run_advance));
   assign step_pop = take;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      engine_stream_q       <= '0;
-      engine_read_q         <= 1'b0;
-      engine_zero_q         <= 1'b0;
-      engine_packing_q      <= PACK_16BIT;
-      engine_sof_q          <= 1'b0;
-      engine_left_q         <= '0;
-      engine_chain_q        <= '0;
-      engine_carry_q        <= '0;
-      engine_carry_length_q <= '0;
-    end else if (take) begin
-      engine_stream_q <= take_step.stream;
-      engine_read_q <= take_step.read;
-      engine_zero_q <= take_cmd.kind == RUN_ZERO;
-      engine_packing_q <= take_cmd.packing;
-      engine_sof_q <= take_cmd.start_of_frame && !started_q[take_step.stream];
-      engine_left_q <= started_q[take_step.stream] ? left_q[take_step.stream] : take_cmd.count;
-      engine_chain_q <= take_cmd.chain;
-      engine_carry_q <= started_q[take_step.stream] ? carry_q[take_step.stream] : '0;
-      engine_carry_length_q <= started_q[take_step.stream] ? carry_length_q[take_step.stream] : '0;
-    end
-  end
-
-  // Engine: plan the step and build the window
-  logic build;
-  logic engine_bfp;
+  // Engine: plan the step
+  //
+  // We size the step from the take's own values and register the plan with
+  // the snapshot. The carry length also steers the wide window shift, and its
+  // fan-out left no time for the plan in the build cycle.
+  logic take_started;
+  logic take_zero;
+  logic take_bfp;
+  count_t take_left;
+  logic [OFFSET_W-1:0] take_carry_length;
   logic [OFFSET_W-1:0] bytes_available;
+  logic [OFFSET_W-1:0] take_group_bytes;
   logic [GROUPS_W-1:0] groups_fit;
   logic [GROUPS_W-1:0] groups_needed;
   logic [GROUPS_W-1:0] groups;
-  logic [OFFSET_W-1:0] group_bytes;
   logic [OFFSET_W-1:0] groups_bytes;
   logic [STEP_SAMPLES_W-1:0] step_limit;
-  logic [STEP_SAMPLES_W-1:0] step_samples;
-  logic [WINDOW_W-1:0] window_d;
 
-  assign build = engine_state_q == ENGINE_BUILD && (!engine_read_q || data_valid);
-  assign data_pop = build && engine_read_q;
-  assign engine_bfp = !engine_zero_q && engine_packing_q != PACK_16BIT;
-  assign bytes_available = engine_carry_length_q + OFFSET_W'(CELL_BYTES);
-  assign group_bytes = engine_packing_q == PACK_BFP12 ? OFFSET_W'(BFP12_GROUP) :
+  assign take_started = started_q[take_step.stream];
+  assign take_zero = take_cmd.kind == RUN_ZERO;
+  assign take_bfp = !take_zero && take_cmd.packing != PACK_16BIT;
+  assign take_left = take_started ? left_q[take_step.stream] : take_cmd.count;
+  assign take_carry_length = take_started ? carry_length_q[take_step.stream] : '0;
+  assign bytes_available = take_carry_length + OFFSET_W'(CELL_BYTES);
+  assign take_group_bytes = take_cmd.packing == PACK_BFP12 ? OFFSET_W'(BFP12_GROUP) :
       OFFSET_W'(BFP9_GROUP);
 
   always_comb begin
-    if (engine_packing_q == PACK_BFP12) begin
+    if (take_cmd.packing == PACK_BFP12) begin
       groups_fit = bytes_available >= OFFSET_W'(2 * BFP12_GROUP) ? GROUPS_W'(2) : GROUPS_W'(1);
     end else begin
       groups_fit = bytes_available >= OFFSET_W'(3 * BFP9_GROUP) ? GROUPS_W'(3) : GROUPS_W'(2);
     end
-    if (engine_left_q > count_t'(2 * GROUP_SAMPLES)) begin
+    if (take_left > count_t'(2 * GROUP_SAMPLES)) begin
       groups_needed = GROUPS_W'(3);
-    end else if (engine_left_q > count_t'(GROUP_SAMPLES)) begin
+    end else if (take_left > count_t'(GROUP_SAMPLES)) begin
       groups_needed = GROUPS_W'(2);
     end else begin
       groups_needed = GROUPS_W'(1);
     end
     groups = groups_fit < groups_needed ? groups_fit : groups_needed;
     unique case (groups)
-      GROUPS_W'(1): groups_bytes = group_bytes;
-      GROUPS_W'(2): groups_bytes = OFFSET_W'(2 * group_bytes);
-      default: groups_bytes = OFFSET_W'(3 * group_bytes);
+      GROUPS_W'(1): groups_bytes = take_group_bytes;
+      GROUPS_W'(2): groups_bytes = OFFSET_W'(2 * take_group_bytes);
+      default: groups_bytes = OFFSET_W'(3 * take_group_bytes);
     endcase
 
-    if (engine_zero_q) begin
+    if (take_zero) begin
       step_limit = STEP_SAMPLES_W'(ZERO_STEP);
-    end else if (engine_bfp) begin
+    end else if (take_bfp) begin
       step_limit = STEP_SAMPLES_W'(groups * GROUP_SAMPLES);
     end else begin
       step_limit = STEP_SAMPLES_W'(PLAIN_STEP);
     end
-    if (engine_left_q < count_t'(step_limit)) begin
-      step_samples = STEP_SAMPLES_W'(engine_left_q);
-    end else begin
-      step_samples = step_limit;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      engine_stream_q          <= '0;
+      engine_read_q            <= 1'b0;
+      engine_zero_q            <= 1'b0;
+      engine_packing_q         <= PACK_16BIT;
+      engine_sof_q             <= 1'b0;
+      engine_left_q            <= '0;
+      engine_chain_q           <= '0;
+      engine_carry_q           <= '0;
+      engine_carry_length_q    <= '0;
+      engine_bytes_available_q <= '0;
+      engine_groups_bytes_q    <= '0;
+      engine_step_limit_q      <= '0;
+    end else if (take) begin
+      engine_stream_q <= take_step.stream;
+      engine_read_q <= take_step.read;
+      engine_zero_q <= take_cmd.kind == RUN_ZERO;
+      engine_packing_q <= take_cmd.packing;
+      engine_sof_q <= take_cmd.start_of_frame && !take_started;
+      engine_left_q <= take_left;
+      engine_chain_q <= take_cmd.chain;
+      engine_carry_q <= take_started ? carry_q[take_step.stream] : '0;
+      engine_carry_length_q <= take_carry_length;
+      engine_bytes_available_q <= bytes_available;
+      engine_groups_bytes_q <= groups_bytes;
+      engine_step_limit_q <= step_limit;
     end
   end
+
+  // Engine: size the step and build the window
+  logic build;
+  logic engine_bfp;
+  logic [OFFSET_W-1:0] group_bytes;
+  logic step_short;
+  logic [STEP_SAMPLES_W-1:0] step_samples;
+  count_t step_left;
+  logic [WINDOW_W-1:0] window_d;
+
+  assign build = engine_state_q == ENGINE_BUILD && (!engine_read_q || data_valid);
+  assign data_pop = build && engine_read_q;
+  assign engine_bfp = !engine_zero_q && engine_packing_q != PACK_16BIT;
+  assign group_bytes = engine_packing_q == PACK_BFP12 ? OFFSET_W'(BFP12_GROUP) :
+      OFFSET_W'(BFP9_GROUP);
+
+  assign step_short = engine_left_q <= count_t'(engine_step_limit_q);
+  assign step_samples = step_short ? STEP_SAMPLES_W'(engine_left_q) : engine_step_limit_q;
+  assign step_left = step_short ? '0 : engine_left_q - count_t'(engine_step_limit_q);
 
   // The carry holds the start of a group, so the new cell lands right behind
   // it and group g of the step starts at byte g times the group size.
@@ -402,16 +432,16 @@ module bby_unpack
         window_q       <= window_d;
         next_cell_q    <= data_head.next;
         run_left_q     <= step_samples;
-        new_left_q     <= engine_left_q - count_t'(step_samples);
-        message_end_q  <= engine_left_q == count_t'(step_samples);
-        carry_shift_q  <= groups_bytes;
+        new_left_q     <= step_left;
+        message_end_q  <= step_short;
+        carry_shift_q  <= engine_groups_bytes_q;
         run_offset_q   <= engine_bfp ? OFFSET_W'(1) : '0;
         run_exponent_q <= '0;
         exponent_q     <= window_d[EXPONENT_W-1:0];
         run_sub_q      <= '0;
         first_chunk_q  <= 1'b1;
-        if (engine_bfp && engine_left_q != count_t'(step_samples)) begin
-          new_carry_length_q <= bytes_available - groups_bytes;
+        if (engine_bfp && !step_short) begin
+          new_carry_length_q <= engine_bytes_available_q - engine_groups_bytes_q;
         end else begin
           new_carry_length_q <= '0;
         end
