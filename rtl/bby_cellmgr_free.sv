@@ -49,30 +49,31 @@ module bby_cellmgr_free
 
   // Return arbiter
   // The first sources are the parsers, whose dropped chains cannot wait for
-  // long. Once one of them has waited a cycle, the others are held back until
-  // it is taken. The wait is taken from a register, so the other sources'
-  // ready does not depend on the parsers' valid.
+  // long, so while one of them waits the others are held back. The arbiter
+  // sees only offers that were already waiting in the last cycle, which keeps
+  // the sources' queue logic off the grants and the hold registers. Such an
+  // offer is still there because a source holds it until it is taken.
   logic hold_valid_q;
   chain_t hold_chain_q;
   logic [NUM_PORTS-1:0][LINK_LEVEL_W-1:0] hold_owed_q;
+  logic [RETURN_PORTS-1:0] return_waiting_q;
   logic [RETURN_PORTS-1:0] return_request;
   logic [RETURN_PORTS-1:0] return_grant;
   logic return_accept;
   chain_t returned_chain;
-  logic urgent_waiting_q;
 
   always_comb begin
-    return_request = ret_valid_i & {RETURN_PORTS{!hold_valid_q}};
-    if (urgent_waiting_q) begin
+    return_request = return_waiting_q & {RETURN_PORTS{!hold_valid_q}};
+    if (|return_waiting_q[URGENT_SOURCES-1:0]) begin
       return_request[RETURN_PORTS-1:URGENT_SOURCES] = '0;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      urgent_waiting_q <= 1'b0;
+      return_waiting_q <= '0;
     end else begin
-      urgent_waiting_q <= |(ret_valid_i[URGENT_SOURCES-1:0] & ~return_grant[URGENT_SOURCES-1:0]);
+      return_waiting_q <= ret_valid_i & ~return_grant;
     end
   end
 
@@ -494,6 +495,8 @@ module bby_cellmgr_free
 
   `BBY_ASSERT(a_grant_requested,
       (!pop_grant_i || pop_request_o) && (!splice_grant_i || splice_request_o))
+
+  `BBY_ASSERT(a_request_offered, (return_request & ~ret_valid_i) == '0)
 
   `BBY_ASSERT(a_return_length,
       return_accept |-> returned_chain.length != '0 &&
