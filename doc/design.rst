@@ -79,8 +79,9 @@ path. A read never waits for queued link writes: in the cycle of its link
 read it looks the cell up in both link-write queues and takes a queued link
 from there. A returned chain is spliced only after the link writes that were
 queued before it, so a pop never follows a link that is still queued. The
-two parsers' dropped chains go ahead of the other sources of returns once
-they have waited a cycle.
+return arbiter sees only offers that were already waiting in the previous
+cycle, which keeps each source's valid off the grant path, and the two
+parsers' dropped chains go ahead of the other sources of returns.
 
 ``bby_window`` merges both ports' descriptors, computes the air time of the
 first sample with ``bby_airtime`` and classes the arrival by time first. Only
@@ -210,10 +211,11 @@ with frames back to back. We size the queues from these facts:
      - The line-rate tests (1 entry at most)
    * - Parser dropped chains
      - 2
-     - One chain per frame, so at least 8 cycles apart. Once a parser's
-       chain has waited a cycle, the other sources are held back, so a drop
-       waits only for the splice in progress and the other parser's drop.
-       The longest wait seen was 9 cycles.
+     - One chain per frame, so at least 8 cycles apart. While a parser's
+       chain is offered, the other sources are held back, so a drop waits
+       only for the splice in progress and the other parser's drop. The
+       longest wait seen in the cell manager's line-rate tests (seed 1) was
+       7 cycles.
      - The line-rate tests of the cell manager with every source returning,
        ``test_bby_rx_parse.test_line_rate_accept_and_drop`` (ready after up
        to 8 cycles)
