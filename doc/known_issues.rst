@@ -38,11 +38,11 @@ Targets and sign-off
    * - Item
      - State and reason
    * - Full-size synthesis (``make synth``)
-     - The whole design synthesizes to 546,328 cells and 314,391 um2 with
-       macros and meets both clocks at the slow corner, but with +1.2 ps on
-       ``clk_pkt`` (``u_cellmgr``, ``link_address_q``) against +72.8 ps on
-       ``clk_radio``. A change elsewhere can take that margin away (see
-       Synthesis spread below).
+     - The whole design synthesizes to 547,894 cells and 314,452 um2 with
+       macros and meets both clocks at the slow corner, with +91.1 ps on
+       ``clk_pkt`` (``u_window``, ``inside_q``) and +49.7 ps on
+       ``clk_radio`` (``u_align``, ``debt_q``). A change elsewhere can take
+       that margin away (see Synthesis spread below).
    * - Layout (``make pnr``)
      - Every unit routes with no unrouted net and no router DRC violation,
        meets setup and hold at the slow and fast corners (worst slow-corner
@@ -111,6 +111,19 @@ Verification gaps
      - Waived: the specification leaves STATUS.UPDATE open for an update
        that a radio reset drops.
 
+   * - Aligner recovery at the ports
+     - The exact early-pulse case needs the inputs to be in the FIFO already
+       and the underrun bounds count from cycles of the FIFO's read side,
+       neither of which is seen at the ports. The top-level tests assume the
+       first for a pulse a few samples early in steady state and take the
+       FIFO as refilled 64 cycles after the packet clock restarts. No traffic
+       at the ports makes one stream underrun alone, so that case is tested
+       only in the aligner's bench with the real resampler.
+   * - Coverage of the new top-level lines
+     - The five ``test_alignment`` lines are skipped by the coverage flow,
+       each with its reason, and ``--all-top`` was not run again to confirm
+       that they add no line, branch or cover point.
+
 Design weaknesses
 -----------------
 
@@ -125,7 +138,7 @@ Design weaknesses
        8 gain cycles + 2 for every allowed ratio, with one sample to spare at
        L = 8. A deeper engine or gain pipeline needs a deeper buffer.
    * - Resampler area
-     - The pipelined resampler takes 212,617 cells in ``make synth``, the
+     - The pipelined resampler takes 211,812 cells in ``make synth``, the
        largest unit, mostly in registered partial products.
    * - Resampler room check
      - The scheduler decides a stream's room for L more outputs a cycle ahead,
@@ -142,7 +155,26 @@ Design weaknesses
      - Synthesis of the same RTL is repeatable, but a change in one unit
        moves the slack of untouched paths elsewhere by up to about 200 ps,
        so a path that passes with little margin can fail after an unrelated
-       change.
+       change. The corrections to release 1.0 met this three times on paths
+       in units they had not touched (the parser's packing register, the
+       chain return arbiter and unpack's step limit), each mended in the RTL
+       (see the synthesis notes in ``syn/README.rst``).
+   * - Shared FIFO storage
+     - ``bby_fifo`` does not reset its storage, so a queue's head output is
+       unknown in four-state simulation until the first push, also where
+       the old queues reset it. Every user reads the head only with its
+       valid, and the reset check of the netlist passes.
+   * - Unread outputs of the playout result stage
+     - ``decision_o`` and ``response_stream_o`` of ``bby_playout_result``
+       feed only the checks in ``bby_playout``, so synthesis leaves them
+       without a load.
+   * - Link port order in the cell manager bench
+     - A pop or splice that passed a queued link write is caught only by the
+       assertion ``a_writes_first``. A directed test of a dropped chain
+       returned while its head's link write is queued, run on a copy with
+       both protections removed, still passed, because the hazard lasts about
+       four cycles and the bench's next pop comes later, so that test was
+       not kept.
 
 Not built
 ---------
