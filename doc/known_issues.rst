@@ -159,6 +159,24 @@ Design weaknesses
        in units they had not touched (the parser's packing register, the
        chain return arbiter and unpack's step limit), each mended in the RTL
        (see the synthesis notes in ``syn/README.rst``).
+   * - Skips on a lightly loaded engine
+     - The resampler takes a skip for a block that has waited for the engine
+       since the stream's last grant, and a round-robin collision counts as
+       such a wait. A stream that owes less than a block on an engine with
+       spare cycles (two streams at 3/2 from 122.88 Msps, for example) can
+       therefore take a skip when its ready block meets another stream's
+       request in the same cycle, and the skipped outputs beyond the debt go
+       out as counted last-guard zeros. The specification states the rule as
+       built, but the plan's aim that no skip goes past the debt on a spare
+       engine holds only where no such collision meets a stream that owes.
+       Counting only refusals by a busy engine would close it.
+   * - Mark sent after a jump
+     - At a frame's first strobe the aligner can send a mark found by the
+       search of the previous cycle and drop the entries before it. The flag
+       that keeps that search result from being used again is not set by
+       the jump itself. Two first strobes of one stream never come on
+       adjacent cycles, because the cadence cancels a pulse's countdown when
+       a new pulse arrives, so the case cannot arise as built.
    * - Shared FIFO storage
      - ``bby_fifo`` does not reset its storage, so a queue's head output is
        unknown in four-state simulation until the first push, also where

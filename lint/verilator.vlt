@@ -8,3 +8,4 @@ lint_off -rule PINCONNECTEMPTY -file "*" -match "*'entry_o'*"
 lint_off -rule PINCONNECTEMPTY -file "*" -match "*'read_index_o'*"
 lint_off -rule PINCONNECTEMPTY -file "*" -match "*'level_o'*"
 lint_off -rule PINCONNECTEMPTY -file "*" -match "*'full_o'*"
+lint_off -rule PINCONNECTEMPTY -file "*" -match "*'grant_o'*"

@@ -41,6 +41,7 @@ module bby_align_credit
   localparam int unsigned INFLIGHT_W = 8;
   localparam int unsigned DUE_W = 6;
   localparam int unsigned RATES = 4;
+  localparam int unsigned RATIO_INDEX_W = $clog2(RATIO_MAX);
   localparam int unsigned DUE_ENTRIES = RATES * RATIO_MAX * RATIO_MAX;
   localparam int unsigned MARGIN_W = DEBT_W + 2;
   localparam int unsigned OWED_W = 7;
@@ -56,7 +57,7 @@ module bby_align_credit
         for (int decim = 1; decim <= RATIO_MAX; decim++) begin
           int cadence;
           int index;
-          cadence = decim << ((rate == 1) ? 3 : (rate == 2) ? 4 : 2);
+          cadence = decim << rate_shift(rate_e'(rate));
           index = (rate * RATIO_MAX + interp - 1) * RATIO_MAX + decim - 1;
           table_bits[index*DUE_W+:DUE_W] = DUE_W'((GRANT_LATENCY * interp + cadence - 1) / cadence);
         end
@@ -79,7 +80,11 @@ module bby_align_credit
   // Due strobes of the captured ratio, registered once the shadow settles
   always_comb begin
     logic [$clog2(DUE_ENTRIES)-1:0] index;
-    index = {rate_i, 3'(shadow_interp_i - ratio_t'(1)), 3'(shadow_decim_i - ratio_t'(1))};
+    index = {
+        rate_i,
+        RATIO_INDEX_W'(shadow_interp_i - ratio_t'(1)),
+        RATIO_INDEX_W'(shadow_decim_i - ratio_t'(1))
+    };
     due_d = DUE_TABLE[index*DUE_W+:DUE_W];
   end
 
@@ -97,19 +102,14 @@ module bby_align_credit
     end
   end
 
-  // Skip requests. The margin is taken from registers alone, and this cycle's
-  // notice only selects the threshold. In a flush the buffered samples and
-  // those in flight are dropped anyway, so only whole blocks of debt count.
+  // Skip requests
   //
-  // A stream whose every block lands one strobe late sends a zero and pays
-  // it with the same block, so its debt never shows in a register. A strobe
-  // that finds the buffer empty therefore keeps a skip asked for until one is
-  // taken, or until a second block of cover has built up.
-  //
-  // A skip for less than a block of debt is followed by a granted block
-  // before the next one. Without that, a stream on a full engine whose ready
-  // block waits for its turn skips every block, and its skips land as zeros
-  // one strobe late again and again.
+  // The margin comes from registers alone, and this cycle's notice only
+  // picks the threshold. A strobe that found the buffer empty keeps a skip
+  // asked for, because a block that lands one strobe late pays its own zero
+  // and leaves no debt in a register. A skip for less than a block of debt
+  // must be followed by a granted block before the next one. In a flush
+  // only whole blocks of debt count, since the buffer is dropped anyway.
   always_comb begin
     logic signed [MARGIN_W-1:0] margin;
     logic short;

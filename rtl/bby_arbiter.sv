@@ -76,13 +76,30 @@ module bby_arbiter #(
 
   `BBY_ASSERT(a_work_conserving, |request_i |-> |grant_o)
 
+  // A requester that keeps asking waits for at most every other requester
+  // once, counted in cycles that advance the mask
 `ifndef SYNTHESIS
-  requests_t behind;
+  logic [REQUESTERS-1:0][INDEX_W:0] passed_q;
 
-  assign behind = ~after_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      passed_q <= '0;
+    end else begin
+      for (int index = 0; index < REQUESTERS; index++) begin
+        if (!request_i[index] || (advance_i && grant_o[index])) begin
+          passed_q[index] <= '0;
+        end else if (advance_i && grant_valid_o) begin
+          passed_q[index] <= passed_q[index] + 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar index = 0; index < REQUESTERS; index++) begin : g_fair
+    `BBY_ASSERT(a_fair, 32'(passed_q[index]) <= REQUESTERS - 1)
+  end
 `endif
 
-  `BBY_ASSERT(a_mask_shape, behind[0] && (behind & (behind + 1'b1)) == '0)
   // verilog_format: on
 
 endmodule

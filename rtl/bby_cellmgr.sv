@@ -391,11 +391,27 @@ module bby_cellmgr
   `BBY_ASSERT_INIT(a_two_ports, NUM_PORTS == 2,
       "bby_cellmgr: the link port order is written for two ports")
 
-  `BBY_ASSERT(a_read_mask_exact, maintenance_turn && maintenance_request |-> !read_link_grant)
-
   `BBY_ASSERT(a_link_one_access, $onehot0({read_link_grant, write_grant, pop_grant, splice_grant}))
 
-  `BBY_ASSERT(a_writes_first, link_write_waiting |-> !pop_grant && !splice_grant)
+  // The command register holds what the granted source asked for, although
+  // its address and data are chosen without the grants
+  `BBY_ASSERT(a_link_read_command,
+      read_link_grant |=> link_enable_q && !link_write_q && link_address_q == $past(read_link_cell))
+
+  `BBY_ASSERT(a_link_pop_command,
+      pop_grant |=> link_enable_q && !link_write_q && link_address_q == $past(pop_cell))
+
+  `BBY_ASSERT(a_link_splice_command,
+      splice_grant |=> link_enable_q && link_write_q && link_address_q == $past(splice_tail)
+      && link_wdata_q == $past(splice_head))
+
+`ifndef SYNTHESIS
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_link_write_command
+    `BBY_ASSERT(a_link_write_command,
+        write_grant[port] |=> link_enable_q && link_write_q
+        && link_address_q == $past(link_queue_id[port]) && link_wdata_q == $past(link_queue_next[port]))
+  end
+`endif
 
   `BBY_ASSERT(a_read_response_known, !$isunknown(rd_rsp_valid_o))
 

@@ -143,7 +143,6 @@ module bby_playout_result
   logic return_pop;
   logic [RETURN_COUNT_W-1:0] return_level;
 
-  /* verilator lint_off PINCONNECTEMPTY */
   bby_fifo #(
       .WIDTH($bits(chain_t)),
       .DEPTH(RETURN_DEPTH)
@@ -160,7 +159,6 @@ module bby_playout_result
       .entry_o     (),
       .read_index_o()
   );
-  /* verilator lint_on PINCONNECTEMPTY */
 
   assign return_pop = !return_empty && ret_ready_i;
   assign ret_valid_o = !return_empty;

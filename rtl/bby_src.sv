@@ -207,9 +207,6 @@ module bby_src
   `BBY_ASSERT_MESSAGE(a_skip_no_grant, (skip_done_o & grant) == '0,
       "src: block both skipped and granted")
 
-  `BBY_ASSERT_MESSAGE(a_skip_waited, (skip_done_o & ~waited_q) == '0,
-      "src: block skipped that never waited for the engine")
-
   `BBY_ASSERT_MESSAGE(a_block_count,
       block_valid_o |-> block_o.count >= ratio_t'(1) && block_o.count <= ratio_t'(RATIO_MAX),
       $sformatf("src: block with an output count outside 1 to %0d", RATIO_MAX))

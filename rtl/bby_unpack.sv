@@ -175,7 +175,6 @@ module bby_unpack
   end
 
   // A pick is never refused, so the arbiter advances on every grant
-  /* verilator lint_off PINCONNECTEMPTY */
   bby_arbiter #(
       .REQUESTERS(NUM_STREAMS)
   ) u_pick_arbiter (
@@ -187,7 +186,6 @@ module bby_unpack
       .grant_valid_o(pick_fire),
       .grant_index_o(pick_stream)
   );
-  /* verilator lint_on PINCONNECTEMPTY */
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -225,7 +223,6 @@ module bby_unpack
 
   assign step_push_entry = '{stream: pick_stream_q, read: pick_read};
 
-  /* verilator lint_off PINCONNECTEMPTY */
   bby_fifo #(
       .WIDTH($bits(step_t)),
       .DEPTH(STEP_DEPTH)
@@ -242,7 +239,6 @@ module bby_unpack
       .entry_o     (),
       .read_index_o()
   );
-  /* verilator lint_on PINCONNECTEMPTY */
 
   // Engine: take a step and snapshot its stream
   engine_state_e engine_state_q;
@@ -563,7 +559,6 @@ module bby_unpack
 
   assign return_pop = !return_empty && ret_ready_i;
 
-  /* verilator lint_off PINCONNECTEMPTY */
   bby_fifo #(
       .WIDTH($bits(chain_t)),
       .DEPTH(RETURN_DEPTH)
@@ -580,7 +575,6 @@ module bby_unpack
       .entry_o     (),
       .read_index_o()
   );
-  /* verilator lint_on PINCONNECTEMPTY */
 
   assign ret_valid_o = !return_empty;
 

@@ -34,7 +34,6 @@ module bby_unpack_queue
     push[push_stream_i] = push_i;
   end
 
-  /* verilator lint_off PINCONNECTEMPTY */
   for (genvar s = 0; s < NUM_STREAMS; s++) begin : g_stream
     bby_fifo #(
         .WIDTH($bits(run_cmd_t)),
@@ -58,7 +57,6 @@ module bby_unpack_queue
     assign filled_o[s]       = !empty[s];
     assign room_o[s]         = !full[s];
   end
-  /* verilator lint_on PINCONNECTEMPTY */
 
   // Registered head kind and packing
   //

@@ -49,7 +49,6 @@ module bby_unpack_read
   logic [FILL_W-1:0] reserved_q;
   logic empty;
 
-  /* verilator lint_off PINCONNECTEMPTY */
   bby_fifo #(
       .WIDTH($bits(cell_read_rsp_t)),
       .DEPTH(DEPTH)
@@ -66,7 +65,6 @@ module bby_unpack_read
       .entry_o     (),
       .read_index_o()
   );
-  /* verilator lint_on PINCONNECTEMPTY */
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
