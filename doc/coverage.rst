@@ -217,11 +217,11 @@ Functions that return from a branch
 Measured figures
 ----------------
 
-We ran ``make coverage`` at this release with two jobs, every model built
-from scratch, on a shared 8-core machine. It took 6 minutes 32 seconds for 22
-unit runs and the one measured top-level run on 15 models, the top-level
-model alone taking about 3 minutes to build. Every run passes under
-Verilator, and all 53 cover points are hit.
+The figures below come from ``make coverage`` in the CI run of the RTL after
+the corrections to release 1.0, on a clean clone held to two cores, every
+model built from scratch: 22 unit runs and the one measured top-level run on
+15 models. Every run passes under Verilator, and all 55 cover points are
+hit.
 
 .. list-table::
    :header-rows: 1
@@ -233,24 +233,24 @@ Verilator, and all 53 cover points are hit.
      - Branches
    * - ``bby_align``
      - 2
-     - 506/506 (100.0%)
-     - 159/161 (98.8%)
+     - 539/539 (100.0%)
+     - 173/175 (98.9%)
    * - ``bby_cdc``
      - 1
      - 125/125 (100.0%)
      - 48/48 (100.0%)
    * - ``bby_cellmgr``
      - 2
-     - 311/311 (100.0%)
-     - 110/110 (100.0%)
+     - 265/265 (100.0%)
+     - 86/86 (100.0%)
    * - ``bby_csr``
      - 2
      - 595/605 (98.3%)
      - 199/207 (96.1%)
    * - ``bby_playout``
      - 2
-     - 325/327 (99.4%)
-     - 115/116 (99.1%)
+     - 290/292 (99.3%)
+     - 111/112 (99.1%)
    * - ``bby_ram_sp``
      - 3
      - 19/19 (100.0%)
@@ -265,31 +265,31 @@ Verilator, and all 53 cover points are hit.
      - 162/163 (99.4%)
    * - ``bby_src``
      - 2
-     - 385/386 (99.7%)
-     - 80/81 (98.8%)
+     - 372/373 (99.7%)
+     - 76/77 (98.7%)
    * - ``bby_unpack``
      - 2
-     - 453/457 (99.1%)
-     - 160/164 (97.6%)
+     - 415/419 (99.0%)
+     - 144/148 (97.3%)
    * - ``bby_window``
      - 2
      - 184/184 (100.0%)
      - 59/59 (100.0%)
    * - All runs
      - 23
-     - 3597/3616 (99.5%)
-     - 1215/1234 (98.5%)
+     - 3539/3558 (99.5%)
+     - 1200/1219 (98.4%)
 
 The total counts every RTL file over all 23 runs, the top-level run
 (``test_block_rate_limit``) included. ``bby_top.sv`` holds only instances and
 has no coverage point.
 
-We also ran the check of the skipped lines once at this release
+We ran the check of the skipped lines once at release 1.0
 (``run_coverage.py --all-top`` with two jobs, 45 minutes for 46 runs). Every
-run passes, and none of the 23 skipped top-level lines reaches a line, branch
-or cover point that the measured runs miss, so the totals are the same as
-above. The 24 top-level runs alone reach 3591 of 3616 lines (99.3%) and 1204
-of 1234 branches (97.6%).
+run passed, and none of the 23 lines skipped then reached a line, branch or
+cover point that the measured runs missed. It was not run again after the
+corrections to release 1.0, so it does not cover the five ``test_alignment``
+lines or the changed RTL.
 
 Files short of the target
 -------------------------

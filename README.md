@@ -7,7 +7,11 @@ classes every arrival against its receive window, zero-fills what is missing,
 and resamples each stream with a rational L/M polyphase filter into the
 up-converter, every sample on its own radio cycle.
 
-This is release 1.0, and its ID register reads 0x42424A10 (BBJ and 1.0).
+This is release 1.0 with its corrections: a grant notice from the resampler
+to the aligner for recovery after an early pulse or an underrun, one shared
+round-robin arbiter and one shared FIFO module, and more timing margin. The
+ID register still reads 0x42424A10 (BBJ and 1.0), because the release number
+moves with the next feature.
 
 ```
  MAC0 AXIS ─► rx_parse ─┐                         ┌─► cellmgr (8 banks, link RAM, free lists)
@@ -40,7 +44,9 @@ This is release 1.0, and its ID register reads 0x42424A10 (BBJ and 1.0).
   Converters", with exact sums.
 - Per-stream 18-bit gain with one rounding (half to even) and one
   saturation, a per-stream delay drop and timing advance, alignment to the
-  frame pulse with last-guard zeros and recovery at full engine load.
+  frame pulse with last-guard zeros, and recovery after an early pulse or an
+  underrun that counts the resampler's granted outputs, with no last-guard
+  zero at all where the new frame is already buffered.
 - APB4 registers with refused writes answered by PSLVERR, 48-bit counters
   for every arrival class and event, and a level interrupt.
 
@@ -76,15 +82,15 @@ took 31 minutes for release 1.0.
 
 ## Measured results
 
-Each figure was measured on the RTL of release 1.0 by the make target beside
-it. A target that was not met says so.
+Each figure was measured on the RTL of release 1.0 with its corrections by
+the make target beside it. A target that was not met says so.
 
 | Target | Required | Measured | Make target |
 | --- | --- | --- | --- |
 | Output against the Python model | bit-exact | bit-exact in every top-level test | `make test` |
 | Output against a float64 reference with the same quantized coefficients | within 1 LSB | worst sample 0.50 LSB | `make test` (`test_nr_waveform`) |
 | Error power, py3gpp 100 MHz NR downlink at 12 dB backoff, 16-bit packing | at least 80 dB below the signal | 85.9 dB below | `make test` (`test_nr_waveform`) |
-| First sample of every frame against the model's radio cycle | zero deviation through loss, reorder and bring-up | 0 cycles | `make test` (`test_bring_up`, `test_streams`, `test_scenarios`) |
+| First sample of every frame against the model's radio cycle | zero deviation through loss, reorder and bring-up | 0 cycles | `make test` (`test_bring_up`, `test_streams`, `test_scenarios`, `test_alignment`) |
 | Both ports at 25GbE line rate, 1,500-byte frames, eight uncompressed 122.88 Msps streams, arrivals jittered uniformly across 75 us | no on-time message discarded | 75.38 us of jitter, none discarded, 0.644 beats per cycle per port | `make test` (`test_perf`) |
 | Peak buffer occupancy at that point | reported | 4,398 of 8,192 cells (275 KB) | `make test` (`test_perf`) |
 | Line and branch coverage of the RTL | 90% of lines and of branches, every exclusion with a reason | 99.5% of lines (3,597 of 3,616), 98.5% of branches (1,215 of 1,234), 5 exclusions, each with a reason | `make coverage` |
@@ -92,11 +98,11 @@ it. A target that was not met says so.
 | Deliberate one-line faults | 30, each killed or proved equivalent, at most two waived | 26 killed, 2 proved equivalent, 2 waived (M14, M36) | `make mutants` |
 | Formal proofs (free lists, sample FIFO, reorder, 48-bit counters) | proved | all four proved, unbounded (k-induction and PDR), and every cover task reached | `make formal` |
 | Layout unit by unit: routing | every net routed, no router DRC violation | all 11 units, no unrouted net and no DRC violation | `make pnr` |
-| Layout unit by unit: timing at the slow and fast corners | no negative setup or hold slack | all 11 units; worst setup +79.6 ps (`bby_window`, slow corner), worst hold +2.6 ps (`bby_cellmgr`, fast corner) | `make pnr` |
-| Each routed netlist against its RTL | proved equal | all 11 units, 31 of 31 checks (`bby_src` and `bby_csr` one submodule at a time) | `make pnr` |
+| Layout unit by unit: timing at the slow and fast corners | no negative setup or hold slack | all 11 units; worst setup +41.3 ps (`bby_cellmgr`, slow corner), worst hold +6.9 ps (`bby_cellmgr`, fast corner) | `make pnr` |
+| Each routed netlist against its RTL | proved equal | all 11 units, 30 of 30 checks (`bby_src` and `bby_csr` one submodule at a time) | `make pnr` |
 | Synthesized netlist, one top-level test | passes | `test_bring_up` passes at a frame period of 1,344 radio cycles (1,512 strobes, none differ), in 53 minutes | `make gate-test` |
 | Synthesized netlist from X | every control output known after reset | every control output known | `make reset-check` |
-| Full-size synthesis at the slow corner | timed at 600 and 491.52 MHz | 546,328 cells; worst slack +1.2 ps (packet) and +72.8 ps (radio), no failing endpoint | `make synth` |
+| Full-size synthesis at the slow corner | timed at 600 and 491.52 MHz | 547,894 cells; worst slack +91.1 ps (packet) and +49.7 ps (radio), no failing endpoint | `make synth` |
 
 The design is laid out unit by unit from one configuration and one SDC,
 because it is far over 40,000 cells. Synthesis and layout details are in
