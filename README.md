@@ -93,9 +93,9 @@ the make target beside it. A target that was not met says so.
 | First sample of every frame against the model's radio cycle | zero deviation through loss, reorder and bring-up | 0 cycles | `make test` (`test_bring_up`, `test_streams`, `test_scenarios`, `test_alignment`) |
 | Both ports at 25GbE line rate, 1,500-byte frames, eight uncompressed 122.88 Msps streams, arrivals jittered uniformly across 75 us | no on-time message discarded | 75.38 us of jitter, none discarded, 0.644 beats per cycle per port | `make test` (`test_perf`) |
 | Peak buffer occupancy at that point | reported | 4,398 of 8,192 cells (275 KB) | `make test` (`test_perf`) |
-| Line and branch coverage of the RTL | 90% of lines and of branches, every exclusion with a reason | 99.5% of lines (3,597 of 3,616), 98.5% of branches (1,215 of 1,234), 5 exclusions, each with a reason | `make coverage` |
-| Cover points of the test plan | every one hit | 53 of 53 | `make coverage` |
-| Deliberate one-line faults | 30, each killed or proved equivalent, at most two waived | 26 killed, 2 proved equivalent, 2 waived (M14, M36) | `make mutants` |
+| Line and branch coverage of the RTL | 90% of lines and of branches, every exclusion with a reason | 99.5% of lines (3,539 of 3,558), 98.4% of branches (1,200 of 1,219), 6 exclusions, each with a reason | `make coverage` |
+| Cover points of the test plan | every one hit | 55 of 55 | `make coverage` |
+| Deliberate one-line faults | 30, each killed or proved equivalent, at most two waived | 27 killed, 2 proved equivalent, 1 waived (M14) | `make mutants` |
 | Formal proofs (free lists, sample FIFO, reorder, 48-bit counters) | proved | all four proved, unbounded (k-induction and PDR), and every cover task reached | `make formal` |
 | Layout unit by unit: routing | every net routed, no router DRC violation | all 11 units, no unrouted net and no DRC violation | `make pnr` |
 | Layout unit by unit: timing at the slow and fast corners | no negative setup or hold slack | all 11 units; worst setup +41.3 ps (`bby_cellmgr`, slow corner), worst hold +6.9 ps (`bby_cellmgr`, fast corner) | `make pnr` |
