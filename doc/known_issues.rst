@@ -46,7 +46,7 @@ Targets and sign-off
    * - Layout (``make pnr``)
      - Every unit routes with no unrouted net and no router DRC violation,
        meets setup and hold at the slow and fast corners (worst slow-corner
-       setup +79.6 ps in ``bby_window``, worst fast-corner hold +2.6 ps in
+       setup +41.3 ps and worst fast-corner hold +6.9 ps, both in
        ``bby_cellmgr``), and is proved equal to its RTL. Paths between units
        are checked by layout only against the port budgets, and by full-size
        synthesis. Only the first parser instance is laid out.
