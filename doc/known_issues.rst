@@ -50,6 +50,16 @@ Targets and sign-off
        ``bby_cellmgr``), and is proved equal to its RTL. Paths between units
        are checked by layout only against the port budgets, and by full-size
        synthesis. Only the first parser instance is laid out.
+   * - CI time
+     - ``.ci/run`` on a clean clone held to two cores passed in 62 minutes
+       for the corrected RTL, against an aim of one hour. The other six
+       cores ran layout and a gate-level simulation at the time, and no run
+       on a quiet machine was made. Release 1.0 took 31 minutes. The five
+       ``test_alignment`` lines add about 15 minutes of simulation, and the
+       longer aligner bench adds to the test, coverage and mutant steps. A
+       shorter frame period in ``test_alignment`` put an arrival of the test's
+       own schedule into the guard band of its window check, so it was not
+       kept.
    * - Gate-level top-level test
      - The synthesized netlist passes ``test_bring_up`` (``make gate-test``)
        at a frame period of 1,344 radio cycles, which the test takes from

@@ -78,7 +78,10 @@ Outside CI, `make model` runs the protocol models, `make synth` and
 tools behind each target and their versions are listed in `tools/README.rst`.
 Python packages are pinned in `dv/requirements.txt`, and `.ci/run` installs
 them and the eCPRI dissector. On a clean clone held to two cores, `.ci/run`
-took 31 minutes for release 1.0.
+took 31 minutes for release 1.0 on a quiet machine. After the corrections it
+passed in 62 minutes, held to two cores while layout and a gate-level
+simulation ran on the other six, which is over the hour that CI aims at
+(see `doc/known_issues.rst`).
 
 ## Measured results
 
