@@ -61,9 +61,11 @@ Targets and sign-off
        own schedule into the guard band of its window check, so it was not
        kept.
    * - Gate-level top-level test
-     - The synthesized netlist passes ``test_bring_up`` (``make gate-test``)
-       at a frame period of 1,344 radio cycles, which the test takes from
-       ``BBY_FRAME_PERIOD``. The full 13,440-cycle frame of ``make test`` was
+     - The gate-level test (``make gate-test``, ``test_bring_up`` at a frame
+       period of 1,344 radio cycles) was not completed on the corrected RTL.
+       A first run, beside layout and CI, went over its budget of 90
+       minutes, and a second run had been going for 55 minutes when the
+       work stopped. The netlist of release 1.0 passed in 53 minutes. The full 13,440-cycle frame of ``make test`` was
        not run on the netlist, because the short frame already takes 53
        minutes in the simulator. Only the synthesized netlist is simulated,
        not the routed netlists.

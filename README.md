@@ -103,7 +103,7 @@ the make target beside it. A target that was not met says so.
 | Layout unit by unit: routing | every net routed, no router DRC violation | all 11 units, no unrouted net and no DRC violation | `make pnr` |
 | Layout unit by unit: timing at the slow and fast corners | no negative setup or hold slack | all 11 units; worst setup +41.3 ps (`bby_cellmgr`, slow corner), worst hold +6.9 ps (`bby_cellmgr`, fast corner) | `make pnr` |
 | Each routed netlist against its RTL | proved equal | all 11 units, 30 of 30 checks (`bby_src` and `bby_csr` one submodule at a time) | `make pnr` |
-| Synthesized netlist, one top-level test | passes | `test_bring_up` passes at a frame period of 1,344 radio cycles (1,512 strobes, none differ), in 53 minutes | `make gate-test` |
+| Synthesized netlist, one top-level test | passes | not completed on the corrected RTL: one run beside layout and CI went over its 90-minute budget, a second had run 55 minutes when the work stopped (release 1.0 passed in 53 minutes) | `make gate-test` |
 | Synthesized netlist from X | every control output known after reset | every control output known | `make reset-check` |
 | Full-size synthesis at the slow corner | timed at 600 and 491.52 MHz | 547,894 cells; worst slack +91.1 ps (packet) and +49.7 ps (radio), no failing endpoint | `make synth` |
 
