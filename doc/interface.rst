@@ -408,6 +408,278 @@ last-guard zero up to the strobe of output y[j], where j is the larger of K
 and ceil((X x L + D) / M), then input position X (counted from sample 0 of the
 arm frame) was decided before that strobe.
 
+Payload buffer protection
+-------------------------
+
+Every cell is stored as four words of 16 bytes, and every word carries 9 check
+bits of a Hsiao single-error-correcting, double-error-detecting code. Word w
+of a cell holds cell bytes 16 x w to 16 x w + 15, and bit 8 x b + i of the
+word's data is bit i of cell byte 16 x w + b. Cell byte 0 is the first sample
+byte of the message's first cell, byte 64 is the first of its second cell,
+and so on. The 137-bit code word holds the data in bits 127:0 and check bit r
+in bit 128 + r. Check bit r is the XOR of every data bit whose column below
+has bit r set. Every column has an odd weight of three or five, and every
+column differs from the others and from the nine unit columns of the check
+bits.
+
+.. list-table:: Column of data bit i (hex, bit r is check bit r)
+   :header-rows: 1
+
+   * - Data bits
+     - +0
+     - +1
+     - +2
+     - +3
+     - +4
+     - +5
+     - +6
+     - +7
+   * - 0
+     - 0x007
+     - 0x00B
+     - 0x013
+     - 0x023
+     - 0x043
+     - 0x083
+     - 0x103
+     - 0x00D
+   * - 8
+     - 0x015
+     - 0x025
+     - 0x045
+     - 0x085
+     - 0x105
+     - 0x019
+     - 0x029
+     - 0x049
+   * - 16
+     - 0x089
+     - 0x109
+     - 0x031
+     - 0x051
+     - 0x091
+     - 0x111
+     - 0x061
+     - 0x0A1
+   * - 24
+     - 0x121
+     - 0x0C1
+     - 0x141
+     - 0x181
+     - 0x00E
+     - 0x016
+     - 0x026
+     - 0x046
+   * - 32
+     - 0x086
+     - 0x106
+     - 0x01A
+     - 0x02A
+     - 0x04A
+     - 0x08A
+     - 0x10A
+     - 0x032
+   * - 40
+     - 0x052
+     - 0x092
+     - 0x112
+     - 0x062
+     - 0x0A2
+     - 0x122
+     - 0x0C2
+     - 0x142
+   * - 48
+     - 0x182
+     - 0x01C
+     - 0x02C
+     - 0x04C
+     - 0x08C
+     - 0x10C
+     - 0x034
+     - 0x054
+   * - 56
+     - 0x094
+     - 0x114
+     - 0x064
+     - 0x0A4
+     - 0x124
+     - 0x0C4
+     - 0x144
+     - 0x184
+   * - 64
+     - 0x038
+     - 0x058
+     - 0x098
+     - 0x118
+     - 0x068
+     - 0x0A8
+     - 0x128
+     - 0x0C8
+   * - 72
+     - 0x148
+     - 0x188
+     - 0x070
+     - 0x0B0
+     - 0x130
+     - 0x0D0
+     - 0x150
+     - 0x190
+   * - 80
+     - 0x0E0
+     - 0x160
+     - 0x1A0
+     - 0x1C0
+     - 0x01F
+     - 0x1E1
+     - 0x03E
+     - 0x1C3
+   * - 88
+     - 0x07C
+     - 0x187
+     - 0x0F8
+     - 0x10F
+     - 0x1F0
+     - 0x02F
+     - 0x1D1
+     - 0x05E
+   * - 96
+     - 0x1A3
+     - 0x0BC
+     - 0x147
+     - 0x178
+     - 0x08F
+     - 0x0F1
+     - 0x11E
+     - 0x1E2
+   * - 104
+     - 0x03D
+     - 0x1C5
+     - 0x07A
+     - 0x18B
+     - 0x0F4
+     - 0x117
+     - 0x1E8
+     - 0x037
+   * - 112
+     - 0x1C9
+     - 0x06E
+     - 0x193
+     - 0x0DC
+     - 0x127
+     - 0x1B8
+     - 0x04F
+     - 0x0F2
+   * - 120
+     - 0x11D
+     - 0x1E4
+     - 0x03B
+     - 0x1C6
+     - 0x079
+     - 0x18D
+     - 0x172
+     - 0x097
+
+The link and descriptor RAMs are not protected. Neither are the eAxC
+tables, coefficients, FIFOs and other registers, which are flip-flops.
+
+Reads and their outcomes
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+A cell is read only by unpack, once, while its message is played out.
+Cells of a message that the parser dropped, that was classed anything but
+on time, or that playout discarded are freed unread, so an error in them is
+never seen. On every read the four words are decoded separately. The
+syndrome is the XOR of the stored check bits and the check bits computed from
+the stored data.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Syndrome
+     - Outcome
+   * - Zero
+     - No error. The word is used as stored
+   * - Equal to a data column or a unit column
+     - Single-bit error. The bit is inverted, the corrected word is used, and
+       CORRECTED advances by one
+   * - Any other nonzero value
+     - Uncorrectable error (every double-bit error is one). UNCORRECTABLE
+       advances by one, the error log takes the word if it is empty, and
+       IRQ_STATUS.UNCORRECTABLE is set
+
+A read of one cell can therefore advance each of the two counters by up to
+four. IRQ_STATUS.CORRECTED is set by every corrected word.
+
+An uncorrectable word poisons its 16 bytes. Every sample of which any bit
+lies in a poisoned byte, and every sample of a block floating point group
+whose shift byte is poisoned, enters the stream's FIFO as zero (I and Q both),
+in its own position, and is counted in the stream's ECC_ZEROED counter. Every
+other sample of the message is decoded as usual, so the message keeps its
+sample count and timing, and every input sample is still its message's value
+or zero. With 16-bit packing a poisoned word zeroes exactly its four samples.
+With BFP9 and BFP12 the bits of I and Q of pair j of a group lie in bits
+8 + 2 x W x j to 8 + 2 x W x j + 2 x W - 1 of the group, counted from the most
+significant bit of its shift byte, where W is the mantissa width, so a group
+that straddles two words or two cells can lose samples to a poisoned word in
+either. A poisoned byte that holds no sample bit, such as padding after the
+last sample, zeroes nothing.
+
+The decoder adds two packet cycles to every cell read, and a read is
+answered within 18 packet cycles of unpack's request. Unpack needs at most
+1.64 samples per radio cycle for eight streams and decodes four per packet
+cycle, so the added latency costs no throughput and no position is decided
+later than the bounds under Decision time allow.
+
+A stop can cut reads short. A cell that unpack has asked for before the stop
+reaches it is still read and decoded, and its words advance CORRECTED and
+UNCORRECTABLE and can fill the error log, but none of its samples is sent or
+counted in ECC_ZEROED. A cell of the stopping stream that unpack had not yet
+asked for is freed unread. Which cells of a message in progress are read
+when a stop meets it is therefore not specified, and only the totals of
+messages that finish playing are exact.
+
+Error log
+~~~~~~~~~
+
+The error log (register ECC_LOG) holds the first uncorrectable word decoded
+since it was last cleared: the bank group and row of its cell (cell number
+2 x row + group), the word number within the cell and its syndrome. Where one
+cell read has several uncorrectable words, the lowest word number is logged.
+Later uncorrectable words are counted but leave the log unchanged until
+firmware clears it by writing 1 to ECC_LOG.VALID. A word that is decoded in
+the cycle in which the clearing write completes is logged.
+
+Error injection
+~~~~~~~~~~~~~~~
+
+For firmware self-test, register ECC_INJECT makes exactly one flip of one
+or two bits of one code word on its way into the buffer. An injection names
+a port, a cell number within the frame (0 for the cell that holds sample
+bytes 0 to 63), a word of that cell and one or two bit positions of the
+137-bit code word. Writing ARM = 1 arms it for the next frame on that port:
+the first frame whose first beat is accepted 4 or more packet cycles after
+the write completes (a frame whose first beat comes 1 to 3 cycles after it
+may be taken instead). The other port never applies it.
+
+When that frame writes its cell with the named number, the named bits of
+the named word are inverted after its check bits have been computed. ARM
+then clears and ECC_STATUS.INJECTED is set. If the frame ends before it
+writes that cell, ARM clears and ECC_STATUS.MISSED is set. A frame that the
+parser drops stops writing cells once its cause is found, so an injection
+into a dropped frame can end either way. A frame classed disabled, or any
+other class but on time, is freed unread, so a self-test needs an enabled
+stream that receives the frame and plays it out.
+
+A write of ARM = 1 is refused when ARM reads 1 in the setup cycle of the
+write, when BIT_A is above 136, when CELL is above 23, or when DOUBLE is set
+and BIT_B is above 136 or equals BIT_A. A write of ARM = 0 withdraws an
+injection whose frame has not started. Once its frame has started an
+injection cannot be withdrawn: ARM stays 1 until the flip is made or missed,
+and the write only stores the other fields. If hardware clears ARM in the
+cycle in which a write completes, a write of ARM = 1 is refused (ARM was
+set in its setup cycle), a write of ARM = 0 completes with no other effect,
+and the outcome of the injection is recorded in ECC_STATUS either way.
+
 Radio side and output timing
 ----------------------------
 
@@ -450,12 +722,19 @@ pays the zero sent in its place at once, so a strobe that finds the buffer
 empty also asks for one skip. The resampler takes a skip only for a ready
 block that has had to wait for the engine since the stream's last grant, so
 a stream whose blocks are granted as soon as they are ready pays what it owes
-by dropping computed samples and never skips. On a fully loaded engine a
-stream catches up only through skips, and because a skip is a whole block it
-is taken even when fewer than L samples are owed. The skipped outputs beyond
-what is owed are then sent as last-guard zeros. This is the only case in
-which a zero takes the place of a sample that would otherwise have been sent.
-While fewer than L samples are owed, a block is granted between two skips.
+by dropping computed samples and never skips. A skip asked for while the
+owed samples exceed that cover by less than L (a short skip, which includes
+the skip asked for by a strobe that found the buffer empty) is taken only
+while the engine is full, that is when the resampler has granted a block on
+each of the eight cycles before the one in which the block would be skipped.
+On an engine with idle cycles a stream whose ready block meets another
+stream's request is granted a cycle or a few later and pays by dropping
+computed samples, so no skip goes past what is owed. On a fully loaded engine
+a stream catches up only through skips, and because a skip is a whole block
+it is taken even when fewer than L samples are owed. The skipped outputs
+beyond what is owed are then sent as last-guard zeros. This is the only case
+in which a zero takes the place of a sample that would otherwise have been
+sent. While fewer than L samples are owed, a block is granted between two skips.
 
 Every strobe of a frame carries either its own output sample or a last-guard
 zero. The strobes of a stream between cycles x and y inclusive, taken from the
@@ -616,9 +895,9 @@ Global registers
    * - 0x0000
      - ID
      - RO
-     - 0x42424A10
+     - 0x42424A11
      - Bits 31:8 hold the block's letters BBJ in ASCII, bits 7:4 the major
-       release and bits 3:0 the minor release (1.0 here)
+       release and bits 3:0 the minor release (1.1 here)
    * - 0x0004
      - FRAME_PERIOD
      - RW
@@ -679,6 +958,25 @@ Global registers
      - RO
      - 0xFF
      - Bit s is 1 when stream s is stopped. A stream counts as not stopped from the write that enables it until its stop has finished
+   * - 0x0034
+     - ECC_LOG
+     - RW
+     - 0
+     - First uncorrectable word since the last clear (see Error log). Bits
+       8:0 syndrome, 10:9 word, 22:11 row, 23 bank group, 31 VALID. Writing
+       1 to bit 31 clears the log, and every other write changes nothing
+   * - 0x0038
+     - ECC_INJECT
+     - RW
+     - 0
+     - Error injection (see Error injection). Bits 7:0 BIT_A, 15:8 BIT_B, 16
+       DOUBLE (flip BIT_B as well), 18:17 WORD, 23:19 CELL, 24 PORT, 31 ARM
+   * - 0x003C
+     - ECC_STATUS
+     - W1C
+     - 0
+     - Bit 0 INJECTED (the armed flip was made), bit 1 MISSED (the frame ended
+       before the named cell). Each is sticky and cleared by writing 1
 
 .. list-table:: Interrupt bits
    :header-rows: 1
@@ -704,6 +1002,12 @@ Global registers
    * - 5
      - LAST_GUARD
      - Any stream sent a last-guard zero
+   * - 6
+     - UNCORRECTABLE
+     - A word read from the buffer had an uncorrectable error
+   * - 7
+     - CORRECTED
+     - A word read from the buffer had a single-bit error, which was corrected
 
 Reading TOD_SEC_LO latches bits 47:32 of the seconds it returns and the
 nanoseconds of the same capture, and TOD_SEC_HI and TOD_NSEC return the
@@ -802,9 +1106,15 @@ Counter c of stream s is at 0x2000 + 0x100 x s + 8 x c.
      - Saturated samples
    * - 11
      - Alignment errors
+   * - 12
+     - Samples zeroed by an uncorrectable word (ECC_ZEROED)
 
 Counter c of port p is at 0x2800 + 0x40 x p + 8 x c, where c is the parser
 outcome code.
+
+The buffer's words decoded with a corrected single-bit error are counted in
+CORRECTED at 0x2900, and those with an uncorrectable error in UNCORRECTABLE
+at 0x2908.
 
 Requests that meet
 ------------------
