@@ -32,6 +32,15 @@ package bby_pkg;
   localparam int unsigned BANK_DATA_W = 128;
   localparam int unsigned RAM_READ_LATENCY = 2;
 
+  // Payload protection, one code word per bank word
+  localparam int unsigned CELL_WORDS = CELL_DATA_W / BANK_DATA_W;
+  localparam int unsigned WORD_INDEX_W = 2;
+  localparam int unsigned CHECK_W = 9;
+  localparam int unsigned CODE_W = BANK_DATA_W + CHECK_W;
+  localparam int unsigned CODE_BIT_W = 8;
+  localparam int unsigned CELL_INDEX_W = 5;
+  localparam int unsigned ECC_COUNT_W = 3;
+
   // Sequence window
   localparam int unsigned SEQ_W = 8;
   localparam int unsigned WINDOW_SLOTS = 64;
@@ -220,19 +229,39 @@ package bby_pkg;
     chain_t    chain;
   } run_cmd_t;
 
-  // Parser to cell manager
+  // Parser to cell manager, each word with its check bits
   typedef struct packed {
-    cell_t                  cell_id;
-    logic                   has_next;
-    cell_t                  next;
-    logic [CELL_DATA_W-1:0] data;
+    cell_t                             cell_id;
+    logic                              has_next;
+    cell_t                             next;
+    logic [CELL_WORDS-1:0][CODE_W-1:0] code;
   } cell_write_t;
 
-  // Unpack read response
+  // Unpack read response, corrected, with the words that could not be
   typedef struct packed {
     cell_t                  next;
+    logic [CELL_WORDS-1:0]  poison;
     logic [CELL_DATA_W-1:0] data;
   } cell_read_rsp_t;
+
+  // First uncorrectable word of a cell read
+  typedef struct packed {
+    logic                    group;
+    logic [BANK_ADDR_W-1:0]  row;
+    logic [WORD_INDEX_W-1:0] word;
+    logic [CHECK_W-1:0]      syndrome;
+  } ecc_log_t;
+
+  // Registers to parser, one armed flip
+  typedef struct packed {
+    logic                    arm;
+    logic                    port;
+    logic [CELL_INDEX_W-1:0] cell_index;
+    logic [WORD_INDEX_W-1:0] word;
+    logic                    double_flip;
+    logic [CODE_BIT_W-1:0]   bit_b;
+    logic [CODE_BIT_W-1:0]   bit_a;
+  } ecc_inject_t;
 
   // Four samples across the crossing
   typedef struct packed {
