@@ -4,7 +4,8 @@
 // with the previous beat into a payload word starting at sample byte 0.
 // Words and one closing token per frame pass two more stages, by which time
 // the header verdict is ready, and the pack unit turns them into cell writes,
-// a descriptor or a dropped chain. The MAC is never held off.
+// a descriptor or a dropped chain. Each cell write gets its check bits in a
+// stage of its own before it is queued. The MAC is never held off.
 
 `include "bby_assert.svh"
 
@@ -42,7 +43,12 @@ module bby_rx_parse
     input  logic                                 desc_ready_i,
     // Outcome per frame
     output logic                                 outcome_valid_o,
-    output rx_outcome_e                          outcome_o
+    output rx_outcome_e                          outcome_o,
+    // Error injection
+    input  ecc_inject_t                          inject_i,
+    output logic                                 inject_taken_o,
+    output logic                                 inject_done_o,
+    output logic                                 inject_missed_o
 );
 
   localparam int unsigned BEAT_W = 11;
@@ -73,18 +79,26 @@ module bby_rx_parse
   logic beat_last_q, beat_user_q;
   logic [BEAT_W-1:0] beat_index_q;
   time_t beat_time_q;
+  logic first_beat, inject_bind, inject_tag, beat_bound_q, beat_tag_q;
 
   assign accept = s_axis_tvalid_i && tready_q;
   assign s_axis_tready_o = tready_q;
+  assign first_beat = accept && beat_count_q == '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       tready_q     <= 1'b0;
       beat_valid_q <= 1'b0;
       beat_count_q <= '0;
+      beat_bound_q <= 1'b0;
+      beat_tag_q   <= 1'b0;
     end else begin
       tready_q     <= 1'b1;
       beat_valid_q <= accept;
+      if (first_beat) begin
+        beat_bound_q <= inject_bind;
+        beat_tag_q   <= inject_tag;
+      end
       if (accept) begin
         if (s_axis_tlast_i) begin
           beat_count_q <= '0;
@@ -165,7 +179,7 @@ module bby_rx_parse
   logic [3:0] keep_bytes;
   logic [LENGTH_W-1:0] last_length;
   logic last_residual;
-  logic end_valid_q, end_fcs_q, end_residual_q, end_first_q;
+  logic end_valid_q, end_fcs_q, end_residual_q, end_first_q, end_bound_q, end_tag_q;
   logic [LENGTH_W-1:0] end_length_q;
   time_t end_time_q;
 
@@ -196,6 +210,8 @@ module bby_rx_parse
       end_fcs_q      <= beat_user_q;
       end_residual_q <= last_residual;
       end_first_q    <= beat_index_q < first_word_beat;
+      end_bound_q    <= beat_bound_q;
+      end_tag_q      <= beat_tag_q;
       end_length_q   <= last_length;
       end_time_q     <= beat_time_q;
     end
@@ -220,6 +236,7 @@ module bby_rx_parse
   logic margin_valid_q, margin_end_q, margin_word_q, margin_first_q, margin_fcs_q;
   logic margin_not_ecpri_q, margin_length_bad_q;
   logic b_valid_q, b_end_q, b_word_q, b_first_q, b_fcs_q, b_not_ecpri_q, b_length_bad_q;
+  logic a_bound_q, margin_bound_q, b_bound_q, a_tag_q, margin_tag_q, b_tag_q;
   logic [AXIS_DATA_W-1:0] a_data_q, margin_data_q, b_data_q;
   time_t a_time_q, margin_time_q, b_time_q;
 
@@ -244,6 +261,8 @@ module bby_rx_parse
     a_length_bad_q      <= end_short || !end_length_ok;
     a_data_q            <= realigned;
     a_time_q            <= end_time_q;
+    a_bound_q           <= end_valid_q ? end_bound_q : beat_bound_q;
+    a_tag_q             <= end_valid_q ? end_tag_q : beat_tag_q;
 
     margin_end_q        <= a_end_q;
     margin_word_q       <= a_word_q;
@@ -253,6 +272,8 @@ module bby_rx_parse
     margin_length_bad_q <= a_length_bad_q;
     margin_data_q       <= a_data_q;
     margin_time_q       <= a_time_q;
+    margin_bound_q      <= a_bound_q;
+    margin_tag_q        <= a_tag_q;
 
     b_end_q             <= margin_end_q;
     b_word_q            <= margin_word_q;
@@ -262,13 +283,16 @@ module bby_rx_parse
     b_length_bad_q      <= margin_length_bad_q;
     b_data_q            <= margin_data_q;
     b_time_q            <= margin_time_q;
+    b_bound_q           <= margin_bound_q;
+    b_tag_q             <= margin_tag_q;
   end
 
   // Packing and verdict
-  logic pack_write_valid, end_valid;
-  cell_write_t pack_write;
+  logic pack_write_valid, pack_has_next, end_valid;
+  cell_t pack_cell, pack_next;
+  logic [CELL_DATA_W-1:0] pack_data;
   rx_outcome_e end_outcome;
-  msg_desc_t   end_desc;
+  msg_desc_t end_desc;
 
   bby_rx_parse_pack #(
       .BYTES_W(BYTES_W)
@@ -299,11 +323,75 @@ module bby_rx_parse
       .alloc_cell_i      (alloc_cell_i),
       .alloc_ready_o     (alloc_ready_o),
       .write_valid_o     (pack_write_valid),
-      .write_o           (pack_write),
+      .write_cell_o      (pack_cell),
+      .write_has_next_o  (pack_has_next),
+      .write_next_o      (pack_next),
+      .write_data_o      (pack_data),
       .end_valid_o       (end_valid),
       .end_outcome_o     (end_outcome),
       .end_desc_o        (end_desc)
   );
+
+  // Error injection
+  logic stage_valid_q;
+  logic [CELL_WORDS-1:0][CODE_W-1:0] inject_flip;
+
+  bby_rx_parse_inject u_inject (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .inject_i     (inject_i),
+      .first_beat_i (first_beat),
+      .bind_o       (inject_bind),
+      .bind_tag_o   (inject_tag),
+      .token_valid_i(b_valid_q),
+      .token_end_i  (b_end_q),
+      .token_bound_i(b_bound_q),
+      .token_tag_i  (b_tag_q),
+      .write_valid_i(pack_write_valid),
+      .stage_valid_i(stage_valid_q),
+      .flip_o       (inject_flip),
+      .taken_o      (inject_taken_o),
+      .done_o       (inject_done_o),
+      .missed_o     (inject_missed_o)
+  );
+
+  // Encode stage
+  // The check bits are computed from a register of their own, because the
+  // merge of the last word into the cell already fills the cycle before it.
+  logic stage_has_next_q;
+  cell_t stage_cell_q, stage_next_q;
+  logic [CELL_WORDS-1:0][BANK_DATA_W-1:0] stage_data_q;
+  logic [CELL_WORDS-1:0][CODE_W-1:0] stage_code;
+  cell_write_t stage_write;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage_valid_q <= 1'b0;
+    end else begin
+      stage_valid_q <= pack_write_valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (pack_write_valid) begin
+      stage_cell_q     <= pack_cell;
+      stage_has_next_q <= pack_has_next;
+      stage_next_q     <= pack_next;
+      stage_data_q     <= pack_data;
+    end
+  end
+
+  for (genvar word = 0; word < CELL_WORDS; word++) begin : g_encode
+    bby_ecc_encode u_encode (
+        .data_i(stage_data_q[word]),
+        .code_o(stage_code[word])
+    );
+  end
+
+  assign stage_write.cell_id = stage_cell_q;
+  assign stage_write.has_next = stage_has_next_q;
+  assign stage_write.next = stage_next_q;
+  assign stage_write.code = stage_code ^ inject_flip;
 
   // Cell write queue
   // Two entries are enough. Writes come 8 words apart, except that the last
@@ -318,7 +406,7 @@ module bby_rx_parse
   assign cell_wr_valid_o = write_count_q != '0;
   assign cell_wr_o = write_data_q[write_read_q];
   assign write_pop = cell_wr_valid_o && cell_wr_ready_i;
-  assign write_count_next = write_count_q + WRITE_COUNT_W'(pack_write_valid)
+  assign write_count_next = write_count_q + WRITE_COUNT_W'(stage_valid_q)
       - WRITE_COUNT_W'(write_pop);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -327,7 +415,7 @@ module bby_rx_parse
       write_write_q <= 1'b0;
       write_count_q <= '0;
     end else begin
-      if (pack_write_valid) begin
+      if (stage_valid_q) begin
         write_write_q <= !write_write_q;
       end
       if (write_pop) begin
@@ -338,8 +426,8 @@ module bby_rx_parse
   end
 
   always_ff @(posedge clk_i) begin
-    if (pack_write_valid) begin
-      write_data_q[write_write_q] <= pack_write;
+    if (stage_valid_q) begin
+      write_data_q[write_write_q] <= stage_write;
     end
   end
 
@@ -371,15 +459,15 @@ module bby_rx_parse
 
   // Descriptors and dropped chains wait for their writes
   // The next frame's first write comes at least five cycles after an end
-  // token, so the writes still queued a cycle later all belong to this frame
-  // or an earlier one.
+  // token, so the writes still staged or queued a cycle later all belong to
+  // this frame or an earlier one.
   logic desc_push, drop_push, desc_full, drop_full;
   logic [WRITE_COUNT_W-1:0] writes_ahead;
 
   assign desc_push = outcome_valid_q && outcome_q == RX_ACCEPTED;
   assign drop_push = outcome_valid_q && outcome_q != RX_ACCEPTED &&
       outcome_desc_q.body.chain.length != '0;
-  assign writes_ahead = write_count_q - WRITE_COUNT_W'(write_pop);
+  assign writes_ahead = write_count_q + WRITE_COUNT_W'(stage_valid_q) - WRITE_COUNT_W'(write_pop);
 
   bby_rx_parse_release #(
       .DEPTH (DESC_DEPTH),
@@ -416,11 +504,12 @@ module bby_rx_parse
   );
 
   // verilog_format: off
-  // Writes still queued for a cell
+  // Writes still staged or queued for a cell
 `ifndef SYNTHESIS
   function automatic logic write_queued(cell_t target, logic link);
     logic queued;
-    queued = 1'b0;
+    queued = stage_valid_q && (link ? stage_has_next_q && stage_next_q == target
+                                    : stage_cell_q == target);
     for (int unsigned count = 0; count < WRITE_DEPTH; count++) begin
       if (count < int'(write_count_q)) begin
         if (link ? write_data_q[write_read_q^1'(count)].has_next
@@ -438,7 +527,8 @@ module bby_rx_parse
   // expecting tready.
   `BBY_ASSERT(a_tready_out_of_reset, $past(rst_ni) |-> s_axis_tready_o)
   `BBY_ASSERT(a_write_no_overflow,
-      pack_write_valid |-> write_count_q < WRITE_COUNT_W'(WRITE_DEPTH) || write_pop)
+      stage_valid_q |-> write_count_q < WRITE_COUNT_W'(WRITE_DEPTH) || write_pop)
+  `BBY_ASSERT(a_flip_with_write, inject_flip != '0 |-> stage_valid_q)
   `BBY_ASSERT(a_desc_no_overflow, desc_push |-> !desc_full)
   `BBY_ASSERT(a_drop_no_overflow, drop_push |-> !drop_full)
   `BBY_ASSERT(a_no_write_after_end, outcome_valid_q |-> !pack_write_valid)

@@ -41,9 +41,12 @@ module bby_rx_parse_pack
     input  logic                          alloc_valid_i,
     input  cell_t                         alloc_cell_i,
     output logic                          alloc_ready_o,
-    // Write queue push
+    // Cell write, check bits still to come
     output logic                          write_valid_o,
-    output cell_write_t                   write_o,
+    output cell_t                         write_cell_o,
+    output logic                          write_has_next_o,
+    output cell_t                         write_next_o,
+    output logic        [CELL_DATA_W-1:0] write_data_o,
     // Frame end
     output logic                          end_valid_o,
     output rx_outcome_e                   end_outcome_o,
@@ -148,10 +151,10 @@ module bby_rx_parse_pack
 
   assign write_valid_o = store_word && (last_word || cell_full) &&
       !(alloc_ready_o && !alloc_valid_i);
-  assign write_o.cell_id = current_cell;
-  assign write_o.has_next = need_next;
-  assign write_o.next = alloc_cell_i;
-  assign write_o.data = cell_merged;
+  assign write_cell_o = current_cell;
+  assign write_has_next_o = need_next;
+  assign write_next_o = alloc_cell_i;
+  assign write_data_o = cell_merged;
 
   // Next state
   logic storing_next, no_cell_next, shift_bad_next;

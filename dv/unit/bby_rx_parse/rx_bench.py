@@ -6,6 +6,7 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge, with_timeout
 
+import rx_ecc
 from rx_model import ACCEPTED, NO_CELL, OUTCOME_NAMES, predict
 
 CLOCK_PS = 1666
@@ -14,7 +15,9 @@ CELL_COUNT = 8192
 TIME_MASK = (1 << 40) - 1
 
 # Packed layouts, most significant field first
-CELL_WRITE = [("cell_id", 13), ("has_next", 1), ("next", 13), ("data", 512)]
+CELL_WORDS = 4
+CODE_BITS = CELL_WORDS * rx_ecc.CODE_W
+CELL_WRITE = [("cell_id", 13), ("has_next", 1), ("next", 13), ("code", CODE_BITS)]
 CHAIN = [("head", 13), ("tail", 13), ("length", 5)]
 DESC = [("stream", 3), ("seq", 8), ("arrival", 40), ("frame", 16), ("index", 24),
         ("count", 12), ("packing", 2)] + CHAIN
@@ -23,9 +26,13 @@ STREAM_CFG = [("rate", 2), ("packing", 2), ("interp", 4), ("decim", 4), ("coef_s
               ("gain", 18)]
 STREAM_CFG_W = sum(width for _, width in STREAM_CFG)
 EAXC_ENTRY_W = 20
+INJECT = [("arm", 1), ("port", 1), ("cell", 5), ("word", 2), ("double", 1), ("bit_b", 8),
+          ("bit_a", 8)]
 
 # Extra cycles allowed from a frame's last beat to its outcome
 OUTCOME_LATENCY_MAX = 8
+# Cycles from the outcome of a bound frame to the outcome of its injection
+INJECT_LATENCY_MAX = 1
 
 
 def unpack(value, layout):
@@ -64,9 +71,30 @@ class Ready:
         return ready
 
 
+class Injection:
+    """One bind of an armed injection and what became of it."""
+
+    def __init__(self, spec, frame):
+        self.spec = spec
+        self.frame = frame
+        self.end_cycle = None
+        self.kind = None
+        self.cell = None
+        self.code = None
+        self.verified = False
+
+    @property
+    def mask(self):
+        return rx_ecc.flip_mask(self.spec["bit_a"], self.spec["bit_b"] if self.spec["double"]
+                                else None)
+
+    def __repr__(self):
+        return f"injection {self.spec} into frame {self.frame}"
+
+
 class Bench:
     def __init__(self, dut, seed, table=None, packings=None, supply=None, write_ready=None,
-                 desc_ready=None, drop_ready=None, gap=0.0):
+                 desc_ready=None, drop_ready=None, gap=0.0, arm_while_open=False):
         self.dut = dut
         self.rng = random.Random(seed)
         self.table = table if table is not None else default_table()
@@ -100,6 +128,22 @@ class Bench:
         self.errors = []
         self.cycle = 0
         self.reset_until = 2
+        self.first_beat_cycles = []
+
+        # Injection: specs waiting to be armed, the one driven, binds and their outcomes
+        self.inject_specs = deque()
+        self.arm_spec = None
+        self.arm_taken = False
+        # Keep arm high with the next spec while an injection is open, as a
+        # slow register block might
+        self.arm_while_open = arm_while_open
+        self.pending_bind = None
+        self.open = None
+        self.injections = []
+        self.bound = {}
+        self.awaiting_write = deque()
+        self.flipped = {}
+        assert rx_ecc.table_is_sound(), "column table breaks the code's stated properties"
 
     def error(self, message):
         if len(self.errors) < 20:
@@ -132,6 +176,7 @@ class Bench:
         dut.cell_wr_ready_i.value = 0
         dut.drop_ready_i.value = 0
         dut.desc_ready_i.value = 0
+        dut.inject_i.value = 0
         dut.time_now_i.value = self.time_base
         dut.rst_ni.value = 0
         Clock(dut.clk_i, CLOCK_PS, unit="ps").start()
@@ -150,14 +195,22 @@ class Bench:
             self.cells_left -= min(needed, self.cells_left)
         self.frames.append(frame)
         self.expected.append(prediction)
+        number = len(self.frames) - 1
         if prediction.outcome == ACCEPTED:
-            self.expected_desc.append((len(self.frames) - 1, prediction))
+            self.expected_desc.append((number, prediction))
         for offset in range(0, len(frame), 8):
             chunk = frame[offset:offset + 8]
             last = offset + 8 >= len(frame)
             self.beats.append((int.from_bytes(chunk, "little"), (1 << len(chunk)) - 1, last,
-                               bad_fcs and last))
+                               bad_fcs and last, number if offset == 0 else None))
         return prediction
+
+    def inject(self, cell, word, bit_a, bit_b=None):
+        """Queue an injection, armed once the one before it has been taken."""
+        spec = dict(cell=cell, word=word, double=int(bit_b is not None), bit_a=bit_a,
+                    bit_b=bit_b if bit_b is not None else self.rng.getrandbits(8))
+        self.inject_specs.append(spec)
+        return spec
 
     async def reset_midway(self, cycles=3):
         """Reset in the middle of traffic and forget every frame without an outcome."""
@@ -167,8 +220,15 @@ class Bench:
         done = len(self.outcomes)
         self.beats.clear()
         del self.frames[done:], self.expected[done:], self.arrivals[done:]
-        del self.last_beat_cycle[done:]
+        del self.last_beat_cycle[done:], self.first_beat_cycles[done:]
         self.expected_desc.clear()
+        self.inject_specs.clear()
+        self.arm_spec = None
+        self.pending_bind = None
+        self.open = None
+        self.awaiting_write.clear()
+        self.flipped.clear()
+        self.dut.inject_i.value = 0
         self.held.clear()
         self.written.clear()
         await ClockCycles(dut.clk_i, cycles)
@@ -189,9 +249,16 @@ class Bench:
             if self.cycle > self.reset_until and not tready:
                 self.error(f"tready low out of reset at cycle {self.cycle}")
 
+            self.on_inject_pulses()
+            armed = self.drive_inject()
+
             # MAC side, one beat per cycle unless a gap is drawn
             if self.beats and tready and not (self.gap and self.rng.random() < self.gap):
-                data, keep, last, user = self.beats.popleft()
+                data, keep, last, user, first = self.beats.popleft()
+                if first is not None:
+                    self.first_beat_cycles.append(self.cycle)
+                    if armed and self.open is None:
+                        self.pending_bind = (first, self.arm_spec)
                 dut.s_axis_tvalid_i.value = 1
                 dut.s_axis_tdata_i.value = data
                 dut.s_axis_tkeep_i.value = keep
@@ -234,17 +301,116 @@ class Bench:
             if bool(dut.outcome_valid_o.value):
                 self.on_outcome(dut.outcome_o.value.to_unsigned())
 
+    # Injection
+    def on_inject_pulses(self):
+        dut = self.dut
+        taken = bool(dut.inject_taken_o.value)
+        done = bool(dut.inject_done_o.value)
+        missed = bool(dut.inject_missed_o.value)
+        if done and missed:
+            self.error(f"injection done and missed together at cycle {self.cycle}")
+        if done or missed:
+            if self.open is None:
+                self.error(f"injection {'done' if done else 'missed'} at cycle {self.cycle} "
+                           "with none bound")
+            else:
+                self.open.kind = "done" if done else "missed"
+                if done:
+                    self.awaiting_write.append(self.open)
+                    if not self.expected[self.open.frame].store:
+                        self.error(f"{self.open}: done in a frame that stores nothing")
+                self.open = None
+        if (self.open is not None and self.open.end_cycle is not None
+                and self.cycle - self.open.end_cycle > INJECT_LATENCY_MAX):
+            self.error(f"{self.open}: no outcome {INJECT_LATENCY_MAX} cycles after the frame's")
+            self.open = None
+        expected, self.pending_bind = self.pending_bind, None
+        if taken and self.open is not None:
+            self.error(f"injection taken at cycle {self.cycle} while {self.open} is open")
+        elif taken and expected is None:
+            self.error(f"injection taken at cycle {self.cycle} without a first beat under arm")
+        elif expected is not None and not taken:
+            self.error(f"frame {expected[0]}: first beat under arm, injection not taken")
+        elif taken:
+            record = Injection(expected[1], expected[0])
+            self.injections.append(record)
+            self.bound[record.frame] = record
+            self.open = record
+            self.arm_taken = True
+
+    def drive_inject(self):
+        """Emulate the register block: arm held until the parser takes the injection."""
+        if self.arm_spec is not None and self.arm_taken:
+            self.arm_spec = None
+        if (self.arm_spec is None and self.inject_specs
+                and (self.open is None or self.arm_while_open)):
+            self.arm_spec = self.inject_specs.popleft()
+            self.arm_taken = False
+        if self.arm_spec is None:
+            # Unarmed fields change freely, which shows that a bind latched its own
+            fields = {name: self.rng.getrandbits(width) for name, width in INJECT}
+            fields["arm"] = 0
+        else:
+            fields = dict(self.arm_spec, arm=1, port=self.rng.getrandbits(1))
+        self.dut.inject_i.value = pack(fields, INJECT)
+        return self.arm_spec is not None
+
     def read_write(self):
-        """Cell write, where bytes past the payload may be unknown and read as 0."""
+        """Cell write as code words, where bits past the payload may be unknown."""
         text = str(self.dut.cell_wr_o.value)
-        control = text[:-512]
+        control = text[:-CODE_BITS]
         if any(bit not in "01" for bit in control):
             self.error(f"cell write with unknown control bits {control}")
-        clean = "".join(bit if bit in "01" else "0" for bit in text)
-        return unpack(int(clean, 2), CELL_WRITE)
+        clean = "".join(bit if bit in "01" else "0" for bit in control)
+        write = unpack(int(clean, 2) << CODE_BITS, CELL_WRITE)
+        words = []
+        for word in range(CELL_WORDS):
+            end = len(text) - rx_ecc.CODE_W * word
+            bits = text[end - rx_ecc.CODE_W:end]
+            value = int("".join(bit if bit in "01" else "0" for bit in bits), 2)
+            unknown = int("".join("0" if bit in "01" else "1" for bit in bits), 2)
+            words.append((value, unknown))
+        write["words"] = words
+        return write
+
+    def syndrome(self, value, unknown):
+        """Check bits that differ from the data's own, over the bits known on both sides."""
+        data_mask = (1 << rx_ecc.DATA_W) - 1
+        known = ~rx_ecc.unknown_checks(unknown & data_mask) & ((1 << rx_ecc.CHECK_W) - 1)
+        unknown_checks = (unknown >> rx_ecc.DATA_W) & known
+        if unknown_checks:
+            self.error(f"unknown check bits {unknown_checks:#x} over known data")
+        stored = value >> rx_ecc.DATA_W
+        return (stored ^ rx_ecc.check_bits(value & data_mask)) & known
+
+    def check_code(self, write):
+        """Every word clean, but the one flip an injection that is done put there."""
+        cell = write["cell_id"]
+        words = [value for value, _ in write["words"]]
+        dirty = [word for word, (value, unknown) in enumerate(write["words"])
+                 if self.syndrome(value, unknown)]
+        if dirty:
+            record = self.awaiting_write.popleft() if self.awaiting_write else None
+            if record is None:
+                self.error(f"cell {cell}: check bits of words {dirty} do not match their data")
+            elif dirty != [record.spec["word"]]:
+                self.error(f"cell {cell}: words {dirty} dirty, {record} names word "
+                           f"{record.spec['word']}")
+            else:
+                word = record.spec["word"]
+                value, unknown = write["words"][word]
+                record.cell = cell
+                record.code = value
+                if self.syndrome(value ^ record.mask, unknown):
+                    self.error(f"cell {cell} word {word}: the flip is not at the bits of {record}")
+                words[word] = value ^ record.mask
+                self.flipped[cell] = record
+        write["data"] = sum((value & ((1 << rx_ecc.DATA_W) - 1)) << (rx_ecc.DATA_W * word)
+                            for word, value in enumerate(words))
 
     # Checkers
     def on_write(self, write):
+        self.check_code(write)
         cell = write["cell_id"]
         if cell not in self.held:
             self.error(f"write to cell {cell}, which the parser does not hold")
@@ -285,7 +451,44 @@ class Bench:
             return
         cells = self.walk(chain, "dropped")
         if cells is not None:
+            for index, cell in enumerate(cells):
+                record = self.flipped.pop(cell, None)
+                if record is not None:
+                    if index != record.spec["cell"]:
+                        self.error(f"{record}: flip in cell {index} of a dropped chain")
+                    record.verified = True
             self.release(cells)
+
+    def check_injection(self, number, prediction, cells):
+        """The flips of an accepted frame, each code word computed here from the payload."""
+        record = self.bound.get(number)
+        for index, cell in enumerate(cells):
+            other = self.flipped.get(cell)
+            if other is not None and other is not record:
+                self.error(f"frame {number}: cell {index} holds the flip of {other}")
+        if record is None:
+            return
+        target = record.spec["cell"]
+        if target >= len(cells):
+            if record.kind != "missed":
+                self.error(f"{record}: {record.kind}, but the frame has {len(cells)} cells")
+            return
+        if record.kind != "done" or record.cell != cells[target]:
+            self.error(f"{record}: {record.kind} with the flip in cell {record.cell}, expected "
+                       f"in cell {cells[target]}")
+            return
+        self.flipped.pop(record.cell)
+        word = record.spec["word"]
+        written = self.written[record.cell]
+        data = bytearray(written["data"].to_bytes(CELL_BYTES, "little"))
+        start = target * CELL_BYTES
+        payload = prediction.payload[start:start + CELL_BYTES]
+        data[:len(payload)] = payload
+        expected = rx_ecc.encode(rx_ecc.word_data(data, word)) ^ record.mask
+        _, unknown = written["words"][word]
+        if (record.code ^ expected) & ~unknown:
+            self.error(f"{record}: code word {record.code:#x}, expected {expected:#x}")
+        record.verified = True
 
     def on_desc(self, desc):
         self.descs += 1
@@ -319,6 +522,7 @@ class Bench:
             wrong = next(i for i in range(len(payload)) if payload[i] != prediction.payload[i])
             self.error(f"frame {number}: payload differs from byte {wrong} of "
                        f"{len(prediction.payload)}")
+        self.check_injection(number, prediction, cells)
         self.release(cells)
 
     def on_outcome(self, code):
@@ -328,6 +532,9 @@ class Bench:
             self.error(f"outcome {code} without a frame")
             return
         expected = self.expected[number].outcome
+        record = self.bound.get(number)
+        if record is not None:
+            record.end_cycle = self.cycle
         if code != expected:
             self.error(f"frame {number}: outcome {OUTCOME_NAMES.get(code, code)}, expected "
                        f"{OUTCOME_NAMES[expected]} {self.expected[number].reasons}")
@@ -359,6 +566,11 @@ class Bench:
         assert not self.errors, f"{len(self.errors)} errors, first: {self.errors[0]}"
         assert len(self.outcomes) == len(self.expected), summary
         assert not self.held, f"cells never returned: {sorted(self.held)[:8]}"
+        assert self.open is None and not self.arm_spec and not self.inject_specs, (
+            f"injection left armed or open: {self.open}, {self.arm_spec}")
+        for record in self.injections:
+            assert record.kind is not None, f"{record} has no outcome"
+            assert record.kind == "missed" or record.verified, f"{record}: flip never checked"
         tally = {}
         for code in self.outcomes:
             tally[OUTCOME_NAMES[code]] = tally.get(OUTCOME_NAMES[code], 0) + 1

@@ -313,3 +313,120 @@ async def test_line_rate_accept_and_drop(dut):
     tally = await run_bench(bench, 800)
     assert tally.get("accepted", 0) == 120, tally
     assert bench.drops == 120
+
+
+async def settle(bench, frames, limit=5000):
+    """Wait until every frame sent so far has its outcome and no injection is open."""
+    for _ in range(limit):
+        if len(bench.outcomes) >= frames and bench.open is None and not bench.beats:
+            return
+        await ClockCycles(bench.dut.clk_i, 1)
+    raise AssertionError(f"no outcome for frame {frames - 1} after {limit} cycles")
+
+
+@cocotb.test()
+async def test_inject_flips(dut):
+    """Single and double flips into cell 0 and later cells, every word, check bits too."""
+    rng = random.Random(31)
+    bench = Bench(dut, seed=31, gap=0.02)
+    await bench.start()
+    # (cell, word, bit_a, bit_b or None for a single flip)
+    plan = [(0, 0, 3, None), (0, 1, 127, None), (0, 2, 130, None), (0, 3, 136, None),
+            (0, 0, 0, 128), (0, 3, 64, 100), (1, 2, 5, 6), (3, 1, 9, 131), (5, 2, 135, 136),
+            (9, 3, 77, None), (17, 0, 128, None), (22, 3, 88, 129), (23, 0, 40, 41)]
+    sent = 0
+    for number, (cell, word, bit_a, bit_b) in enumerate(plan):
+        packing = number % 3
+        bench.inject(cell, word, bit_a, bit_b)
+        count = max_count(packing, bool(number & 1))
+        message = good(packing, bool(number & 1), rng, count=count)
+        message.samples = random_samples(rng, count, packing)
+        bench.send(build(message, rng))
+        sent += 1
+        await settle(bench, sent)
+    await run_bench(bench, 800)
+    kinds = [(record.frame, record.kind) for record in bench.injections]
+    assert kinds == [(number, "done") for number in range(len(plan))], kinds
+
+
+@cocotb.test()
+async def test_inject_missed(dut):
+    """Cells beyond the frame, frames that store nothing, then a hit again."""
+    rng = random.Random(32)
+    bench = Bench(dut, seed=32)
+    await bench.start()
+    cases = [
+        ((7, 1, 20, None), build(good(0, False, rng, count=30), rng), "missed"),
+        ((0, 0, 20, None), build(good(0, True, rng, ethertype=0x0800), rng), "missed"),
+        ((0, 0, 20, 30), bytes(rng.getrandbits(8) for _ in range(13)), "missed"),
+        ((0, 2, 1, None), build(good(0, False, rng, pc_id=UNKNOWN_PC_ID), rng), "missed"),
+        ((0, 0, 1, None), build(good(0, False, rng, e_bit=0), rng), "missed"),
+        ((31, 0, 1, None), build(good(0, True, rng, count=max_count(0, True)), rng), "missed"),
+        ((24, 0, 1, None), build(good(0, False, rng, count=max_count(0, False)), rng), "missed"),
+        ((1, 3, 99, 136), build(good(0, False, rng, count=40), rng), "done"),
+        ((2, 1, 17, None), build(good(0, True, rng, count=32), rng), "missed"),
+        ((0, 1, 17, None), build(good(0, False, rng, count=20), rng), "done"),
+    ]
+    for number, ((cell, word, bit_a, bit_b), frame, _) in enumerate(cases):
+        bench.inject(cell, word, bit_a, bit_b)
+        bench.send(frame)
+        await settle(bench, number + 1)
+    await run_bench(bench, 400)
+    kinds = [(record.frame, record.kind) for record in bench.injections]
+    assert kinds == [(number, kind) for number, (_, _, kind) in enumerate(cases)], kinds
+
+
+@cocotb.test()
+async def test_inject_next_frame(dut):
+    """An arm during a frame binds the next one only, and not while an injection is open."""
+    rng = random.Random(33)
+    bench = Bench(dut, seed=33, arm_while_open=True)
+    await bench.start()
+    counts = [max_count(0, False), 30, max_count(0, False), 40, 5]
+    for count in counts:
+        bench.send(build(good(0, False, rng, count=count), rng))
+    while not bench.first_beat_cycles:
+        await ClockCycles(dut.clk_i, 1)
+    await ClockCycles(dut.clk_i, 20)
+    # The first one misses at the end of frame 1, while frame 2 has already
+    # started. The second stays armed all along and must wait for frame 3.
+    bench.inject(30, 0, 4, None)
+    bench.inject(1, 2, 60, 61)
+    await run_bench(bench, 400)
+    kinds = [(record.frame, record.kind) for record in bench.injections]
+    assert kinds == [(1, "missed"), (3, "done")], kinds
+
+
+@cocotb.test()
+async def test_inject_line_rate(dut):
+    """Injections armed back to back on frames at line rate, accepted and dropped."""
+    rng = random.Random(34)
+    bench = Bench(dut, seed=34, write_ready=Ready(rng, period=4), arm_while_open=True)
+    await bench.start()
+    for _ in range(40):
+        cell = rng.choice((0, 0, 1, 2, rng.randrange(24), 31))
+        bit_a = rng.randrange(137)
+        bit_b = rng.choice((None, (bit_a + 1 + rng.randrange(136)) % 137))
+        bench.inject(cell, rng.randrange(4), bit_a, bit_b)
+    for number in range(300):
+        packing = rng.choice((0, 0, 1, 2))
+        message = random_message(rng, PC_ID_OF_PACKING[packing], packing,
+                                 small=rng.random() < 0.5)
+        draw = rng.random()
+        bad_fcs = draw < 0.1
+        if 0.1 <= draw < 0.15:
+            message.ethertype = 0x0800
+        elif 0.15 <= draw < 0.2:
+            message.pc_id = UNKNOWN_PC_ID
+        elif 0.2 <= draw < 0.25:
+            message.truncate = rng.randint(1, 90)
+            message.pad = False
+        bench.send(build(message, rng), bad_fcs)
+    tally = await run_bench(bench, 2000)
+    kinds = [record.kind for record in bench.injections]
+    dut._log.info(f"{tally}, injections {kinds.count('done')} done, "
+                  f"{kinds.count('missed')} missed")
+    assert len(kinds) == 40 and kinds.count("done") >= 10 and kinds.count("missed") >= 5, kinds
+    doubles = [record for record in bench.injections
+               if record.kind == "done" and record.spec["double"]]
+    assert doubles, "no double flip made"
