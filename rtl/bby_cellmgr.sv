@@ -3,6 +3,7 @@
 // in one single-port link RAM. Unpack link reads and the rest (link writes
 // first, then free-list pops and splices) take turns at the link RAM. Free
 // cells reach each port through a prefetch queue and come back as chains.
+// Cells are stored as the parsers' code words and corrected as they are read.
 `include "bby_assert.svh"
 
 module bby_cellmgr
@@ -26,6 +27,11 @@ module bby_cellmgr
     output logic                              rd_req_ready_o,
     output logic                              rd_rsp_valid_o,
     output cell_read_rsp_t                    rd_rsp_o,
+    // Decode outcome of each read
+    output logic           [ ECC_COUNT_W-1:0] ecc_corrected_o,
+    output logic           [ ECC_COUNT_W-1:0] ecc_uncorrectable_o,
+    output logic                              ecc_log_valid_o,
+    output ecc_log_t                          ecc_log_o,
     // Chain returns, the parsers first
     input  logic           [RETURN_PORTS-1:0] ret_valid_i,
     input  chain_t         [RETURN_PORTS-1:0] ret_chain_i,
@@ -56,9 +62,9 @@ module bby_cellmgr
   logic [BANK_GROUPS-1:0] read_bank_request;
   logic [BANK_GROUPS-1:0] read_bank_grant;
   logic [BANK_ADDR_W-1:0] read_bank_row;
-  logic [BANK_GROUPS-1:0][CELL_DATA_W-1:0] bank_rdata;
+  logic [BANK_GROUPS-1:0][CELL_WORDS-1:0][CODE_W-1:0] bank_code;
   logic [NUM_PORTS-1:0][BANK_ADDR_W-1:0] port_row_q;
-  logic [NUM_PORTS-1:0][CELL_DATA_W-1:0] port_data_q;
+  logic [NUM_PORTS-1:0][CELL_WORDS-1:0][CODE_W-1:0] port_code_q;
   logic [NUM_PORTS-1:0] link_queue_full;
 
   always_comb begin
@@ -76,7 +82,7 @@ module bby_cellmgr
   always_ff @(posedge clk_i) begin
     for (int unsigned port = 0; port < NUM_PORTS; port++) begin
       port_row_q[port]  <= wr_i[port].cell_id[CELL_W-1:1];
-      port_data_q[port] <= wr_i[port].data;
+      port_code_q[port] <= wr_i[port].code;
     end
   end
 
@@ -90,8 +96,8 @@ module bby_cellmgr
         .read_row_i   (read_bank_row),
         .read_grant_o (read_bank_grant[group]),
         .port_row_i   (port_row_q),
-        .port_data_i  (port_data_q),
-        .read_data_o  (bank_rdata[group])
+        .port_code_i  (port_code_q),
+        .read_code_o  (bank_code[group])
     );
   end
 
@@ -206,24 +212,28 @@ module bby_cellmgr
       .LINK_LATENCY(LINK_LATENCY),
       .BANK_LATENCY(BANK_LATENCY)
   ) u_read (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .rd_req_valid_i(rd_req_valid_i),
-      .rd_req_cell_i (rd_req_cell_i),
-      .rd_req_ready_o(rd_req_ready_o),
-      .rd_rsp_valid_o(rd_rsp_valid_o),
-      .rd_rsp_o      (rd_rsp_o),
-      .link_request_o(read_link_request),
-      .link_cell_o   (read_link_cell),
-      .link_grant_i  (read_link_grant),
-      .link_sure_i   (read_turn_q),
-      .forward_hit_i (link_forward_hit),
-      .forward_next_i(link_forward_next),
-      .link_rdata_i  (link_rdata),
-      .bank_request_o(read_bank_request),
-      .bank_row_o    (read_bank_row),
-      .bank_grant_i  (read_bank_grant),
-      .bank_rdata_i  (bank_rdata)
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .rd_req_valid_i     (rd_req_valid_i),
+      .rd_req_cell_i      (rd_req_cell_i),
+      .rd_req_ready_o     (rd_req_ready_o),
+      .rd_rsp_valid_o     (rd_rsp_valid_o),
+      .rd_rsp_o           (rd_rsp_o),
+      .ecc_corrected_o    (ecc_corrected_o),
+      .ecc_uncorrectable_o(ecc_uncorrectable_o),
+      .ecc_log_valid_o    (ecc_log_valid_o),
+      .ecc_log_o          (ecc_log_o),
+      .link_request_o     (read_link_request),
+      .link_cell_o        (read_link_cell),
+      .link_grant_i       (read_link_grant),
+      .link_sure_i        (read_turn_q),
+      .forward_hit_i      (link_forward_hit),
+      .forward_next_i     (link_forward_next),
+      .link_rdata_i       (link_rdata),
+      .bank_request_o     (read_bank_request),
+      .bank_row_o         (read_bank_row),
+      .bank_grant_i       (read_bank_grant),
+      .bank_code_i        (bank_code)
   );
 
   // Link port order

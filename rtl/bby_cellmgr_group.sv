@@ -3,25 +3,26 @@
 // round-robin arbiter picks one of the two port writers or the unpack reader
 // each cycle. The grant is registered as a select, one copy per bank, and the
 // select then steers the registered port writes into each bank's command
-// register, so no handshake input reaches the wide data path.
+// register, so no handshake input reaches the wide data path. Bank b holds
+// word b of every cell as a 137-bit code word.
 `include "bby_assert.svh"
 
 module bby_cellmgr_group
   import bby_pkg::*;
 (
-    input  logic                                    clk_i,
-    input  logic                                    rst_ni,
+    input  logic                                                clk_i,
+    input  logic                                                rst_ni,
     // Arbitration
-    input  logic [  NUM_PORTS-1:0]                  write_valid_i,
-    output logic [  NUM_PORTS-1:0]                  write_grant_o,
-    input  logic                                    read_valid_i,
-    input  logic [BANK_ADDR_W-1:0]                  read_row_i,
-    output logic                                    read_grant_o,
+    input  logic [  NUM_PORTS-1:0]                              write_valid_i,
+    output logic [  NUM_PORTS-1:0]                              write_grant_o,
+    input  logic                                                read_valid_i,
+    input  logic [BANK_ADDR_W-1:0]                              read_row_i,
+    output logic                                                read_grant_o,
     // Port writes, registered one cycle after their grant
-    input  logic [  NUM_PORTS-1:0][BANK_ADDR_W-1:0] port_row_i,
-    input  logic [  NUM_PORTS-1:0][CELL_DATA_W-1:0] port_data_i,
-    // Read data, four cycles after the grant
-    output logic [CELL_DATA_W-1:0]                  read_data_o
+    input  logic [  NUM_PORTS-1:0][BANK_ADDR_W-1:0]             port_row_i,
+    input  logic [  NUM_PORTS-1:0][ CELL_WORDS-1:0][CODE_W-1:0] port_code_i,
+    // Read code words, four cycles after the grant
+    output logic [ CELL_WORDS-1:0][     CODE_W-1:0]             read_code_o
 );
 
   localparam int unsigned BANKS_PER_GROUP = BANK_COUNT / BANK_GROUPS;
@@ -69,15 +70,15 @@ module bby_cellmgr_group
     logic enable_q;
     logic write_q;
     logic [BANK_ADDR_W-1:0] row_q, row_d;
-    logic [BANK_DATA_W-1:0] data_q, data_d;
+    logic [CODE_W-1:0] code_q, code_d;
 
     always_comb begin
       row_d  = read_row_q;
-      data_d = port_data_i[0][bank*BANK_DATA_W+:BANK_DATA_W];
+      code_d = port_code_i[0][bank];
       for (int unsigned port = 0; port < NUM_PORTS; port++) begin
         if (select_q[bank][port]) begin
           row_d  = port_row_i[port];
-          data_d = port_data_i[port][bank*BANK_DATA_W+:BANK_DATA_W];
+          code_d = port_code_i[port][bank];
         end
       end
     end
@@ -94,12 +95,12 @@ module bby_cellmgr_group
 
     always_ff @(posedge clk_i) begin
       row_q  <= row_d;
-      data_q <= data_d;
+      code_q <= code_d;
     end
 
     bby_ram_sp #(
         .DEPTH(BANK_DEPTH),
-        .WIDTH(BANK_DATA_W),
+        .WIDTH(CODE_W),
         .MACRO("fakeram7_2048x39")
     ) u_bank (
         .clk_i  (clk_i),
@@ -107,15 +108,15 @@ module bby_cellmgr_group
         .en_i   (enable_q),
         .we_i   (write_q),
         .addr_i (row_q),
-        .wdata_i(data_q),
-        .rdata_o(read_data_o[bank*BANK_DATA_W+:BANK_DATA_W])
+        .wdata_i(code_q),
+        .rdata_o(read_code_o[bank])
     );
   end
 
   // Assertions
   // verilog_format: off
-  `BBY_ASSERT_INIT(a_banks_hold_cell, BANKS_PER_GROUP * BANK_DATA_W == CELL_DATA_W,
-      "bby_cellmgr_group: the banks of a group must hold one cell")
+  `BBY_ASSERT_INIT(a_banks_hold_cell, BANKS_PER_GROUP == CELL_WORDS,
+      "bby_cellmgr_group: the banks of a group must hold one word of a cell each")
   `BBY_ASSERT_INIT(a_bank_depth, BANK_DEPTH * BANK_GROUPS == CELL_COUNT,
       "bby_cellmgr_group: bank depth does not match the cell count")
 

@@ -2,7 +2,8 @@
 // slots, reads its link and then its cell, so the link is always back when the
 // cell data leaves the banks and the response needs no data buffer. A link
 // that is still queued for writing is taken from the queue in the cycle of the
-// link read.
+// link read. The four code words of a cell are decoded on their way out, and
+// the slot is freed as they enter the decoders.
 `include "bby_assert.svh"
 
 module bby_cellmgr_read
@@ -12,30 +13,36 @@ module bby_cellmgr_read
     parameter int unsigned LINK_LATENCY = 3,
     parameter int unsigned BANK_LATENCY = 4
 ) (
-    input  logic                                              clk_i,
-    input  logic                                              rst_ni,
+    input  logic                                                         clk_i,
+    input  logic                                                         rst_ni,
     // Unpack side
-    input  logic                                              rd_req_valid_i,
-    input  cell_t                                             rd_req_cell_i,
-    output logic                                              rd_req_ready_o,
-    output logic                                              rd_rsp_valid_o,
-    output cell_read_rsp_t                                    rd_rsp_o,
+    input  logic                                                         rd_req_valid_i,
+    input  cell_t                                                        rd_req_cell_i,
+    output logic                                                         rd_req_ready_o,
+    output logic                                                         rd_rsp_valid_o,
+    output cell_read_rsp_t                                               rd_rsp_o,
+    // Decode outcome of the response
+    output logic           [ECC_COUNT_W-1:0]                             ecc_corrected_o,
+    output logic           [ECC_COUNT_W-1:0]                             ecc_uncorrectable_o,
+    output logic                                                         ecc_log_valid_o,
+    output ecc_log_t                                                     ecc_log_o,
     // Link port
-    output logic                                              link_request_o,
-    output cell_t                                             link_cell_o,
-    input  logic                                              link_grant_i,
-    input  logic                                              link_sure_i,
-    input  logic                                              forward_hit_i,
-    input  cell_t                                             forward_next_i,
-    input  cell_t                                             link_rdata_i,
+    output logic                                                         link_request_o,
+    output cell_t                                                        link_cell_o,
+    input  logic                                                         link_grant_i,
+    input  logic                                                         link_sure_i,
+    input  logic                                                         forward_hit_i,
+    input  cell_t                                                        forward_next_i,
+    input  cell_t                                                        link_rdata_i,
     // Bank groups
-    output logic           [BANK_GROUPS-1:0]                  bank_request_o,
-    output logic           [BANK_ADDR_W-1:0]                  bank_row_o,
-    input  logic           [BANK_GROUPS-1:0]                  bank_grant_i,
-    input  logic           [BANK_GROUPS-1:0][CELL_DATA_W-1:0] bank_rdata_i
+    output logic           [BANK_GROUPS-1:0]                             bank_request_o,
+    output logic           [BANK_ADDR_W-1:0]                             bank_row_o,
+    input  logic           [BANK_GROUPS-1:0]                             bank_grant_i,
+    input  logic           [BANK_GROUPS-1:0][CELL_WORDS-1:0][CODE_W-1:0] bank_code_i
 );
 
   localparam int unsigned SLOT_INDEX_W = $clog2(SLOTS);
+  localparam int unsigned DECODE_LATENCY = 2;
 
   typedef logic [SLOT_INDEX_W:0] pointer_t;
 
@@ -52,6 +59,7 @@ module bby_cellmgr_read
   logic [SLOT_INDEX_W-1:0] done_slot;
   logic accept;
   logic bank_fire;
+  logic decode_start;
   logic link_waiting;
   logic bank_waiting;
 
@@ -123,7 +131,7 @@ module bby_cellmgr_read
       if (bank_fire) begin
         bank_issue_q <= bank_issue_q + 1'b1;
       end
-      if (rd_rsp_valid_o) begin
+      if (decode_start) begin
         done_q <= done_q + 1'b1;
       end
     end
@@ -144,32 +152,130 @@ module bby_cellmgr_read
     end
   end
 
+  // Decode
+  logic [CELL_WORDS-1:0][CODE_W-1:0] decode_code;
+  logic [CELL_WORDS-1:0] decode_valid;
+  logic [CELL_WORDS-1:0] word_corrected;
+  logic [CELL_WORDS-1:0] word_uncorrectable;
+  logic [CELL_WORDS-1:0][CHECK_W-1:0] word_syndrome;
+
+  assign decode_start = bank_flight_valid_q[BANK_LATENCY-1];
+  assign decode_code  = bank_code_i[bank_flight_group_q[BANK_LATENCY-1]];
+
+  for (genvar word = 0; word < CELL_WORDS; word++) begin : g_decode
+    bby_ecc_decode u_decode (
+        .clk_i          (clk_i),
+        .rst_ni         (rst_ni),
+        .valid_i        (decode_start),
+        .code_i         (decode_code[word]),
+        .valid_o        (decode_valid[word]),
+        .data_o         (rd_rsp_o.data[word*BANK_DATA_W+:BANK_DATA_W]),
+        .corrected_o    (word_corrected[word]),
+        .uncorrectable_o(word_uncorrectable[word]),
+        .syndrome_o     (word_syndrome[word])
+    );
+  end
+
+  // Cell and link of each read, in step with the decoders
+  logic  [DECODE_LATENCY-1:0] response_valid_q;
+  cell_t [DECODE_LATENCY-1:0] response_cell_q;
+  cell_t [DECODE_LATENCY-1:0] response_next_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      response_valid_q <= '0;
+    end else begin
+      response_valid_q <= {response_valid_q[DECODE_LATENCY-2:0], decode_start};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    response_cell_q <= {response_cell_q[DECODE_LATENCY-2:0], slot_cell_q[done_slot]};
+    response_next_q <= {response_next_q[DECODE_LATENCY-2:0], slot_next_q[done_slot]};
+  end
+
   // Response
-  assign rd_rsp_valid_o = bank_flight_valid_q[BANK_LATENCY-1];
-  assign rd_rsp_o.data  = bank_rdata_i[bank_flight_group_q[BANK_LATENCY-1]];
-  assign rd_rsp_o.next  = slot_next_q[done_slot];
+  cell_t response_cell;
+  logic [CELL_WORDS-1:0] response_corrected;
+  logic [CELL_WORDS-1:0] response_uncorrectable;
+
+  assign rd_rsp_valid_o = response_valid_q[DECODE_LATENCY-1];
+  assign rd_rsp_o.next = response_next_q[DECODE_LATENCY-1];
+  assign rd_rsp_o.poison = word_uncorrectable;
+  assign response_cell = response_cell_q[DECODE_LATENCY-1];
+  assign response_corrected = word_corrected & {CELL_WORDS{rd_rsp_valid_o}};
+  assign response_uncorrectable = word_uncorrectable & {CELL_WORDS{rd_rsp_valid_o}};
+
+  // Counts and the lowest uncorrectable word
+  always_comb begin
+    ecc_corrected_o = '0;
+    ecc_uncorrectable_o = '0;
+    for (int unsigned word = 0; word < CELL_WORDS; word++) begin
+      ecc_corrected_o = ecc_corrected_o + ECC_COUNT_W'(response_corrected[word]);
+      ecc_uncorrectable_o = ecc_uncorrectable_o + ECC_COUNT_W'(response_uncorrectable[word]);
+    end
+  end
+
+  always_comb begin
+    ecc_log_valid_o = |response_uncorrectable;
+    ecc_log_o.group = response_cell[0];
+    ecc_log_o.row = response_cell[CELL_W-1:1];
+    ecc_log_o.word = '0;
+    ecc_log_o.syndrome = word_syndrome[0];
+    for (int word = CELL_WORDS - 1; word >= 0; word--) begin
+      if (response_uncorrectable[word]) begin
+        ecc_log_o.word = WORD_INDEX_W'(word);
+        ecc_log_o.syndrome = word_syndrome[word];
+      end
+    end
+  end
 
   // Assertions
   // verilog_format: off
 `ifndef SYNTHESIS
-  localparam int unsigned MAX_LATENCY = 16;
+  localparam int unsigned MAX_LATENCY = 18;
 
+  // Request number and cycle of every read, carried with it to the response
   int unsigned cycle_q;
+  int unsigned accepted_q;
+  int unsigned answered_q;
   int unsigned slot_stamp_q[SLOTS];
+  int unsigned slot_number_q[SLOTS];
+  int unsigned response_stamp_q[DECODE_LATENCY];
+  int unsigned response_number_q[DECODE_LATENCY];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cycle_q <= 0;
+      accepted_q <= 0;
+      answered_q <= 0;
     end else begin
       cycle_q <= cycle_q + 1;
+      if (accept) begin
+        accepted_q <= accepted_q + 1;
+      end
+      if (rd_rsp_valid_o) begin
+        answered_q <= answered_q + 1;
+      end
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (accept) begin
       slot_stamp_q[accept_slot] <= cycle_q;
+      slot_number_q[accept_slot] <= accepted_q;
+    end
+    response_stamp_q[0] <= slot_stamp_q[done_slot];
+    response_number_q[0] <= slot_number_q[done_slot];
+    for (int unsigned stage = 1; stage < DECODE_LATENCY; stage++) begin
+      response_stamp_q[stage] <= response_stamp_q[stage-1];
+      response_number_q[stage] <= response_number_q[stage-1];
     end
   end
+
+  logic [ECC_COUNT_W:0] outcome_count;
+
+  assign outcome_count = ecc_corrected_o + ecc_uncorrectable_o;
 `endif
 
   `BBY_ASSERT_INIT(a_slots_power_of_two, SLOTS == 2 ** SLOT_INDEX_W,
@@ -183,10 +289,23 @@ module bby_cellmgr_read
 
   `BBY_ASSERT(a_sure_granted, link_request_o && link_sure_i |-> link_grant_i)
 
-  `BBY_ASSERT(a_response_in_time,
-      rd_rsp_valid_o |-> cycle_q - slot_stamp_q[done_slot] <= MAX_LATENCY)
+  `BBY_ASSERT_INIT(a_words_counted, CELL_WORDS < 2 ** ECC_COUNT_W,
+      "bby_cellmgr_read: the outcome counts are too narrow for a cell")
 
-  `BBY_ASSERT(a_response_expected, rd_rsp_valid_o |-> done_q != bank_issue_q)
+  `BBY_ASSERT(a_response_in_time,
+      rd_rsp_valid_o |-> cycle_q - response_stamp_q[DECODE_LATENCY-1] <= MAX_LATENCY)
+
+  `BBY_ASSERT(a_response_in_order,
+      rd_rsp_valid_o |-> response_number_q[DECODE_LATENCY-1] == answered_q)
+
+  `BBY_ASSERT(a_response_expected, decode_start |-> done_q != bank_issue_q)
+
+  `BBY_ASSERT(a_decoders_in_step, decode_valid == {CELL_WORDS{rd_rsp_valid_o}})
+
+  `BBY_ASSERT(a_outcome_counts,
+      outcome_count <= (ECC_COUNT_W+1)'(CELL_WORDS) && (rd_rsp_valid_o || outcome_count == '0))
+
+  `BBY_ASSERT(a_log_with_uncorrectable, ecc_log_valid_o |-> ecc_uncorrectable_o != '0)
 
   `BBY_ASSERT(a_request_held,
       rd_req_valid_i && !rd_req_ready_o |=> rd_req_valid_i && $stable(rd_req_cell_i))

@@ -6,26 +6,43 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge
 
+import secded
+
 CELL_COUNT = 8192
 CELL_W = 13
 CELL_DATA_W = 512
 CHAIN_LEN_W = 5
 CHAIN_W = 2 * CELL_W + CHAIN_LEN_W
-WRITE_W = 2 * CELL_W + 1 + CELL_DATA_W
+CELL_WORDS = secded.CELL_WORDS
+CODE_W = secded.CODE_W
+WRITE_W = 2 * CELL_W + 1 + CELL_WORDS * CODE_W
+ECC_LOG_W = 1 + 12 + 2 + secded.CHECK_W
 NUM_PORTS = 2
 RETURN_PORTS = 5
 MAX_MSG_CELLS = 24
-MAX_READ_LATENCY = 16
+MAX_READ_LATENCY = 18
 MAX_WRITE_WAIT = 4
 STALL_LIMIT = 2000
-
+MACRO_DEPTH = 2048
+MACRO_WIDTH = 39
 
 
 def pack_write(cell, has_next, following, data):
     word = cell
     word = (word << 1) | int(has_next)
     word = (word << CELL_W) | following
-    return (word << CELL_DATA_W) | data
+    for code in reversed(secded.encode_cell(data)):
+        word = (word << CODE_W) | code
+    return word
+
+
+def word_outcome(flips):
+    """Expected decode of one word from the code word bits flipped in the RAM."""
+    if not flips:
+        return "clean", 0
+    if len(flips) == 1:
+        return "corrected", secded.syndrome(flips)
+    return "uncorrectable", secded.syndrome(flips)
 
 
 def pack_chain(cells):
@@ -75,6 +92,14 @@ class Bench:
         self.allocated_cells = 0
         self.max_read_latency = 0
 
+        # Code word bits flipped in the RAM, by cell and word, and the decode
+        # outcomes seen
+        self.flips = {}
+        self.clean_reads = 0
+        self.corrected_words = 0
+        self.uncorrectable_words = 0
+        self.logged = []
+
         # Knobs, changed by the tests
         self.alloc_chance = 0.6
         self.write_chance = 0.7
@@ -100,6 +125,11 @@ class Bench:
         self.read_at_once = False
         self.pool_limit = None
         self.schedule = None
+
+        # Allocations forced on chosen cycles, by cycle, each a set of ports,
+        # and the last chain return taken
+        self.alloc_at = {}
+        self.last_return = None
 
         # Playout-like use of written chains: each is read once in order and
         # then returned, or discarded unread, as unpack and playout do
@@ -208,6 +238,9 @@ class Bench:
         ret_ready = dut.ret_ready_o.value.to_unsigned()
         free_count = dut.free_count_o.value.to_unsigned()
         high_water = dut.high_water_o.value.to_unsigned()
+        corrected = dut.ecc_corrected_o.value.to_unsigned()
+        uncorrectable = dut.ecc_uncorrectable_o.value.to_unsigned()
+        log_valid = int(dut.ecc_log_valid_o.value)
 
         # Occupancy seen from outside, before this cycle's transfers
         held = len(self.owned)
@@ -244,6 +277,7 @@ class Bench:
                 self.write_wait[port] = 0
                 cell, has_next, following, data = write
                 self.memory[cell] = data
+                self.flips.pop(cell, None)
                 if has_next:
                     self.links[cell] = following
                 else:
@@ -263,18 +297,19 @@ class Bench:
         # Read requests and responses
         if self.read_request is not None and rd_req_ready:
             cell, chain = self.read_request
-            self.expected.append((cell, chain, self.memory[cell], self.links.get(cell), self.cycle))
+            flips = {word: set(bits) for word, bits in self.flips.get(cell, {}).items()}
+            self.expected.append((cell, chain, self.memory[cell], self.links.get(cell), self.cycle,
+                                  flips))
             self.read_request = None
             self.last_read = self.cycle
             progress = True
         if rd_rsp_valid:
             assert self.expected, f"cycle {self.cycle}: read response without a request"
             rsp = dut.rd_rsp_o.value
-            cell, chain, data, following, issued = self.expected.popleft()
-            got = known_field(rsp, 0, CELL_DATA_W, f"data of cell {cell}")
-            assert got == data, f"cycle {self.cycle}: data of cell {cell} differs"
+            cell, chain, data, following, issued, flips = self.expected.popleft()
+            self.check_decode(cell, data, flips, rsp, corrected, uncorrectable, log_valid)
             if following is not None:
-                got = known_field(rsp, CELL_DATA_W, CELL_W, f"link of cell {cell}")
+                got = known_field(rsp, CELL_DATA_W + CELL_WORDS, CELL_W, f"link of cell {cell}")
                 assert got == following, (
                     f"cycle {self.cycle}: link of cell {cell} is {got}, expected {following}")
             latency = self.cycle - issued
@@ -285,6 +320,9 @@ class Bench:
             chain.reading -= 1
             self.checked_reads += 1
             progress = True
+        else:
+            assert corrected == 0 and uncorrectable == 0 and log_valid == 0, (
+                f"cycle {self.cycle}: decode outcome without a read response")
 
         # Chain returns
         for source in range(RETURN_PORTS):
@@ -295,8 +333,10 @@ class Bench:
                     self.owned.remove(cell)
                     self.memory.pop(cell, None)
                     self.links.pop(cell, None)
+                    self.flips.pop(cell, None)
                 self.returned_cells += len(chain.cells)
                 self.returns[source] = None
+                self.last_return = (self.cycle, source, chain.cells)
                 progress = True
 
         # Model of the high-water mark after this cycle, which follows the
@@ -312,16 +352,81 @@ class Bench:
         assert self.cycle - self.last_progress < STALL_LIMIT, (
             f"cycle {self.cycle}: no transfer for {STALL_LIMIT} cycles")
 
+    def check_decode(self, cell, data, flips, rsp, corrected, uncorrectable, log_valid):
+        """Corrected data, poison, counts and log of one response against the flips made."""
+        mask = (1 << secded.DATA_W) - 1
+        poison = known_field(rsp, CELL_DATA_W, CELL_WORDS, f"poison of cell {cell}")
+        expect_poison = 0
+        expect_corrected = 0
+        first_bad = None
+        for word in range(CELL_WORDS):
+            outcome, syndrome = word_outcome(flips.get(word, set()))
+            if outcome == "uncorrectable":
+                expect_poison |= 1 << word
+                if first_bad is None:
+                    first_bad = (word, syndrome)
+                continue
+            expect_corrected += outcome == "corrected"
+            got = known_field(rsp, secded.DATA_W * word, secded.DATA_W,
+                              f"data of cell {cell} word {word}")
+            assert got == (data >> (secded.DATA_W * word)) & mask, (
+                f"cycle {self.cycle}: data of cell {cell} word {word} differs ({outcome})")
+        expect_uncorrectable = bin(expect_poison).count("1")
+        assert poison == expect_poison, (
+            f"cycle {self.cycle}: cell {cell} poison {poison:04b}, expected {expect_poison:04b}")
+        assert corrected == expect_corrected, (
+            f"cycle {self.cycle}: cell {cell} corrected count {corrected}, "
+            f"expected {expect_corrected}")
+        assert uncorrectable == expect_uncorrectable, (
+            f"cycle {self.cycle}: cell {cell} uncorrectable count {uncorrectable}, "
+            f"expected {expect_uncorrectable}")
+        assert log_valid == int(first_bad is not None), (
+            f"cycle {self.cycle}: cell {cell} log valid {log_valid}")
+        if first_bad is not None:
+            log = known_field(self.dut.ecc_log_o.value, 0, ECC_LOG_W, "error log")
+            word, syndrome = first_bad
+            expect_log = (((cell & 1) << 23) | ((cell >> 1) << 11) | (word << secded.CHECK_W)
+                          | syndrome)
+            assert log == expect_log, (
+                f"cycle {self.cycle}: cell {cell} log {log:06x}, expected {expect_log:06x}")
+            self.logged.append((cell, word, syndrome))
+        if not flips:
+            self.clean_reads += 1
+        self.corrected_words += corrected
+        self.uncorrectable_words += uncorrectable
+
+    def flip(self, cell, word, bits):
+        """Invert code word bits of a stored word in the bank macros, as a fault would."""
+        assert cell in self.memory, f"cell {cell} holds no written data"
+        done = self.flips.setdefault(cell, {}).setdefault(word, set())
+        done.symmetric_difference_update(bits)
+        assert len(done) <= 2, "more than two flips in a word are beyond the code"
+        # Writes through the handle land later in the time step, so each macro
+        # column is read and written once with all of its flips
+        masks = {}
+        for bit in bits:
+            column = bit // MACRO_WIDTH
+            masks[column] = masks.get(column, 0) ^ (1 << (bit % MACRO_WIDTH))
+        row = cell >> 1
+        bank = self.dut.g_group[cell & 1].u_group.g_bank[word].u_bank
+        for column, mask in masks.items():
+            macro = bank.g_row[row // MACRO_DEPTH].g_column[column].g_2048x39.u_macro
+            entry = macro.mem[row % MACRO_DEPTH]
+            entry.value = entry.value.to_unsigned() ^ mask
+
     # Choice of the next cycle's drives
 
     def plan(self):
         rng = self.rng
         if self.schedule is not None:
             self.schedule(self)
+        forced = self.alloc_at.pop(self.cycle + 1, set())
         for port in range(NUM_PORTS):
             room = self.pool_limit is None or len(self.pool[port]) < self.pool_limit
             self.alloc_ready[port] = (len(self.owned) < self.held_limit and room
                                       and rng.random() < self.alloc_chance)
+            if port in forced:
+                self.alloc_ready[port] = True
 
         for port in range(NUM_PORTS):
             self.plan_message(port)

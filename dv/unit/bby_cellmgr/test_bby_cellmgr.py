@@ -2,7 +2,9 @@
 import cocotb
 from cocotb.triggers import RisingEdge, with_timeout
 
-from cellmgr_bench import CELL_COUNT, MAX_MSG_CELLS, MAX_WRITE_WAIT, Bench, Chain
+import secded
+from cellmgr_bench import (CELL_COUNT, CELL_W, CELL_WORDS, MAX_MSG_CELLS, MAX_WRITE_WAIT, Bench,
+                           Chain)
 
 PARSER_WRITE_DEPTH = 2
 PARSER_DROP_DEPTH = 2
@@ -33,6 +35,8 @@ async def random_traffic(dut):
     report(dut, bench)
     assert bench.checked_reads > 300
     assert bench.returned_cells > 500
+    assert bench.clean_reads == bench.checked_reads
+    assert bench.corrected_words == 0 and bench.uncorrectable_words == 0
 
 
 @cocotb.test()
@@ -433,3 +437,276 @@ async def line_rate_multi_cell_frames(dut):
              (TRIPLE_FRAME, True), (LONG_FRAME, True), (MIN_FRAME, True)]
     bench = await line_rate(dut, seed() + 6, kinds, 6000)
     assert bench.checked_reads > 100
+
+
+# Payload protection. Cells are written with their code words, bits of the
+# stored words are then inverted in the bank macros, and every read is checked
+# against the outcome that the flips give under the specified code.
+async def written_chains(bench, cells):
+    """Chains written with random data and held, with at least the given number of cells."""
+    bench.alloc_chance = 1.0
+    bench.read_chance = 0.0
+    bench.return_chance = 0.0
+    bench.single_return_chance = 0.0
+    bench.longest_message = 6
+    await bench.start()
+    await with_timeout(
+        bench.wait_for(lambda: sum(len(c.cells) for c in bench.idle_chains()) >= cells, 5000),
+        1, "ms")
+    bench.auto_messages = False
+    bench.alloc_chance = 0.0
+    await bench.wait_for(lambda: not bench.busy(), 500)
+    await bench.run(10)
+    return list(bench.idle_chains())
+
+
+async def read_back(bench, chains):
+    for chain in chains:
+        bench.read_cells(chain, list(chain.cells))
+    await with_timeout(bench.wait_for(lambda: all(c.reading == 0 for c in chains), 5000),
+                       1, "ms")
+
+
+def random_data_bit(rng):
+    return rng.randrange(secded.DATA_W)
+
+
+def random_check_bit(rng):
+    return secded.DATA_W + rng.randrange(secded.CHECK_W)
+
+
+@cocotb.test()
+async def ecc_single_flips(dut):
+    """One flipped bit in a word, data or check, is corrected and counted."""
+    bench = Bench(dut, seed() + 20)
+    chains = await written_chains(bench, 120)
+    rng = bench.rng
+    cells = [cell for chain in chains for cell in chain.cells]
+
+    # Every check bit and a spread of data bits, some cells with all four words hit
+    flips = 0
+    check_bit = 0
+    for index, cell in enumerate(cells):
+        words = range(CELL_WORDS) if index % 3 == 0 else [rng.randrange(CELL_WORDS)]
+        for word in words:
+            if index % 2:
+                bit = secded.DATA_W + check_bit % secded.CHECK_W
+                check_bit += 1
+            else:
+                bit = random_data_bit(rng)
+            bench.flip(cell, word, [bit])
+            flips += 1
+    await read_back(bench, chains)
+    report(dut, bench)
+    assert bench.checked_reads == len(cells)
+    assert bench.corrected_words == flips
+    assert bench.uncorrectable_words == 0 and not bench.logged
+
+
+@cocotb.test()
+async def ecc_double_flips(dut):
+    """Two flipped bits in one word poison that word alone and fill the log."""
+    bench = Bench(dut, seed() + 21)
+    chains = await written_chains(bench, 60)
+    rng = bench.rng
+    cells = [cell for chain in chains for cell in chain.cells]
+
+    # Data and data, data and check, check and check, in every word position
+    expected = []
+    for index, cell in enumerate(cells):
+        kind = index % 3
+        if kind == 0:
+            bits = rng.sample(range(secded.DATA_W), 2)
+        elif kind == 1:
+            bits = [random_data_bit(rng), random_check_bit(rng)]
+        else:
+            bits = [secded.DATA_W + bit for bit in rng.sample(range(secded.CHECK_W), 2)]
+        word = index % CELL_WORDS
+        bench.flip(cell, word, bits)
+        expected.append((cell, word, secded.syndrome(bits)))
+    await read_back(bench, chains)
+    report(dut, bench)
+    assert bench.checked_reads == len(cells)
+    assert bench.uncorrectable_words == len(cells)
+    assert bench.corrected_words == 0
+    assert sorted(bench.logged) == sorted(expected)
+    assert all(syndrome != 0 for _, _, syndrome in expected)
+
+
+@cocotb.test()
+async def ecc_several_bad_words(dut):
+    """Several bad words in one cell: each is counted, and the lowest is logged."""
+    bench = Bench(dut, seed() + 22)
+    chains = await written_chains(bench, 40)
+    rng = bench.rng
+    cells = [cell for chain in chains for cell in chain.cells]
+
+    # A random pattern of clean, corrected and uncorrectable words in every cell
+    expected_log = []
+    corrected = 0
+    uncorrectable = 0
+    for cell in cells:
+        pattern = [rng.choice(("clean", "single", "double")) for _ in range(CELL_WORDS)]
+        if pattern.count("double") < 2:
+            for word in rng.sample(range(CELL_WORDS), 2):
+                pattern[word] = "double"
+        lowest = None
+        for word, kind in enumerate(pattern):
+            if kind == "single":
+                bench.flip(cell, word, [rng.randrange(secded.CODE_W)])
+                corrected += 1
+            elif kind == "double":
+                bits = rng.sample(range(secded.CODE_W), 2)
+                bench.flip(cell, word, bits)
+                uncorrectable += 1
+                if lowest is None:
+                    lowest = (cell, word, secded.syndrome(bits))
+        expected_log.append(lowest)
+
+    # Clean cells in between, read in the same stream
+    await read_back(bench, chains)
+    report(dut, bench)
+    assert bench.corrected_words == corrected
+    assert bench.uncorrectable_words == uncorrectable
+    assert bench.logged == expected_log
+
+    # The same cells rewritten read clean again
+    bench.auto_messages = True
+    bench.alloc_chance = 0.0
+    for chain in chains:
+        bench.chains.remove(chain)
+        bench.start_message(0, list(chain.cells))
+        await bench.wait_for(lambda: not bench.busy(), 500)
+    await bench.run(10)
+    reads = bench.checked_reads
+    await read_back(bench, list(bench.idle_chains()))
+    assert bench.clean_reads >= len(cells)
+    assert bench.corrected_words == corrected and bench.uncorrectable_words == uncorrectable
+    assert bench.checked_reads - reads >= len(cells)
+
+
+def queued_link(dut, cell):
+    """True while a link write of the cell waits in either port's link-write queue."""
+    for port in range(NUM_PORTS_TB):
+        queue = dut.g_link_queue[port].u_queue
+        valid = queue.entry_valid.value
+        entries = queue.entry.value.to_unsigned()
+        for slot in range(len(valid)):
+            entry_id = (entries >> (2 * CELL_W * slot + CELL_W)) & (CELL_COUNT - 1)
+            if (valid.to_unsigned() >> slot) & 1 and entry_id == cell:
+                return True
+    return False
+
+
+@cocotb.test()
+async def dropped_chain_with_queued_link(dut):
+    """A dropped chain goes back while its links are queued, and a pop and a splice follow.
+
+    Every cell but the eight in the prefetch queues is held, so the free lists
+    are empty. Both ports write back to back and a read stream takes every
+    other turn at the link port, so link writes wait in their queues. Port 0
+    then writes a chain of two cells that its parser drops at once. Its tail
+    carries a link to a held cell, as a parser may leave it, and that link
+    write is still queued when the chain is taken. Within four cycles of the
+    return port 1 returns one more cell, which is spliced onto that tail, and
+    in half of the attempts the bench takes an allocation, so the refill pops
+    the new head.
+
+    Both links that a pop or splice could overtake point to cells the bench
+    holds: the head's old link, and the tail's queued one that the splice
+    must replace. A pop that follows either hands out a held cell, and every
+    cell must still be handed out exactly once.
+    """
+    bench = Bench(dut, seed() + 30, held_limit=CELL_COUNT)
+    bench.alloc_chance = 1.0
+    bench.write_chance = 1.0
+    bench.write_gap = 3
+    bench.read_chance = 0.0
+    bench.return_chance = 0.0
+    bench.single_return_chance = 0.0
+    bench.garbage_tail_chance = 0.0
+    await bench.start()
+    await with_timeout(bench.wait_for(lambda: len(bench.owned) == CELL_COUNT, 12000), 1, "ms")
+    await with_timeout(bench.drain(), 1, "ms")
+
+    bench.auto_messages = False
+    bench.alloc_chance = 0.0
+    bench.write_gap = 0
+    bench.check_latency = False
+    bench.read_gap = 0
+    bench.read_request_chance = 1.0
+
+    def held_cells(count, group=None):
+        cells = bench.take_chain(count, group)
+        assert cells is not None, "no written chain left to reuse"
+        if len(cells) > count:
+            bench.chains.append(Chain(cells[count:]))
+        return cells[:count]
+
+    # In every other attempt the allocation comes in the cycle in which the
+    # return is first offered or up to three cycles later. The others have no
+    # allocation, because popping the tail while it is the last cell of its
+    # list would let the splice skip its link. The extra cell is offered right
+    # after the pair is taken, when we also note whether the tail's link write
+    # is queued.
+    def watch(state):
+        def hook(bench):
+            dropped = bench.drop_queue[0]
+            if not state["offered"] and dropped and dropped[0][0].cells == state["pair"]:
+                state["offered"] = True
+                if state["offset"] is not None:
+                    alloc_cycle = bench.cycle + 1 + state["offset"]
+                    bench.alloc_at.setdefault(alloc_cycle, set()).add(0)
+            taken = bench.last_return
+            if taken is not None and taken[0] == bench.cycle and taken[2] == state["pair"]:
+                state["queued"] = queued_link(dut, state["pair"][-1])
+                bench.give_back(1, state["extra"])
+        return hook
+
+    hits = 0
+    attempts = 16
+    for attempt in range(attempts):
+        # Prefetch queues full, free lists empty
+        bench.alloc_chance = 1.0
+        await bench.wait_for(lambda: len(bench.owned) == CELL_COUNT and not bench.busy(), 300)
+        bench.alloc_chance = 0.0
+        bench.give_back(2, held_cells(8))
+        await bench.run(60)
+        assert dut.u_free.prefetch_full.value.to_unsigned() == 3
+        assert dut.u_free.empty_q.value.to_unsigned() == 3
+
+        # The pair is linked against its old order, so the head's old link
+        # points to the held third cell, and so does the tail's new one
+        first_cell, second_cell, third_cell = held_cells(3, group=0)
+        bench.chains.append(Chain([third_cell]))
+        pair = [second_cell, first_cell]
+        offset = attempt // 2 % 4 if attempt % 2 == 0 else None
+        state = {"pair": pair, "extra": held_cells(1, group=1), "offset": offset,
+                 "offered": False, "queued": None}
+        bench.schedule = watch(state)
+
+        # Both ports back to back and a read stream, with the pair last on port 0
+        first = bench.cycle + 2
+        bench.start_message(0, held_cells(4, group=0), due=list(range(first, first + 4)))
+        bench.start_message(0, pair, due=[first + 4, first + 5], drop=True)
+        tail_write = bench.message[0][-1]
+        bench.message[0][-1] = (tail_write[0], True, third_cell, tail_write[3])
+        bench.start_message(1, held_cells(24, group=1), due=list(range(first, first + 24)))
+        reads = held_cells(24, group=1)
+        read_chain = Chain(reads)
+        bench.chains.append(read_chain)
+        bench.read_cells(read_chain, reads)
+        await bench.wait_for(lambda: state["queued"] is not None, 300)
+        hits += state["queued"]
+        await bench.wait_for(lambda: not bench.busy(), 300)
+        bench.schedule = None
+
+    # Every cell goes out once more, none twice
+    bench.alloc_chance = 1.0
+    await with_timeout(bench.wait_for(lambda: len(bench.owned) == CELL_COUNT, 2000), 1, "ms")
+    await bench.run(20)
+    assert dut.free_count_o.value.to_unsigned() == 0
+    assert dut.alloc_valid_o.value.to_unsigned() == 0
+    dut._log.info("tail link still queued when the pair was taken in %d of %d attempts",
+                  hits, attempts)
+    assert hits >= attempts // 2
