@@ -5,7 +5,9 @@
 // (or takes up to 32 zeros) and turns it into 4-sample chunks at one chunk per
 // cycle. BFP groups that straddle cells wait in the stream's carry, and the 0
 // to 3 samples that do not fill a FIFO word wait in its residual, so any run
-// length packs without a slip.
+// length packs without a slip. Each byte keeps the poison mark of its word
+// through the carry and the window, and a sample with a poisoned bit, or in a
+// group with a poisoned shift byte, is written as zero and counted.
 
 `include "bby_assert.svh"
 
@@ -31,7 +33,10 @@ module bby_unpack
     output logic                                                       fifo_wr_valid_o,
     output stream_t                                                    fifo_wr_stream_o,
     output sample_word_t                                               fifo_wr_word_o,
-    input  logic           [NUM_STREAMS-1:0][$clog2(CDC_FIFO_WORDS):0] fifo_free_i
+    input  logic           [NUM_STREAMS-1:0][$clog2(CDC_FIFO_WORDS):0] fifo_free_i,
+    output logic                                                       ecc_zeroed_valid_o,
+    output stream_t                                                    ecc_zeroed_stream_o,
+    output logic           [       LANE_W:0]                           ecc_zeroed_count_o
 );
 
   localparam int unsigned STEP_DEPTH = 4;
@@ -41,6 +46,7 @@ module bby_unpack
   localparam int unsigned CARRY_W = CARRY_BYTES * 8;
   localparam int unsigned WINDOW_BYTES = CARRY_BYTES + CELL_BYTES;
   localparam int unsigned WINDOW_W = WINDOW_BYTES * 8;
+  localparam int unsigned WORD_BYTES = BANK_DATA_W / 8;
   localparam int unsigned OFFSET_W = $clog2(WINDOW_BYTES);
   localparam int unsigned FREE_W = $clog2(CDC_FIFO_WORDS) + 1;
   localparam int unsigned RESIDUAL_LANES = LANES - 1;
@@ -107,14 +113,12 @@ module bby_unpack
   );
 
   // Stream context
-  logic [NUM_STREAMS-1:0] busy_q;
-  logic [NUM_STREAMS-1:0] started_q;
+  logic   [NUM_STREAMS-1:0] busy_q;
+  logic   [NUM_STREAMS-1:0] started_q;
   count_t [NUM_STREAMS-1:0] left_q;
-  cell_t [NUM_STREAMS-1:0] cell_q;
-  logic [NUM_STREAMS-1:0][CARRY_W-1:0] carry_q;
-  logic [NUM_STREAMS-1:0][OFFSET_W-1:0] carry_length_q;
-  logic [NUM_STREAMS-1:0] clear;
-  logic [NUM_STREAMS-1:0] residual_empty;
+  cell_t  [NUM_STREAMS-1:0] cell_q;
+  logic   [NUM_STREAMS-1:0] clear;
+  logic   [NUM_STREAMS-1:0] residual_empty;
 
   assign clear = drop_i & ~busy_q;
 
@@ -255,6 +259,7 @@ module bby_unpack
   count_t engine_left_q;
   chain_t engine_chain_q;
   logic [CARRY_W-1:0] engine_carry_q;
+  logic [CARRY_BYTES-1:0] engine_carry_poison_q;
   logic [OFFSET_W-1:0] engine_carry_length_q;
   logic [OFFSET_W-1:0] engine_bytes_available_q;
   logic [OFFSET_W-1:0] engine_groups_bytes_q;
@@ -271,6 +276,9 @@ module bby_unpack
   // the snapshot. The carry length also steers the wide window shift, and its
   // fan-out left no time for the plan in the build cycle.
   logic take_started;
+  logic [CARRY_W-1:0] take_carry;
+  logic [CARRY_BYTES-1:0] take_carry_poison;
+  logic [OFFSET_W-1:0] take_carry_stored;
   logic take_zero;
   logic take_bfp;
   count_t take_left;
@@ -287,7 +295,7 @@ module bby_unpack
   assign take_zero = take_cmd.kind == RUN_ZERO;
   assign take_bfp = !take_zero && take_cmd.packing != PACK_16BIT;
   assign take_left = take_started ? left_q[take_step.stream] : take_cmd.count;
-  assign take_carry_length = take_started ? carry_length_q[take_step.stream] : '0;
+  assign take_carry_length = take_started ? take_carry_stored : '0;
   assign bytes_available = take_carry_length + OFFSET_W'(CELL_BYTES);
   assign take_group_bytes = take_cmd.packing == PACK_BFP12 ? OFFSET_W'(BFP12_GROUP) :
       OFFSET_W'(BFP9_GROUP);
@@ -331,6 +339,7 @@ module bby_unpack
       engine_left_q            <= '0;
       engine_chain_q           <= '0;
       engine_carry_q           <= '0;
+      engine_carry_poison_q    <= '0;
       engine_carry_length_q    <= '0;
       engine_bytes_available_q <= '0;
       engine_groups_bytes_q    <= '0;
@@ -343,7 +352,8 @@ module bby_unpack
       engine_sof_q <= take_cmd.start_of_frame && !take_started;
       engine_left_q <= take_left;
       engine_chain_q <= take_cmd.chain;
-      engine_carry_q <= take_started ? carry_q[take_step.stream] : '0;
+      engine_carry_q <= take_started ? take_carry : '0;
+      engine_carry_poison_q <= take_started ? take_carry_poison : '0;
       engine_carry_length_q <= take_carry_length;
       engine_bytes_available_q <= bytes_available;
       engine_groups_bytes_q <= groups_bytes;
@@ -359,6 +369,8 @@ module bby_unpack
   logic [STEP_SAMPLES_W-1:0] step_samples;
   count_t step_left;
   logic [WINDOW_W-1:0] window_d;
+  logic [CELL_BYTES-1:0] cell_poison;
+  logic [WINDOW_BYTES-1:0] window_poison_d;
 
   assign build = engine_state_q == ENGINE_BUILD && (!engine_read_q || data_valid);
   assign data_pop = build && engine_read_q;
@@ -375,8 +387,19 @@ module bby_unpack
   assign window_d = WINDOW_W'(engine_carry_q) |
       (WINDOW_W'(data_head.data) << (engine_carry_length_q * 8));
 
+  // Poison mark of every byte, from its word
+  always_comb begin
+    for (int b = 0; b < CELL_BYTES; b++) begin
+      cell_poison[b] = data_head.poison[b/WORD_BYTES];
+    end
+  end
+
+  assign window_poison_d = WINDOW_BYTES'(engine_carry_poison_q) |
+      (WINDOW_BYTES'(cell_poison) << engine_carry_length_q);
+
   // Engine: chunk per cycle
   logic [WINDOW_W-1:0] window_q;
+  logic [WINDOW_BYTES-1:0] window_poison_q;
   cell_t next_cell_q;
   logic [STEP_SAMPLES_W-1:0] run_left_q;
   count_t new_left_q;
@@ -386,6 +409,7 @@ module bby_unpack
   logic [OFFSET_W-1:0] run_offset_q;
   logic [OFFSET_W-1:0] run_exponent_q;
   logic [EXPONENT_W-1:0] exponent_q;
+  logic exponent_poison_q;
   logic [CHUNK_INDEX_W-1:0] run_sub_q;
   logic first_chunk_q;
   logic [CHUNK_COUNT_W-1:0] chunk_samples;
@@ -457,6 +481,19 @@ module bby_unpack
     end
   end
 
+  // Poison marks of the window and of the group's shift byte
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      window_poison_q   <= '0;
+      exponent_poison_q <= 1'b0;
+    end else if (build) begin
+      window_poison_q   <= window_poison_d;
+      exponent_poison_q <= window_poison_d[0];
+    end else if (run_advance && engine_bfp && run_sub_q == CHUNK_INDEX_W'(GROUP_CHUNKS - 1)) begin
+      exponent_poison_q <= 1'(window_poison_q >> (run_exponent_q + group_bytes));
+    end
+  end
+
   // Chunk decode, two stages, with the chunk's tags alongside
   logic decoded_valid;
   stream_t decoded_stream;
@@ -465,6 +502,7 @@ module bby_unpack
   logic decoded_last;
   sample_t [LANES-1:0] decoded_i;
   sample_t [LANES-1:0] decoded_q;
+  logic [LANES-1:0] decoded_poison;
   logic ahead_valid;
   stream_t ahead_stream;
   logic [CHUNK_COUNT_W-1:0] ahead_count;
@@ -475,29 +513,32 @@ module bby_unpack
       .OFFSET_W    (OFFSET_W),
       .EXPONENT_W  (EXPONENT_W)
   ) u_decode (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .valid_i       (run_advance),
-      .stream_i      (engine_stream_q),
-      .count_i       (chunk_samples),
-      .zero_i        (engine_zero_q),
-      .sof_i         (first_chunk_q && engine_sof_q),
-      .last_i        (last_chunk),
-      .window_i      (window_q),
-      .packing_i     (engine_packing_q),
-      .offset_i      (run_offset_q),
-      .exponent_i    (exponent_q),
-      .valid_o       (decoded_valid),
-      .stream_o      (decoded_stream),
-      .count_o       (decoded_count),
-      .sof_o         (decoded_sof),
-      .last_o        (decoded_last),
-      .ahead_valid_o (ahead_valid),
-      .ahead_stream_o(ahead_stream),
-      .ahead_count_o (ahead_count),
-      .ahead_zero_o  (ahead_zero),
-      .i_sample_o    (decoded_i),
-      .q_sample_o    (decoded_q)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .valid_i          (run_advance),
+      .stream_i         (engine_stream_q),
+      .count_i          (chunk_samples),
+      .zero_i           (engine_zero_q),
+      .sof_i            (first_chunk_q && engine_sof_q),
+      .last_i           (last_chunk),
+      .window_i         (window_q),
+      .window_poison_i  (window_poison_q),
+      .packing_i        (engine_packing_q),
+      .offset_i         (run_offset_q),
+      .exponent_i       (exponent_q),
+      .exponent_poison_i(exponent_poison_q),
+      .valid_o          (decoded_valid),
+      .stream_o         (decoded_stream),
+      .count_o          (decoded_count),
+      .sof_o            (decoded_sof),
+      .last_o           (decoded_last),
+      .ahead_valid_o    (ahead_valid),
+      .ahead_stream_o   (ahead_stream),
+      .ahead_count_o    (ahead_count),
+      .ahead_zero_o     (ahead_zero),
+      .i_sample_o       (decoded_i),
+      .q_sample_o       (decoded_q),
+      .poison_o         (decoded_poison)
   );
 
   // Merge with the residual into FIFO words
@@ -514,6 +555,7 @@ module bby_unpack
       .chunk_last_i      (decoded_last),
       .chunk_i_sample_i  (decoded_i),
       .chunk_q_sample_i  (decoded_q),
+      .chunk_poison_i    (decoded_poison),
       .ahead_valid_i     (ahead_valid),
       .ahead_stream_i    (ahead_stream),
       .ahead_count_i     (ahead_count),
@@ -524,9 +566,13 @@ module bby_unpack
       .fifo_wr_valid_o   (fifo_wr_valid_o),
       .fifo_wr_stream_o  (fifo_wr_stream_o),
       .fifo_wr_word_o    (fifo_wr_word_o),
+      .zeroed_valid_o    (ecc_zeroed_valid_o),
+      .zeroed_count_o    (ecc_zeroed_count_o),
       .step_done_o       (step_done),
       .step_done_stream_o(step_done_stream)
   );
+
+  assign ecc_zeroed_stream_o = fifo_wr_stream_o;
 
   // Stop: drop the queue of one stream per cycle, returning its chains
   logic [NUM_STREAMS-1:0] drop_request;
@@ -595,12 +641,10 @@ module bby_unpack
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      busy_q         <= '0;
-      started_q      <= '0;
-      left_q         <= '0;
-      cell_q         <= '0;
-      carry_q        <= '0;
-      carry_length_q <= '0;
+      busy_q    <= '0;
+      started_q <= '0;
+      left_q    <= '0;
+      cell_q    <= '0;
     end else begin
       if (pick_fire) begin
         busy_q[pick_stream] <= 1'b1;
@@ -615,23 +659,35 @@ module bby_unpack
         if (engine_read_q) begin
           cell_q[engine_stream_q] <= next_cell_q;
         end
-        carry_length_q[engine_stream_q] <= new_carry_length_q;
-        if (new_carry_length_q != '0) begin
-          carry_q[engine_stream_q] <= CARRY_W'(window_q >> (carry_shift_q * 8));
-        end else begin
-          carry_q[engine_stream_q] <= '0;
-        end
       end
 
       for (int s = 0; s < NUM_STREAMS; s++) begin
         if (clear[s]) begin
-          started_q[s]      <= 1'b0;
-          carry_q[s]        <= '0;
-          carry_length_q[s] <= '0;
+          started_q[s] <= 1'b0;
         end
       end
     end
   end
+
+  bby_unpack_carry #(
+      .CARRY_BYTES (CARRY_BYTES),
+      .WINDOW_BYTES(WINDOW_BYTES),
+      .OFFSET_W    (OFFSET_W)
+  ) u_carry (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .read_stream_i  (take_step.stream),
+      .read_bytes_o   (take_carry),
+      .read_poison_o  (take_carry_poison),
+      .read_length_o  (take_carry_stored),
+      .write_i        (engine_step_end),
+      .write_stream_i (engine_stream_q),
+      .window_i       (window_q),
+      .window_poison_i(window_poison_q),
+      .shift_i        (carry_shift_q),
+      .length_i       (new_carry_length_q),
+      .clear_i        (clear)
+  );
 
   always_comb begin
     for (int s = 0; s < NUM_STREAMS; s++) begin
@@ -694,7 +750,6 @@ module bby_unpack
   for (genvar s = 0; s < NUM_STREAMS; s++) begin : g_assert
     `BBY_ASSERT(a_queue_room, cmd_valid_i && cmd_stream_i == stream_t'(s) |-> cmd_room_o[s])
     `BBY_ASSERT(a_idle_holds_nothing, idle_o[s] |-> chains_held[s] == 0)
-    `BBY_ASSERT(a_carry_bound, carry_length_q[s] <= OFFSET_W'(CARRY_BYTES))
     `BBY_ASSERT(a_fifo_room,
         fifo_wr_valid_o && fifo_wr_stream_o == stream_t'(s) |-> room_q[s] != '0)
   end
@@ -709,10 +764,15 @@ module bby_unpack
   `BBY_ASSERT(a_exponent_of_group,
       engine_state_q == ENGINE_RUN && engine_bfp |->
       run_exponent_q < run_offset_q
-      && exponent_q == EXPONENT_W'(window_q >> (run_exponent_q * 8)))
+      && exponent_q == EXPONENT_W'(window_q >> (run_exponent_q * 8))
+      && exponent_poison_q == 1'(window_poison_q >> run_exponent_q))
 
   // Carries, residuals and frame tags
   `BBY_COVER(c_group_straddles_cell, build && engine_bfp && engine_carry_length_q != '0)
+  `BBY_COVER(c_poison_in_carry, build && engine_bfp && engine_carry_poison_q != '0)
+  `BBY_COVER(c_poison_behind_carry,
+      build && engine_bfp && engine_carry_length_q != '0 && data_head.poison[0])
+  `BBY_COVER(c_zeroed_word, ecc_zeroed_valid_o && ecc_zeroed_count_o == 3'(LANES))
   `BBY_COVER(c_residual_between_commands, |(~started_q & ~busy_q & ~residual_empty))
   `BBY_COVER(c_sof_lane0, fifo_wr_valid_o && fifo_wr_word_o.start_of_frame[0])
   `BBY_COVER(c_sof_lane1, fifo_wr_valid_o && fifo_wr_word_o.start_of_frame[1])

@@ -1,5 +1,5 @@
 // Four samples of one packing from a byte window, in two register stages,
-// with the chunk's tags carried alongside
+// with the chunk's tags carried alongside and poisoned samples zeroed
 
 `include "bby_assert.svh"
 
@@ -19,9 +19,11 @@ module bby_unpack_decode
     input  logic                          sof_i,
     input  logic                          last_i,
     input  logic     [WINDOW_BYTES*8-1:0] window_i,
+    input  logic     [  WINDOW_BYTES-1:0] window_poison_i,
     input  packing_e                      packing_i,
     input  logic     [      OFFSET_W-1:0] offset_i,
     input  logic     [    EXPONENT_W-1:0] exponent_i,
+    input  logic                          exponent_poison_i,
     output logic                          valid_o,
     output stream_t                       stream_o,
     output logic     [               2:0] count_o,
@@ -32,7 +34,8 @@ module bby_unpack_decode
     output logic     [               2:0] ahead_count_o,
     output logic                          ahead_zero_o,
     output sample_t  [         LANES-1:0] i_sample_o,
-    output sample_t  [         LANES-1:0] q_sample_o
+    output sample_t  [         LANES-1:0] q_sample_o,
+    output logic     [         LANES-1:0] poison_o
 );
 
   localparam int unsigned CHUNK_BYTES = 16;
@@ -41,10 +44,22 @@ module bby_unpack_decode
   localparam int unsigned BFP9_W = 9;
   localparam int unsigned BFP12_W = 12;
 
+  // Chunk bytes that hold a bit of the pair in one lane, for a mantissa width
+  function automatic logic [CHUNK_BYTES-1:0] pair_bytes(int unsigned width, int unsigned lane);
+    logic [CHUNK_BYTES-1:0] mask;
+    mask = '0;
+    for (int unsigned b = 2 * width * lane; b < 2 * width * (lane + 1); b++) begin
+      mask[b/8] = 1'b1;
+    end
+    return mask;
+  endfunction
+
   logic [CHUNK_BYTES-1:0][7:0] chunk;
+  logic [CHUNK_BYTES-1:0] chunk_poison;
   logic [CHUNK_W-1:0] bits;
 
   assign chunk = CHUNK_W'(window_i >> (offset_i * 8));
+  assign chunk_poison = CHUNK_BYTES'(window_poison_i >> offset_i);
 
   // Byte 0 of the chunk goes first on the wire, so it becomes the top byte
   always_comb begin
@@ -64,23 +79,27 @@ module bby_unpack_decode
   logic last_q;
   logic [CHUNK_W-1:0] bits_q;
   logic [EXPONENT_W-1:0] exponent_q;
+  logic [CHUNK_BYTES-1:0] chunk_poison_q;
+  logic exponent_poison_q;
   logic [LANES-1:0] lane_plain_q;
   logic [LANES-1:0] lane_bfp9_q;
   logic [LANES-1:0] lane_bfp12_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      valid_q      <= 1'b0;
-      stream_q     <= '0;
-      count_q      <= '0;
-      zero_q       <= 1'b0;
-      sof_q        <= 1'b0;
-      last_q       <= 1'b0;
-      bits_q       <= '0;
-      exponent_q   <= '0;
-      lane_plain_q <= '1;
-      lane_bfp9_q  <= '0;
-      lane_bfp12_q <= '0;
+      valid_q           <= 1'b0;
+      stream_q          <= '0;
+      count_q           <= '0;
+      zero_q            <= 1'b0;
+      sof_q             <= 1'b0;
+      last_q            <= 1'b0;
+      bits_q            <= '0;
+      exponent_q        <= '0;
+      chunk_poison_q    <= '0;
+      exponent_poison_q <= 1'b0;
+      lane_plain_q      <= '1;
+      lane_bfp9_q       <= '0;
+      lane_bfp12_q      <= '0;
     end else begin
       valid_q <= valid_i;
       if (valid_i) begin
@@ -91,11 +110,13 @@ module bby_unpack_decode
         last_q   <= last_i;
       end
       if (valid_i && !zero_i) begin
-        bits_q       <= bits;
-        exponent_q   <= exponent_i;
-        lane_plain_q <= {LANES{!(packing_i inside {PACK_BFP9, PACK_BFP12})}};
-        lane_bfp9_q  <= {LANES{packing_i == PACK_BFP9}};
-        lane_bfp12_q <= {LANES{packing_i == PACK_BFP12}};
+        bits_q            <= bits;
+        exponent_q        <= exponent_i;
+        chunk_poison_q    <= chunk_poison;
+        exponent_poison_q <= exponent_poison_i;
+        lane_plain_q      <= {LANES{!(packing_i inside {PACK_BFP9, PACK_BFP12})}};
+        lane_bfp9_q       <= {LANES{packing_i == PACK_BFP9}};
+        lane_bfp12_q      <= {LANES{packing_i == PACK_BFP12}};
       end
     end
   end
@@ -113,17 +134,36 @@ module bby_unpack_decode
     end
   end
 
+  // A lane is poisoned by any byte of its pair, and with BFP by the shift byte
+  logic [LANES-1:0] lane_poison;
+
+  always_comb begin
+    logic plain_hit;
+    logic bfp9_hit;
+    logic bfp12_hit;
+    for (int lane = 0; lane < LANES; lane++) begin
+      plain_hit = (chunk_poison_q & pair_bytes(SAMPLE_W, lane)) != '0;
+      bfp9_hit = exponent_poison_q || (chunk_poison_q & pair_bytes(BFP9_W, lane)) != '0;
+      bfp12_hit = exponent_poison_q || (chunk_poison_q & pair_bytes(BFP12_W, lane)) != '0;
+      lane_poison[lane] = (lane_plain_q[lane] && plain_hit) || (lane_bfp9_q[lane] && bfp9_hit)
+          || (lane_bfp12_q[lane] && bfp12_hit);
+    end
+  end
+
   sample_t [LANES-1:0] i_sample_d, i_sample_q;
   sample_t [LANES-1:0] q_sample_d, q_sample_q;
+  logic [LANES-1:0] poison_q;
 
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
-      i_sample_d[lane] = (plain[2*lane] & {SAMPLE_W{lane_plain_q[lane]}})
+      i_sample_d[lane] = ((plain[2*lane] & {SAMPLE_W{lane_plain_q[lane]}})
           | (bfp9[2*lane] & {SAMPLE_W{lane_bfp9_q[lane]}})
-          | (bfp12[2*lane] & {SAMPLE_W{lane_bfp12_q[lane]}});
-      q_sample_d[lane] = (plain[2*lane+1] & {SAMPLE_W{lane_plain_q[lane]}})
+          | (bfp12[2*lane] & {SAMPLE_W{lane_bfp12_q[lane]}}))
+          & {SAMPLE_W{!lane_poison[lane]}};
+      q_sample_d[lane] = ((plain[2*lane+1] & {SAMPLE_W{lane_plain_q[lane]}})
           | (bfp9[2*lane+1] & {SAMPLE_W{lane_bfp9_q[lane]}})
-          | (bfp12[2*lane+1] & {SAMPLE_W{lane_bfp12_q[lane]}});
+          | (bfp12[2*lane+1] & {SAMPLE_W{lane_bfp12_q[lane]}}))
+          & {SAMPLE_W{!lane_poison[lane]}};
     end
   end
 
@@ -145,6 +185,7 @@ module bby_unpack_decode
       out_last_q   <= 1'b0;
       i_sample_q   <= '0;
       q_sample_q   <= '0;
+      poison_q     <= '0;
     end else begin
       out_valid_q <= valid_q;
       if (valid_q) begin
@@ -157,6 +198,7 @@ module bby_unpack_decode
       if (valid_q && !zero_q) begin
         i_sample_q <= i_sample_d;
         q_sample_q <= q_sample_d;
+        poison_q   <= lane_poison;
       end
     end
   end
@@ -168,6 +210,7 @@ module bby_unpack_decode
   assign last_o         = out_last_q;
   assign i_sample_o     = i_sample_q;
   assign q_sample_o     = q_sample_q;
+  assign poison_o       = poison_q;
 
   // Tags the outputs will hold next cycle
   assign ahead_valid_o  = valid_q;

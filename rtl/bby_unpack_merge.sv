@@ -1,4 +1,5 @@
-// Chunks merged with each stream's residual into FIFO words
+// Chunks merged with each stream's residual into FIFO words, with the count of
+// poisoned samples in each word
 
 `include "bby_assert.svh"
 
@@ -14,6 +15,7 @@ module bby_unpack_merge
     input  logic                           chunk_last_i,
     input  sample_t      [      LANES-1:0] chunk_i_sample_i,
     input  sample_t      [      LANES-1:0] chunk_q_sample_i,
+    input  logic         [      LANES-1:0] chunk_poison_i,
     input  logic                           ahead_valid_i,
     input  stream_t                        ahead_stream_i,
     input  logic         [       LANE_W:0] ahead_count_i,
@@ -24,6 +26,8 @@ module bby_unpack_merge
     output logic                           fifo_wr_valid_o,
     output stream_t                        fifo_wr_stream_o,
     output sample_word_t                   fifo_wr_word_o,
+    output logic                           zeroed_valid_o,
+    output logic         [       LANE_W:0] zeroed_count_o,
     output logic                           step_done_o,
     output stream_t                        step_done_stream_o
 );
@@ -33,6 +37,7 @@ module bby_unpack_merge
   localparam int unsigned TOTAL_W = LANE_W + 1;
 
   sample_word_t [NUM_STREAMS-1:0] residual_q;
+  logic [NUM_STREAMS-1:0][LANES-1:0] residual_poison_q;
   logic [NUM_STREAMS-1:0][RESIDUAL_W-1:0] residual_count_q;
 
   // Every lane select below is registered a cycle ahead, from the tags the
@@ -216,12 +221,17 @@ module bby_unpack_merge
   // Word and rest as AND-OR of the residual lanes and the chunk lanes
   sample_word_t word;
   sample_word_t rest;
+  logic [LANES-1:0] word_poison;
+  logic [LANES-1:0] rest_poison;
 
   always_comb begin
     word = '0;
     rest = '0;
+    word_poison = '0;
+    rest_poison = '0;
     for (int lane = 0; lane < LANES; lane++) begin
       word.start_of_frame[lane] = chunk_sof_i && word_sof_q[lane];
+      word_poison[lane] = (chunk_poison_i & word_take_q[lane]) != '0;
       for (int source = 0; source < LANES; source++) begin
         word.i_sample[lane] |= chunk_i_sample_i[source] & {SAMPLE_W{word_take_q[lane][source]}};
         word.q_sample[lane] |= chunk_q_sample_i[source] & {SAMPLE_W{word_take_q[lane][source]}};
@@ -229,15 +239,18 @@ module bby_unpack_merge
     end
     for (int lane = 0; lane < RESIDUAL_LANES; lane++) begin
       rest.start_of_frame[lane] = chunk_sof_i && rest_sof_q[lane];
+      rest_poison[lane] = (chunk_poison_i & rest_take_q[lane]) != '0;
       for (int source = 0; source < LANES; source++) begin
         rest.i_sample[lane] |= chunk_i_sample_i[source] & {SAMPLE_W{rest_take_q[lane][source]}};
         rest.q_sample[lane] |= chunk_q_sample_i[source] & {SAMPLE_W{rest_take_q[lane][source]}};
       end
       for (int s = 0; s < NUM_STREAMS; s++) begin
         word.start_of_frame[lane] |= residual_q[s].start_of_frame[lane] && word_residual_q[lane][s];
+        word_poison[lane] |= residual_poison_q[s][lane] && word_residual_q[lane][s];
         word.i_sample[lane] |= residual_q[s].i_sample[lane] & {SAMPLE_W{word_residual_q[lane][s]}};
         word.q_sample[lane] |= residual_q[s].q_sample[lane] & {SAMPLE_W{word_residual_q[lane][s]}};
         rest.start_of_frame[lane] |= residual_q[s].start_of_frame[lane] && rest_residual_q[lane][s];
+        rest_poison[lane] |= residual_poison_q[s][lane] && rest_residual_q[lane][s];
         rest.i_sample[lane] |= residual_q[s].i_sample[lane] & {SAMPLE_W{rest_residual_q[lane][s]}};
         rest.q_sample[lane] |= residual_q[s].q_sample[lane] & {SAMPLE_W{rest_residual_q[lane][s]}};
       end
@@ -247,8 +260,9 @@ module bby_unpack_merge
   // Residual per stream
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      residual_q       <= '0;
-      residual_count_q <= '0;
+      residual_q        <= '0;
+      residual_poison_q <= '0;
+      residual_count_q  <= '0;
     end else begin
       for (int s = 0; s < NUM_STREAMS; s++) begin
         if (count_update_q[s]) begin
@@ -259,15 +273,18 @@ module bby_unpack_merge
             residual_q[s].start_of_frame[lane] <= 1'b0;
             residual_q[s].i_sample[lane]       <= '0;
             residual_q[s].q_sample[lane]       <= '0;
+            residual_poison_q[s][lane]         <= 1'b0;
           end else if (lane_update_q[lane][s]) begin
             residual_q[s].start_of_frame[lane] <= rest.start_of_frame[lane];
             residual_q[s].i_sample[lane]       <= rest.i_sample[lane];
             residual_q[s].q_sample[lane]       <= rest.q_sample[lane];
+            residual_poison_q[s][lane]         <= rest_poison[lane];
           end
         end
         if (clear_i[s]) begin
-          residual_q[s]       <= '0;
-          residual_count_q[s] <= '0;
+          residual_q[s]        <= '0;
+          residual_poison_q[s] <= '0;
+          residual_count_q[s]  <= '0;
         end
       end
     end
@@ -277,10 +294,22 @@ module bby_unpack_merge
     assign residual_empty_o[s] = residual_count_q[s] == '0;
   end
 
+  // Poisoned samples of the word
+  logic [TOTAL_W-1:0] zeroed_count;
+
+  always_comb begin
+    zeroed_count = '0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      zeroed_count += TOTAL_W'(word_poison[lane]);
+    end
+  end
+
   // FIFO write
   logic fifo_wr_valid_q;
   stream_t fifo_wr_stream_q;
   sample_word_t fifo_wr_word_q;
+  logic zeroed_valid_q;
+  logic [TOTAL_W-1:0] zeroed_count_q;
   logic step_done_q;
   stream_t step_done_stream_q;
 
@@ -289,14 +318,18 @@ module bby_unpack_merge
       fifo_wr_valid_q    <= 1'b0;
       fifo_wr_stream_q   <= '0;
       fifo_wr_word_q     <= '0;
+      zeroed_valid_q     <= 1'b0;
+      zeroed_count_q     <= '0;
       step_done_q        <= 1'b0;
       step_done_stream_q <= '0;
     end else begin
       fifo_wr_valid_q <= write && !drop_i[chunk_stream_i];
+      zeroed_valid_q  <= write && !drop_i[chunk_stream_i] && word_poison != '0;
       step_done_q     <= chunk_valid_i && chunk_last_i;
       if (chunk_valid_i) begin
         fifo_wr_stream_q   <= chunk_stream_i;
         fifo_wr_word_q     <= word;
+        zeroed_count_q     <= zeroed_count;
         step_done_stream_q <= chunk_stream_i;
       end
     end
@@ -305,6 +338,8 @@ module bby_unpack_merge
   assign fifo_wr_valid_o    = fifo_wr_valid_q;
   assign fifo_wr_stream_o   = fifo_wr_stream_q;
   assign fifo_wr_word_o     = fifo_wr_word_q;
+  assign zeroed_valid_o     = zeroed_valid_q;
+  assign zeroed_count_o     = zeroed_count_q;
   assign step_done_o        = step_done_q;
   assign step_done_stream_o = step_done_stream_q;
 
@@ -333,6 +368,25 @@ module bby_unpack_merge
   end
   // verilator lint_on BLKSEQ
 
+  // Lanes counted as zeroed hold zero and match the count
+  logic [LANES-1:0] zeroed_lanes_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      zeroed_lanes_q <= '0;
+    end else if (chunk_valid_i) begin
+      zeroed_lanes_q <= word_poison;
+    end
+  end
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_zeroed
+    `BBY_ASSERT(a_zeroed_lane, fifo_wr_valid_o && zeroed_lanes_q[lane] |->
+        fifo_wr_word_o.i_sample[lane] == '0 && fifo_wr_word_o.q_sample[lane] == '0)
+  end
+
+  `BBY_ASSERT(a_zeroed_count, fifo_wr_valid_o |->
+      zeroed_valid_o == (zeroed_lanes_q != '0) && zeroed_count_o == TOTAL_W'($countones(zeroed_lanes_q)))
+
   for (genvar s = 0; s < NUM_STREAMS; s++) begin : g_assert
     `BBY_ASSERT(a_residual_bound,
         samples_pending[s] == int'(residual_count_q[s]) && samples_pending[s] < LANES)
@@ -340,6 +394,7 @@ module bby_unpack_merge
   end
 `endif
 
+  `BBY_ASSERT(a_zeroed_written, zeroed_valid_o |-> fifo_wr_valid_o && zeroed_count_o != '0)
   `BBY_ASSERT(a_chunk_size,
       chunk_valid_i |-> chunk_count_i >= 1 && chunk_count_i <= TOTAL_W'(LANES))
   // verilog_format: on

@@ -6,4 +6,5 @@
 ../../../rtl/bby_unpack_read.sv
 ../../../rtl/bby_unpack_decode.sv
 ../../../rtl/bby_unpack_merge.sv
+../../../rtl/bby_unpack_carry.sv
 ../../../rtl/bby_unpack.sv

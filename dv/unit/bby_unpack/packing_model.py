@@ -1,4 +1,5 @@
-"""Sample packings of the message format, encoded and decoded from the byte layout."""
+"""Sample packings of the message format, encoded and decoded from the byte layout,
+and the samples that poisoned payload bytes zero."""
 
 PACK_16BIT = 0
 PACK_BFP9 = 1
@@ -63,3 +64,37 @@ def decode(packing, payload, count):
             values.append(to_signed(mantissa << shift, 16))
         samples += list(zip(values[0::2], values[1::2]))
     return samples
+
+
+def sample_bytes(packing, count):
+    """Payload bytes holding a bit of each sample (I and Q), and its shift byte for BFP."""
+    spans = []
+    if packing == PACK_16BIT:
+        for k in range(count):
+            spans.append((set(range(4 * k, 4 * k + 4)), None))
+        return spans
+    width = MANTISSA_BITS[packing]
+    size = GROUP_BYTES[packing]
+    for group in range(count // GROUP_SAMPLES):
+        start = group * size
+        for pair in range(GROUP_SAMPLES):
+            first = 8 + 2 * width * pair
+            last = first + 2 * width - 1
+            spans.append((set(range(start + first // 8, start + last // 8 + 1)), start))
+    return spans
+
+
+def poisoned_samples(packing, count, poisoned):
+    """Flags of the samples that a set of poisoned payload bytes zeroes."""
+    flags = []
+    for held, shift_byte in sample_bytes(packing, count):
+        flags.append(bool(held & poisoned) or shift_byte in poisoned)
+    return flags
+
+
+def decode_poisoned(packing, payload, count, poisoned):
+    """(I, Q) pairs as unpack sends them, with the flags of the zeroed ones."""
+    flags = poisoned_samples(packing, count, poisoned)
+    samples = [(0, 0) if flag else sample
+               for sample, flag in zip(decode(packing, payload, count), flags)]
+    return samples, flags

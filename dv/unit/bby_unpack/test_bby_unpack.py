@@ -6,16 +6,21 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, RisingEdge
 
-from packing_model import (PACK_16BIT, PACK_BFP9, PACK_BFP12, decode, encode, message_bytes)
+from packing_model import (PACK_16BIT, PACK_BFP9, PACK_BFP12, decode, decode_poisoned, encode,
+                           message_bytes)
 
 NUM_STREAMS = 8
 LANES = 4
 CELL_BYTES = 64
+CELL_WORDS = 4
+WORD_BYTES = 16
 CELL_COUNT = 8192
 FIFO_WORDS = 16
 RUN_DATA = 0
 RUN_ZERO = 1
 WATCHDOG_CYCLES = 2000
+# A read is answered within this many cycles of its acceptance, decoding included
+READ_LATENCY_MAX = 18
 
 
 def pack_fields(fields, values):
@@ -49,13 +54,14 @@ def word_lanes(word):
 
 
 class Command:
-    def __init__(self, kind, sof, count, packing=0, cells=None, samples=None):
+    def __init__(self, kind, sof, count, packing=0, cells=None, samples=None, zeroed=None):
         self.kind = kind
         self.sof = sof
         self.count = count
         self.packing = packing
         self.cells = cells or []
         self.samples = samples
+        self.zeroed = zeroed or [False] * count
         self.read = 0
 
     def chain(self):
@@ -82,7 +88,7 @@ class Bench:
         self.fifo = [0] * NUM_STREAMS
         self.fifo_rate = [1.0] * NUM_STREAMS
         self.reads = []
-        self.read_latency = (1, 16)
+        self.read_latency = (1, READ_LATENCY_MAX + 1)
         self.read_ready_rate = 0.8
         self.ret_ready_rate = 0.7
         self.cmd_rate = 1.0
@@ -93,6 +99,7 @@ class Bench:
         self.cycle = 0
         self.last_progress = 0
         self.words = [0] * NUM_STREAMS
+        self.zeroed = [0] * NUM_STREAMS
         self.returns = 0
         self.underflow = [0] * NUM_STREAMS
         self.starve_check = False
@@ -101,19 +108,32 @@ class Bench:
         assert condition, f"cycle {self.cycle}: {message}"
 
     # Messages and runs
-    def data_command(self, stream, packing, count, sof=0):
+    #
+    # Poison names the uncorrectable words of the message as (cell, word)
+    # pairs, cell 0 holding payload bytes 0 to 63. A poison rate instead marks
+    # each word of the message at random.
+    def data_command(self, stream, packing, count, sof=0, poison=(), poison_rate=0.0):
         payload = encode(self.rng, packing, count)
         self.check(len(payload) == message_bytes(packing, count), "encoder length")
-        samples = decode(packing, payload, count)
         padded = payload + bytes(self.rng.randrange(256) for _ in range(-len(payload) % CELL_BYTES))
+        cell_count = len(padded) // CELL_BYTES
+        poison = set(poison)
+        if poison_rate:
+            poison |= {(index, word) for index in range(cell_count) for word in range(CELL_WORDS)
+                       if self.rng.random() < poison_rate}
+        poisoned = {CELL_BYTES * index + WORD_BYTES * word + b
+                    for index, word in poison for b in range(WORD_BYTES)}
+        samples, zeroed = decode_poisoned(packing, payload, count, poisoned)
         cells = []
-        for offset in range(0, len(padded), CELL_BYTES):
+        for index, offset in enumerate(range(0, len(padded), CELL_BYTES)):
             cell = self.free_cells.pop()
             cells.append(cell)
-            self.cells[cell] = [padded[offset:offset + CELL_BYTES], self.rng.randrange(CELL_COUNT)]
+            marks = sum(1 << word for word in range(CELL_WORDS) if (index, word) in poison)
+            self.cells[cell] = [padded[offset:offset + CELL_BYTES], self.rng.randrange(CELL_COUNT),
+                                marks]
         for cell, following in zip(cells, cells[1:]):
             self.cells[cell][1] = following
-        command = Command(RUN_DATA, sof, count, packing, cells, samples)
+        command = Command(RUN_DATA, sof, count, packing, cells, samples, zeroed)
         self.plans[stream].append(command)
         return command
 
@@ -122,7 +142,7 @@ class Bench:
         self.plans[stream].append(command)
         return command
 
-    def random_commands(self, stream, number, packings=(0, 1, 2), zero_rate=0.3):
+    def random_commands(self, stream, number, packings=(0, 1, 2), zero_rate=0.3, poison_rate=0.0):
         for _ in range(number):
             sof = int(self.rng.random() < 0.2)
             if self.rng.random() < zero_rate:
@@ -137,7 +157,7 @@ class Bench:
                 count = 12 * self.rng.randrange(1, 53)
             else:
                 count = 12 * self.rng.randrange(1, 40)
-            self.data_command(stream, packing, count, sof)
+            self.data_command(stream, packing, count, sof, poison_rate=poison_rate)
 
     def pending_samples(self, stream):
         return len(self.expected[stream])
@@ -154,6 +174,9 @@ class Bench:
         rd_valid = int(dut.rd_req_valid_o.value)
         ret_valid = int(dut.ret_valid_o.value)
         wr_valid = int(dut.fifo_wr_valid_o.value)
+        zeroed_valid = int(dut.ecc_zeroed_valid_o.value)
+        zeroed_stream = int(dut.ecc_zeroed_stream_o.value)
+        zeroed_count = int(dut.ecc_zeroed_count_o.value)
 
         # A dropped stream that shows idle holds no chain
         for stream in range(NUM_STREAMS):
@@ -172,8 +195,9 @@ class Bench:
                 self.drop_pushes[stream] -= 1
             if command.kind == RUN_DATA:
                 self.active[stream].append(command)
-            for lane, sample in enumerate(command.samples):
-                self.expected[stream].append((sample[0], sample[1], int(command.sof and lane == 0)))
+            for lane, (sample, zeroed) in enumerate(zip(command.samples, command.zeroed)):
+                self.expected[stream].append((sample[0], sample[1], int(command.sof and lane == 0),
+                                              zeroed))
             if command.kind == RUN_DATA:
                 self.owner[command.cells[0]] = (stream, command)
             dut.cmd_stream_i.value = stream
@@ -189,8 +213,9 @@ class Bench:
         rsp_valid = 0
         if self.reads and self.reads[0][0] <= self.cycle:
             _, cell = self.reads.pop(0)
-            data, following = self.cells[cell]
-            dut.rd_rsp_i.value = following << (8 * CELL_BYTES) | int.from_bytes(data, "little")
+            data, following, marks = self.cells[cell]
+            dut.rd_rsp_i.value = (following << (8 * CELL_BYTES + CELL_WORDS)
+                                  | marks << (8 * CELL_BYTES) | int.from_bytes(data, "little"))
             rsp_valid = 1
         dut.rd_rsp_valid_i.value = rsp_valid
 
@@ -206,7 +231,10 @@ class Bench:
             free |= (FIFO_WORDS - self.fifo[stream]) << (5 * stream)
         dut.fifo_free_i.value = free
         if wr_valid:
-            self.accept_word(int(dut.fifo_wr_stream_o.value), int(dut.fifo_wr_word_o.value))
+            self.accept_word(int(dut.fifo_wr_stream_o.value), int(dut.fifo_wr_word_o.value),
+                             (zeroed_valid, zeroed_stream, zeroed_count))
+        else:
+            self.check(not zeroed_valid, "zeroed count without a FIFO write")
         for stream in range(NUM_STREAMS):
             if self.fifo[stream] and self.rng.random() < self.fifo_rate[stream]:
                 self.fifo[stream] -= 1
@@ -257,15 +285,22 @@ class Bench:
         self.returns += 1
         self.last_progress = self.cycle
 
-    def accept_word(self, stream, word):
+    def accept_word(self, stream, word, zeroed_output):
         self.check(not self.drop_seen[stream], f"write for dropped stream {stream}")
         self.check(self.fifo[stream] < FIFO_WORDS, f"write into full FIFO {stream}")
         self.fifo[stream] += 1
+        zeroed = 0
         for lane, got in enumerate(word_lanes(word)):
             self.check(self.expected[stream], f"stream {stream} lane {lane}: extra sample {got}")
             want = self.expected[stream].pop(0)
-            self.check(got == want, f"stream {stream} lane {lane} sample {self.words[stream]}: "
-                       f"got {got}, expected {want}")
+            self.check(got == want[:3], f"stream {stream} lane {lane} sample {self.words[stream]}: "
+                       f"got {got}, expected {want[:3]}")
+            zeroed += want[3]
+        want_output = (1, stream, zeroed) if zeroed else (0,)
+        got_output = zeroed_output if zeroed_output[0] else (0,)
+        self.check(got_output == want_output, f"stream {stream} word {self.words[stream]}: zeroed "
+                   f"(valid, stream, count) {got_output}, expected {want_output}")
+        self.zeroed[stream] += zeroed
         self.words[stream] += 1
         self.last_progress = self.cycle
 
@@ -303,6 +338,49 @@ def check_finished(bench):
                     f"stream {stream} still expects {len(bench.expected[stream])} samples")
         bench.check(not bench.active[stream], f"stream {stream} chains never returned")
     bench.check(not bench.owner, f"{len(bench.owner)} chains never returned")
+
+
+def check_zeroed(bench, stream, commands, count):
+    """The stream's zeroed total against the model's flags and a count worked out by hand."""
+    flagged = sum(sum(command.zeroed) for command in commands)
+    bench.check(flagged == count, f"stream {stream}: model zeroes {flagged}, expected {count}")
+    bench.check(bench.zeroed[stream] == count,
+                f"stream {stream}: {bench.zeroed[stream]} samples counted zeroed, expected {count}")
+
+
+def flush(bench, stream):
+    """A zero run that pushes the residual of the stream's last message into the FIFO."""
+    bench.zero_command(stream, LANES)
+
+
+async def stop_rounds(dut, bench, rounds, poison_rate=0.0):
+    """Stops of two random streams at random points, each stream restarting with new work."""
+    for round_number in range(rounds):
+        for _ in range(bench.rng.randrange(50, 400)):
+            await FallingEdge(dut.clk_i)
+            bench.step()
+        victims = bench.rng.sample(range(NUM_STREAMS), 2)
+        for stream in victims:
+            bench.drop[stream] = 1
+            # Playout can still push the answer to a decide made before the stop
+            bench.drop_pushes[stream] = bench.rng.randrange(2) if bench.plans[stream] else 0
+        waited = 0
+        while True:
+            await FallingEdge(dut.clk_i)
+            idle = int(dut.idle_o.value)
+            bench.step()
+            waited += 1
+            bench.check(waited < 500, f"streams {victims} never idle under drop")
+            if (all(idle >> s & 1 for s in victims) and all(bench.drop_seen[s] for s in victims)
+                    and not any(bench.drop_pushes[s] for s in victims)):
+                break
+        for stream in victims:
+            bench.check(not bench.active[stream], f"stream {stream} idle with chains held")
+            bench.drop[stream] = 0
+            bench.active[stream].clear()
+            bench.expected[stream].clear()
+            bench.random_commands(stream, 4, poison_rate=poison_rate)
+        dut._log.info("round %d dropped %s after %d cycles", round_number, victims, waited)
 
 
 @cocotb.test()
@@ -350,32 +428,7 @@ async def drop_mid_message(dut):
     bench = await start(dut, 4)
     for stream in range(NUM_STREAMS):
         bench.random_commands(stream, 6)
-    for round_number in range(6):
-        for _ in range(bench.rng.randrange(50, 400)):
-            await FallingEdge(dut.clk_i)
-            bench.step()
-        victims = bench.rng.sample(range(NUM_STREAMS), 2)
-        for stream in victims:
-            bench.drop[stream] = 1
-            # Playout can still push the answer to a decide made before the stop
-            bench.drop_pushes[stream] = bench.rng.randrange(2) if bench.plans[stream] else 0
-        waited = 0
-        while True:
-            await FallingEdge(dut.clk_i)
-            idle = int(dut.idle_o.value)
-            bench.step()
-            waited += 1
-            bench.check(waited < 500, f"streams {victims} never idle under drop")
-            if (all(idle >> s & 1 for s in victims) and all(bench.drop_seen[s] for s in victims)
-                    and not any(bench.drop_pushes[s] for s in victims)):
-                break
-        for stream in victims:
-            bench.check(not bench.active[stream], f"stream {stream} idle with chains held")
-            bench.drop[stream] = 0
-            bench.active[stream].clear()
-            bench.expected[stream].clear()
-            bench.random_commands(stream, 4)
-        dut._log.info("round %d dropped %s after %d cycles", round_number, victims, waited)
+    await stop_rounds(dut, bench, 6)
     await run_until_done(bench, 60000)
     check_finished(bench)
 
@@ -402,7 +455,7 @@ async def budget_eight_streams(dut):
         for _ in range(5):
             bench.data_command(stream, PACK_16BIT, 369)
         bench.fifo_rate[stream] = 0.0
-    bench.read_latency = (8, 17)
+    bench.read_latency = (READ_LATENCY_MAX - 8, READ_LATENCY_MAX + 1)
     bench.read_ready_rate = 1.0
     bench.ret_ready_rate = 1.0
     for _ in range(400):
@@ -442,3 +495,130 @@ async def return_backpressure(dut):
     bench.expected[3].clear()
     await run_until_done(bench, 20000)
     check_finished(bench)
+
+
+@cocotb.test()
+async def poison_plain(dut):
+    """16-bit messages: a poisoned word zeroes its four samples, padding zeroes nothing."""
+    bench = await start(dut, 8)
+    # 369 samples fill 1,476 bytes, so cell 23 holds sample 368 and then padding
+    cases = [
+        (0, 369, [(0, 0), (5, 2), (23, 1)], 8),
+        (1, 369, [(23, 0), (23, 3)], 1),
+        (2, 5, [(0, 1)], 1),
+        (3, 5, [(0, 2), (0, 3)], 0),
+        (4, 369, [(c, w) for c in range(24) for w in range(CELL_WORDS)], 369),
+        (5, 7, [(0, 0), (0, 1)], 7),
+    ]
+    commands = {}
+    for stream, count, poison, _ in cases:
+        commands[stream] = [bench.data_command(stream, PACK_16BIT, count, sof=1, poison=poison)]
+        flush(bench, stream)
+    await run_until_done(bench, 20000)
+    check_finished(bench)
+    for stream, _, _, zeroed in cases:
+        check_zeroed(bench, stream, commands[stream], zeroed)
+
+
+@cocotb.test()
+async def poison_bfp9(dut):
+    """BFP9: pairs that share a byte with a poisoned word, and groups straddling two cells."""
+    bench = await start(dut, 9)
+    # Groups of 28 bytes. Group 1 starts at byte 28 in word 1, and group 2
+    # spans bytes 56 to 83 across the first two cells.
+    cases = [
+        (0, 12, [(0, 1)], 6),
+        (1, 12, [(0, 2), (0, 3)], 0),
+        (2, 48, [(0, 3)], 16),
+        (3, 48, [(1, 0)], 8),
+        (4, 48, [(0, 1), (1, 0)], 26),
+        (5, 624, [(0, 0), (3, 1), (7, 2), (12, 3), (19, 0), (27, 3)], None),
+    ]
+    commands = {}
+    for stream, count, poison, _ in cases:
+        commands[stream] = [bench.data_command(stream, PACK_BFP9, count, sof=1, poison=poison)]
+        flush(bench, stream)
+    await run_until_done(bench, 30000)
+    check_finished(bench)
+    for stream, _, _, zeroed in cases:
+        if zeroed is None:
+            zeroed = sum(commands[stream][0].zeroed)
+            bench.check(zeroed > 0, f"stream {stream}: nothing zeroed")
+        check_zeroed(bench, stream, commands[stream], zeroed)
+
+
+@cocotb.test()
+async def poison_bfp12(dut):
+    """BFP12: a poisoned shift byte zeroes its whole group, in either cell of a straddle."""
+    bench = await start(dut, 10)
+    # Groups of 37 bytes. Group 3 starts at byte 111, the last of word 2 of cell
+    # 1, and group 19 at byte 703, the last of cell 10.
+    cases = [
+        (0, 48, [(1, 2)], 17),
+        (1, 288, [(10, 3)], 17),
+        (2, 288, [(11, 0)], 6),
+        (3, 12, [(0, 3)], 0),
+        (4, 12, [(0, 2)], 2),
+        (5, 468, [(1, 1), (2, 3), (4, 0), (4, 1), (4, 2), (4, 3), (8, 2)], None),
+    ]
+    commands = {}
+    for stream, count, poison, _ in cases:
+        commands[stream] = [bench.data_command(stream, PACK_BFP12, count, sof=1, poison=poison)]
+        flush(bench, stream)
+    await run_until_done(bench, 30000)
+    check_finished(bench)
+    for stream, _, _, zeroed in cases:
+        if zeroed is None:
+            zeroed = sum(commands[stream][0].zeroed)
+            bench.check(zeroed > 0, f"stream {stream}: nothing zeroed")
+        check_zeroed(bench, stream, commands[stream], zeroed)
+
+
+@cocotb.test()
+async def poison_between_zero_runs(dut):
+    """Zero runs between poisoned messages are never counted, and no lane slips."""
+    bench = await start(dut, 11)
+    commands = [[] for _ in range(NUM_STREAMS)]
+    for stream in range(NUM_STREAMS):
+        for _ in range(10):
+            sof = int(bench.rng.random() < 0.3)
+            bench.zero_command(stream, bench.rng.randrange(1, 40), sof)
+            packing = bench.rng.choice([PACK_16BIT, PACK_BFP9, PACK_BFP12])
+            if packing == PACK_16BIT:
+                count = bench.rng.randrange(1, 30)
+            else:
+                count = 12 * bench.rng.randrange(1, 6)
+            commands[stream].append(bench.data_command(stream, packing, count, poison_rate=0.3))
+        flush(bench, stream)
+    await run_until_done(bench, 30000)
+    check_finished(bench)
+    for stream in range(NUM_STREAMS):
+        check_zeroed(bench, stream, commands[stream], sum(sum(c.zeroed) for c in commands[stream]))
+    bench.check(sum(bench.zeroed) > 0, "no sample was zeroed")
+
+
+@cocotb.test()
+async def poison_random(dut):
+    """Random poison over random messages of every packing, with backpressure."""
+    bench = await start(dut, 12)
+    for stream in range(NUM_STREAMS):
+        bench.random_commands(stream, 10, poison_rate=0.1)
+        bench.fifo_rate[stream] = bench.rng.choice([0.05, 0.2, 0.6, 1.0])
+    bench.read_ready_rate = 0.5
+    bench.ret_ready_rate = 0.3
+    await run_until_done(bench, 80000)
+    check_finished(bench)
+    dut._log.info("words %s zeroed %s", bench.words, bench.zeroed)
+    bench.check(sum(bench.zeroed) > 0, "no sample was zeroed")
+
+
+@cocotb.test()
+async def poison_with_stops(dut):
+    """Random poison while streams are stopped mid-message: nothing of a stop is counted."""
+    bench = await start(dut, 13)
+    for stream in range(NUM_STREAMS):
+        bench.random_commands(stream, 6, poison_rate=0.1)
+    await stop_rounds(dut, bench, 6, poison_rate=0.1)
+    await run_until_done(bench, 60000)
+    check_finished(bench)
+    bench.check(sum(bench.zeroed) > 0, "no sample was zeroed")
