@@ -61,16 +61,28 @@ module bby_csr
     input  logic           [CELL_COUNT_W-1:0]                         free_count_i,
     input  logic           [CELL_COUNT_W-1:0]                         high_water_i,
     output logic                                                      high_water_clear_o,
+    // Payload protection
+    input  logic           [ ECC_COUNT_W-1:0]                         ecc_corrected_i,
+    input  logic           [ ECC_COUNT_W-1:0]                         ecc_uncorrectable_i,
+    input  logic                                                      ecc_log_valid_i,
+    input  ecc_log_t                                                  ecc_log_i,
+    input  logic                                                      ecc_zeroed_valid_i,
+    input  stream_t                                                   ecc_zeroed_stream_i,
+    input  logic           [        LANE_W:0]                         ecc_zeroed_count_i,
+    output ecc_inject_t                                               ecc_inject_o,
+    input  logic           [   NUM_PORTS-1:0]                         inject_taken_i,
+    input  logic           [   NUM_PORTS-1:0]                         inject_done_i,
+    input  logic           [   NUM_PORTS-1:0]                         inject_missed_i,
     // Radio reset and interrupt
     input  logic                                                      radio_in_reset_i,
     output logic                                                      irq_o
 );
 
-  localparam logic [APB_DATA_W-1:0] BLOCK_ID = 32'h4242_4A10;
+  localparam logic [APB_DATA_W-1:0] BLOCK_ID = 32'h4242_4A11;
   localparam period_t PERIOD_RESET = period_t'(4_915_200);
   localparam int unsigned PERIOD_MIN = 1024;
-  localparam int unsigned STREAM_COUNTERS = 12;
-  localparam int unsigned IRQ_W = 6;
+  localparam int unsigned STREAM_COUNTERS = 13;
+  localparam int unsigned IRQ_W = 8;
   localparam int unsigned HIGH_WORD_W = COUNTER_W - APB_DATA_W;
   localparam int unsigned TOD_HIGH_W = TOD_SEC_W - APB_DATA_W;
   localparam int unsigned GLOBAL_INDEX_W = 4;
@@ -92,8 +104,11 @@ module bby_csr
   localparam logic [GLOBAL_INDEX_W-1:0] REG_IRQ_STATUS = 10;
   localparam logic [GLOBAL_INDEX_W-1:0] REG_IRQ_ENABLE = 11;
   localparam logic [GLOBAL_INDEX_W-1:0] REG_STREAM_STOPPED = 12;
+  localparam logic [GLOBAL_INDEX_W-1:0] REG_ECC_LOG = 13;
+  localparam logic [GLOBAL_INDEX_W-1:0] REG_ECC_INJECT = 14;
+  localparam logic [GLOBAL_INDEX_W-1:0] REG_ECC_STATUS = 15;
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     REGION_NONE,
     REGION_GLOBAL,
     REGION_EAXC,
@@ -101,7 +116,8 @@ module bby_csr
     REGION_STREAM,
     REGION_COEF,
     REGION_STREAM_COUNT,
-    REGION_PORT_COUNT
+    REGION_PORT_COUNT,
+    REGION_GLOBAL_COUNT
   } region_e;
 
   typedef enum logic [2:0] {
@@ -117,7 +133,7 @@ module bby_csr
     if (addr[1:0] != 2'b00) begin
       return REGION_NONE;
     end else if (addr[APB_ADDR_W-1:8] == 8'h00) begin
-      return (addr[7:2] <= 6'(REG_STREAM_STOPPED)) ? REGION_GLOBAL : REGION_NONE;
+      return (addr[7:2] <= 6'(REG_ECC_STATUS)) ? REGION_GLOBAL : REGION_NONE;
     end else if (addr[APB_ADDR_W-1:7] == 9'h002) begin
       return REGION_EAXC;
     end else if (addr[APB_ADDR_W-1:5] == 11'h010) begin
@@ -130,6 +146,8 @@ module bby_csr
       return (!addr[7] && (addr[6:3] < 4'(STREAM_COUNTERS))) ? REGION_STREAM_COUNT : REGION_NONE;
     end else if (addr[APB_ADDR_W-1:7] == 9'h050) begin
       return (addr[5:3] < 3'(RX_OUTCOMES)) ? REGION_PORT_COUNT : REGION_NONE;
+    end else if (addr[APB_ADDR_W-1:4] == 12'h290) begin
+      return REGION_GLOBAL_COUNT;
     end
     return REGION_NONE;
   endfunction
@@ -137,9 +155,7 @@ module bby_csr
   // Access registers
   apb_state_e state_q;
   logic [APB_ADDR_W-1:0] addr_q;
-  // verilator lint_off UNUSEDSIGNAL
   logic [APB_DATA_W-1:0] wdata_q;
-  // verilator lint_on UNUSEDSIGNAL
   logic write_q;
   logic full_strobe_q;
   region_e region_q;
@@ -172,6 +188,10 @@ module bby_csr
   frame_t frame_load_q;
   eaxc_entry_t [NUM_PORTS-1:0][EAXC_TABLE_ENTRIES-1:0] eaxc_q;
   logic [IRQ_W-1:0] irq_status;
+  logic [APB_DATA_W-1:0] ecc_log_word;
+  logic [APB_DATA_W-1:0] ecc_inject_word;
+  logic [APB_DATA_W-1:0] ecc_status_word;
+  logic ecc_inject_refuse;
   logic [IRQ_W-1:0] irq_enable;
   logic period_request_q;
   logic load_request_q;
@@ -291,6 +311,9 @@ module bby_csr
       REG_IRQ_STATUS:     global_word = APB_DATA_W'(irq_status);
       REG_IRQ_ENABLE:     global_word = APB_DATA_W'(irq_enable);
       REG_STREAM_STOPPED: global_word = APB_DATA_W'(stopped);
+      REG_ECC_LOG:        global_word = ecc_log_word;
+      REG_ECC_INJECT:     global_word = ecc_inject_word;
+      REG_ECC_STATUS:     global_word = ecc_status_word;
       default:            global_word = '0;
     endcase
   end
@@ -346,7 +369,10 @@ module bby_csr
                 || (wdata_q[PERIOD_W-1:0] < PERIOD_W'(PERIOD_MIN));
           end
           REG_FRAME_LOAD: refuse = (|not_stopped) || update_active;
-          REG_HIGH_WATER, REG_IRQ_STATUS, REG_IRQ_ENABLE: refuse = 1'b0;
+          REG_ECC_INJECT: refuse = ecc_inject_refuse;
+          REG_HIGH_WATER, REG_IRQ_STATUS, REG_IRQ_ENABLE, REG_ECC_LOG, REG_ECC_STATUS: begin
+            refuse = 1'b0;
+          end
           default: refuse = 1'b1;
         endcase
       end
@@ -386,7 +412,8 @@ module bby_csr
   assign late_error = write_q && (region_q == REGION_STREAM) && stream_late_refuse;
   assign commit = (state_q == APB_RESPOND) && write_q && !error_q && !late_error;
   assign write_global = commit && (region_q == REGION_GLOBAL);
-  assign counter_region = (region_q == REGION_STREAM_COUNT) || (region_q == REGION_PORT_COUNT);
+  assign counter_region = (region_q == REGION_STREAM_COUNT) || (region_q == REGION_PORT_COUNT)
+      || (region_q == REGION_GLOBAL_COUNT);
   assign read_counter_low = (state_q == APB_RESPOND) && !write_q && !error_q && counter_region
       && !counter_high;
 
@@ -395,7 +422,7 @@ module bby_csr
       REGION_COEF:   read_word = APB_DATA_W'(coef_word);
       REGION_TAPS:   read_word = APB_DATA_W'(taps_word);
       REGION_STREAM: read_word = stream_word;
-      REGION_STREAM_COUNT, REGION_PORT_COUNT: begin
+      REGION_STREAM_COUNT, REGION_PORT_COUNT, REGION_GLOBAL_COUNT: begin
         read_word = counter_high ? APB_DATA_W'(counter_high_word) : counter_low_word;
       end
       default:       read_word = region_word_q;
@@ -479,12 +506,35 @@ module bby_csr
       .radio_event_i     (radio_event_i),
       .rx_outcome_valid_i(rx_outcome_valid_i),
       .rx_outcome_i      (rx_outcome_i),
+      .uncorrectable_i   (|ecc_uncorrectable_i),
+      .corrected_i       (|ecc_corrected_i),
       .status_write_i    (write_global && (global_index == REG_IRQ_STATUS)),
       .enable_write_i    (write_global && (global_index == REG_IRQ_ENABLE)),
       .data_i            (wdata_q[IRQ_W-1:0]),
       .status_o          (irq_status),
       .enable_o          (irq_enable),
       .irq_o             (irq_o)
+  );
+
+  // Error log and injection
+  bby_csr_ecc u_ecc (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .setup_i        ((state_q == APB_IDLE) && psel_i),
+      .data_i         (wdata_q),
+      .log_write_i    (write_global && (global_index == REG_ECC_LOG)),
+      .inject_write_i (write_global && (global_index == REG_ECC_INJECT)),
+      .status_write_i (write_global && (global_index == REG_ECC_STATUS)),
+      .inject_refuse_o(ecc_inject_refuse),
+      .log_word_o     (ecc_log_word),
+      .inject_word_o  (ecc_inject_word),
+      .status_word_o  (ecc_status_word),
+      .log_valid_i    (ecc_log_valid_i),
+      .log_i          (ecc_log_i),
+      .inject_o       (ecc_inject_o),
+      .taken_i        (inject_taken_i),
+      .done_i         (inject_done_i),
+      .missed_i       (inject_missed_i)
   );
 
   // High-water restart
@@ -517,25 +567,31 @@ module bby_csr
   bby_csr_counters #(
       .STREAM_COUNTERS(STREAM_COUNTERS)
   ) u_counters (
-      .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
-      .class_valid_i     (class_valid_i),
-      .class_stream_i    (class_stream_i),
-      .class_i           (class_i),
-      .zero_valid_i      (zero_valid_i),
-      .zero_stream_i     (zero_stream_i),
-      .zero_count_i      (zero_count_i),
-      .discard_valid_i   (discard_valid_i),
-      .discard_stream_i  (discard_stream_i),
-      .radio_event_i     (radio_event_i),
-      .rx_outcome_valid_i(rx_outcome_valid_i),
-      .rx_outcome_i      (rx_outcome_i),
-      .read_port_i       (addr_q[11]),
-      .read_group_i      (addr_q[11] ? stream_t'(addr_q[6]) : addr_q[10:8]),
-      .read_index_i      (addr_q[11] ? {1'b0, addr_q[5:3]} : addr_q[6:3]),
-      .read_latch_i      (read_counter_low),
-      .read_low_o        (counter_low_word),
-      .read_high_o       (counter_high_word)
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .class_valid_i      (class_valid_i),
+      .class_stream_i     (class_stream_i),
+      .class_i            (class_i),
+      .zero_valid_i       (zero_valid_i),
+      .zero_stream_i      (zero_stream_i),
+      .zero_count_i       (zero_count_i),
+      .discard_valid_i    (discard_valid_i),
+      .discard_stream_i   (discard_stream_i),
+      .radio_event_i      (radio_event_i),
+      .rx_outcome_valid_i (rx_outcome_valid_i),
+      .rx_outcome_i       (rx_outcome_i),
+      .ecc_corrected_i    (ecc_corrected_i),
+      .ecc_uncorrectable_i(ecc_uncorrectable_i),
+      .ecc_zeroed_valid_i (ecc_zeroed_valid_i),
+      .ecc_zeroed_stream_i(ecc_zeroed_stream_i),
+      .ecc_zeroed_count_i (ecc_zeroed_count_i),
+      .read_global_i      (addr_q[11] && addr_q[8]),
+      .read_port_i        (addr_q[11]),
+      .read_group_i       (addr_q[11] ? stream_t'(addr_q[6]) : addr_q[10:8]),
+      .read_index_i       (addr_q[11] ? {1'b0, addr_q[5:3]} : addr_q[6:3]),
+      .read_latch_i       (read_counter_low),
+      .read_low_o         (counter_low_word),
+      .read_high_o        (counter_high_word)
   );
 
   // Outputs

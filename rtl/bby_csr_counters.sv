@@ -1,4 +1,4 @@
-// Stream and port event counters with a two-stage read port and the high-word latch
+// Stream, port and buffer event counters with a two-stage read port and the high-word latch
 //
 // Events are registered once and then added to their counters, so a count
 // shows up two cycles after its event. A read selects within each group in
@@ -11,7 +11,7 @@
 module bby_csr_counters
   import bby_pkg::*;
 #(
-    parameter int unsigned STREAM_COUNTERS = 12,
+    parameter int unsigned STREAM_COUNTERS = 13,
     parameter int unsigned INDEX_SEL_W = 4,
     parameter int unsigned WORD_W = APB_DATA_W
 ) (
@@ -29,7 +29,13 @@ module bby_csr_counters
     input  radio_event_t   [     NUM_STREAMS-1:0] radio_event_i,
     input  logic           [       NUM_PORTS-1:0] rx_outcome_valid_i,
     input  rx_outcome_e    [       NUM_PORTS-1:0] rx_outcome_i,
+    input  logic           [     ECC_COUNT_W-1:0] ecc_corrected_i,
+    input  logic           [     ECC_COUNT_W-1:0] ecc_uncorrectable_i,
+    input  logic                                  ecc_zeroed_valid_i,
+    input  stream_t                               ecc_zeroed_stream_i,
+    input  logic           [            LANE_W:0] ecc_zeroed_count_i,
     // Read port, words two cycles after the select
+    input  logic                                  read_global_i,
     input  logic                                  read_port_i,
     input  logic           [        STREAM_W-1:0] read_group_i,
     input  logic           [     INDEX_SEL_W-1:0] read_index_i,
@@ -45,6 +51,10 @@ module bby_csr_counters
   localparam int unsigned COUNT_LAST_GUARD = ARRIVAL_CLASSES + 2;
   localparam int unsigned COUNT_SATURATED = ARRIVAL_CLASSES + 3;
   localparam int unsigned COUNT_ALIGN_ERROR = ARRIVAL_CLASSES + 4;
+  localparam int unsigned COUNT_ECC_ZEROED = ARRIVAL_CLASSES + 5;
+  localparam int unsigned GLOBAL_COUNTERS = 2;
+  localparam int unsigned COUNT_CORRECTED = 0;
+  localparam int unsigned COUNT_UNCORRECTABLE = 1;
 
   typedef struct packed {
     logic              carry;
@@ -64,6 +74,9 @@ module bby_csr_counters
   radio_event_t [NUM_STREAMS-1:0] radio_event_q;
   logic [NUM_PORTS-1:0] rx_valid_q;
   rx_outcome_e [NUM_PORTS-1:0] rx_outcome_q;
+  logic [GLOBAL_COUNTERS-1:0][ECC_COUNT_W-1:0] ecc_count_q;
+  logic [NUM_STREAMS-1:0] zeroed_add_q;
+  logic [NUM_STREAMS-1:0][LANE_W:0] zeroed_count_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -77,6 +90,9 @@ module bby_csr_counters
       radio_event_q    <= '0;
       rx_valid_q       <= '0;
       rx_outcome_q     <= {NUM_PORTS{RX_ACCEPTED}};
+      ecc_count_q      <= '0;
+      zeroed_add_q     <= '0;
+      zeroed_count_q   <= '0;
     end else begin
       class_valid_q  <= class_valid_i;
       class_stream_q <= class_stream_i;
@@ -86,12 +102,18 @@ module bby_csr_counters
         if (zero_valid_i && (zero_stream_i == stream_t'(s))) begin
           zero_count_q[s] <= zero_count_i;
         end
+        zeroed_add_q[s] <= ecc_zeroed_valid_i && (ecc_zeroed_stream_i == stream_t'(s));
+        if (ecc_zeroed_valid_i && (ecc_zeroed_stream_i == stream_t'(s))) begin
+          zeroed_count_q[s] <= ecc_zeroed_count_i;
+        end
       end
-      discard_valid_q  <= discard_valid_i;
-      discard_stream_q <= discard_stream_i;
-      radio_event_q    <= radio_event_i;
-      rx_valid_q       <= rx_outcome_valid_i;
-      rx_outcome_q     <= rx_outcome_i;
+      discard_valid_q                  <= discard_valid_i;
+      discard_stream_q                 <= discard_stream_i;
+      radio_event_q                    <= radio_event_i;
+      rx_valid_q                       <= rx_outcome_valid_i;
+      rx_outcome_q                     <= rx_outcome_i;
+      ecc_count_q[COUNT_CORRECTED]     <= ecc_corrected_i;
+      ecc_count_q[COUNT_UNCORRECTABLE] <= ecc_uncorrectable_i;
     end
   end
 
@@ -110,6 +132,7 @@ module bby_csr_counters
       stream_add[s][COUNT_LAST_GUARD]  = radio_event_q[s].last_guard;
       stream_add[s][COUNT_SATURATED]   = radio_event_q[s].saturated;
       stream_add[s][COUNT_ALIGN_ERROR] = radio_event_q[s].align_error;
+      stream_add[s][COUNT_ECC_ZEROED]  = zeroed_add_q[s];
     end
   end
 
@@ -123,6 +146,18 @@ module bby_csr_counters
             .rst_ni  (rst_ni),
             .add_i   (stream_add[s][c]),
             .amount_i(zero_count_q[s]),
+            .low_o   (stream_count[s][c].low),
+            .high_o  (stream_count[s][c].high),
+            .carry_o (stream_count[s][c].carry)
+        );
+      end else if (c == COUNT_ECC_ZEROED) begin : g_zeroed
+        bby_csr_counter #(
+            .AMOUNT_W(LANE_W + 1)
+        ) u_counter (
+            .clk_i   (clk_i),
+            .rst_ni  (rst_ni),
+            .add_i   (stream_add[s][c]),
+            .amount_i(zeroed_count_q[s]),
             .low_o   (stream_count[s][c].low),
             .high_o  (stream_count[s][c].high),
             .carry_o (stream_count[s][c].carry)
@@ -162,12 +197,31 @@ module bby_csr_counters
     end
   end
 
+  // Buffer word counters, up to four words a cycle
+  split_count_t [GLOBAL_COUNTERS-1:0] global_count;
+
+  for (genvar c = 0; c < GLOBAL_COUNTERS; c++) begin : g_global
+    bby_csr_counter #(
+        .AMOUNT_W(ECC_COUNT_W)
+    ) u_counter (
+        .clk_i   (clk_i),
+        .rst_ni  (rst_ni),
+        .add_i   (|ecc_count_q[c]),
+        .amount_i(ecc_count_q[c]),
+        .low_o   (global_count[c].low),
+        .high_o  (global_count[c].high),
+        .carry_o (global_count[c].carry)
+    );
+  end
+
   // Read stage 1, within each group. The group is registered one-hot, so the
   // second stage selects with plain AND-OR terms and no decode of its own.
   split_count_t [NUM_STREAMS-1:0] stream_pick_d, stream_pick_q;
   split_count_t [NUM_PORTS-1:0] port_pick_d, port_pick_q;
   logic [NUM_STREAMS-1:0] read_stream_hot_d, read_stream_hot_q;
   logic [NUM_PORTS-1:0] read_port_hot_d, read_port_hot_q;
+  split_count_t global_pick_d, global_pick_q;
+  logic read_global_hot_q;
 
   always_comb begin
     for (int s = 0; s < NUM_STREAMS; s++) begin
@@ -187,11 +241,14 @@ module bby_csr_counters
       end
     end
 
+    global_pick_d = global_count[read_index_i[0]];
+
     for (int s = 0; s < NUM_STREAMS; s++) begin
-      read_stream_hot_d[s] = !read_port_i && (read_group_i == STREAM_W'(s));
+      read_stream_hot_d[s] = !read_global_i && !read_port_i && (read_group_i == STREAM_W'(s));
     end
     for (int p = 0; p < NUM_PORTS; p++) begin
-      read_port_hot_d[p] = read_port_i && (read_group_i[PORT_W-1:0] == PORT_W'(p));
+      read_port_hot_d[p] = !read_global_i && read_port_i
+          && (read_group_i[PORT_W-1:0] == PORT_W'(p));
     end
   end
 
@@ -201,11 +258,15 @@ module bby_csr_counters
       port_pick_q       <= '0;
       read_stream_hot_q <= '0;
       read_port_hot_q   <= '0;
+      global_pick_q     <= '0;
+      read_global_hot_q <= 1'b0;
     end else begin
       stream_pick_q     <= stream_pick_d;
       port_pick_q       <= port_pick_d;
       read_stream_hot_q <= read_stream_hot_d;
       read_port_hot_q   <= read_port_hot_d;
+      global_pick_q     <= global_pick_d;
+      read_global_hot_q <= read_global_i;
     end
   end
 
@@ -219,7 +280,7 @@ module bby_csr_counters
   logic [COUNTER_W-1:0] read_value_q;
 
   always_comb begin
-    group_pick = '0;
+    group_pick = global_pick_q & {PICK_W{read_global_hot_q}};
     for (int s = 0; s < NUM_STREAMS; s++) begin
       group_pick = group_pick | (stream_pick_q[s] & {PICK_W{read_stream_hot_q[s]}});
     end
@@ -245,14 +306,14 @@ module bby_csr_counters
   end
 
   // High-word latch, tagged with the select of the counter it belongs to
-  localparam int unsigned TAG_W = 1 + STREAM_W + INDEX_SEL_W;
+  localparam int unsigned TAG_W = 2 + STREAM_W + INDEX_SEL_W;
 
   logic [TAG_W-1:0] read_tag;
   logic [HIGH_W-1:0] latch_q;
   logic [TAG_W-1:0] latch_tag_q;
   logic latch_valid_q;
 
-  assign read_tag = {read_port_i, read_group_i, read_index_i};
+  assign read_tag = {read_global_i, read_port_i, read_group_i, read_index_i};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -282,7 +343,16 @@ module bby_csr_counters
   `BBY_ASSERT(a_discard_known,
       !$isunknown(discard_valid_i) && (discard_valid_i -> !$isunknown(discard_stream_i)))
   `BBY_ASSERT(a_radio_event_known, !$isunknown(radio_event_i))
-  `BBY_ASSERT(a_read_group_one_hot, $onehot0({read_stream_hot_q, read_port_hot_q}))
+  `BBY_ASSERT(a_zeroed_known,
+      !$isunknown(ecc_zeroed_valid_i)
+      && (ecc_zeroed_valid_i -> !$isunknown({ecc_zeroed_stream_i, ecc_zeroed_count_i})))
+  `BBY_ASSERT(a_zeroed_amount,
+      ecc_zeroed_valid_i |-> ecc_zeroed_count_i != '0 && ecc_zeroed_count_i <= (LANE_W + 1)'(LANES))
+  `BBY_ASSERT(a_word_counts,
+      !$isunknown({ecc_corrected_i, ecc_uncorrectable_i})
+      && ecc_corrected_i + ecc_uncorrectable_i <= (ECC_COUNT_W + 1)'(CELL_WORDS))
+  `BBY_ASSERT(a_read_group_one_hot,
+      $onehot0({read_stream_hot_q, read_port_hot_q, read_global_hot_q}))
 
   // A latch takes the value of the counter that has been selected since the read began
   `BBY_ASSERT(a_latch_select_held,

@@ -5,7 +5,7 @@
 module bby_csr_irq
   import bby_pkg::*;
 #(
-    parameter int unsigned IRQ_W = 6
+    parameter int unsigned IRQ_W = 8
 ) (
     input  logic                           clk_i,
     input  logic                           rst_ni,
@@ -16,6 +16,8 @@ module bby_csr_irq
     input  radio_event_t [NUM_STREAMS-1:0] radio_event_i,
     input  logic         [  NUM_PORTS-1:0] rx_outcome_valid_i,
     input  rx_outcome_e  [  NUM_PORTS-1:0] rx_outcome_i,
+    input  logic                           uncorrectable_i,
+    input  logic                           corrected_i,
     // Register writes
     input  logic                           status_write_i,
     input  logic                           enable_write_i,
@@ -31,11 +33,15 @@ module bby_csr_irq
   localparam int unsigned IRQ_NO_CELL = 3;
   localparam int unsigned IRQ_SATURATION = 4;
   localparam int unsigned IRQ_LAST_GUARD = 5;
+  localparam int unsigned IRQ_UNCORRECTABLE = 6;
+  localparam int unsigned IRQ_CORRECTED = 7;
 
-  // Events from the cell buffer and the radio side
+  // Events from the parsers, the cell buffer and the radio side
   logic saturation_event_q;
   logic last_guard_event_q;
   logic no_cell_event_q;
+  logic uncorrectable_event_q;
+  logic corrected_event_q;
   logic saturation_any;
   logic last_guard_any;
   logic no_cell_any;
@@ -55,13 +61,17 @@ module bby_csr_irq
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      saturation_event_q <= 1'b0;
-      last_guard_event_q <= 1'b0;
-      no_cell_event_q    <= 1'b0;
+      saturation_event_q    <= 1'b0;
+      last_guard_event_q    <= 1'b0;
+      no_cell_event_q       <= 1'b0;
+      uncorrectable_event_q <= 1'b0;
+      corrected_event_q     <= 1'b0;
     end else begin
-      saturation_event_q <= saturation_any;
-      last_guard_event_q <= last_guard_any;
-      no_cell_event_q    <= no_cell_any;
+      saturation_event_q    <= saturation_any;
+      last_guard_event_q    <= last_guard_any;
+      no_cell_event_q       <= no_cell_any;
+      uncorrectable_event_q <= uncorrectable_i;
+      corrected_event_q     <= corrected_i;
     end
   end
 
@@ -80,6 +90,8 @@ module bby_csr_irq
     set[IRQ_NO_CELL] = no_cell_event_q;
     set[IRQ_SATURATION] = saturation_event_q;
     set[IRQ_LAST_GUARD] = last_guard_event_q;
+    set[IRQ_UNCORRECTABLE] = uncorrectable_event_q;
+    set[IRQ_CORRECTED] = corrected_event_q;
     clear = status_write_i ? data_i : '0;
   end
 

@@ -1,7 +1,10 @@
 +incdir+.
 bby_pkg.sv
+bby_ecc_pkg.sv
 bby_src_pkg.sv
 bby_arbiter.sv
+bby_ecc_encode.sv
+bby_ecc_decode.sv
 bby_fifo.sv
 bby_airtime.sv
 bby_align.sv
@@ -21,6 +24,7 @@ bby_cellmgr_link.sv
 bby_cellmgr_read.sv
 bby_csr.sv
 bby_csr_coef.sv
+bby_csr_ecc.sv
 bby_csr_counter.sv
 bby_csr_counters.sv
 bby_csr_enable_check.sv
@@ -34,6 +38,7 @@ bby_ram_sp.sv
 bby_reorder.sv
 bby_rx_parse.sv
 bby_rx_parse_header.sv
+bby_rx_parse_inject.sv
 bby_rx_parse_pack.sv
 bby_rx_parse_release.sv
 bby_src.sv
@@ -47,6 +52,7 @@ bby_sync_bit.sv
 bby_sync_reset.sv
 bby_timebase.sv
 bby_unpack.sv
+bby_unpack_carry.sv
 bby_unpack_decode.sv
 bby_unpack_merge.sv
 bby_unpack_queue.sv

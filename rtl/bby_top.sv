@@ -112,6 +112,20 @@ module bby_top
   logic [NUM_PORTS-1:0] rx_outcome_valid;
   rx_outcome_e [NUM_PORTS-1:0] rx_outcome;
 
+  // Payload protection
+  ecc_inject_t ecc_inject;
+  ecc_inject_t [NUM_PORTS-1:0] port_inject;
+  logic [NUM_PORTS-1:0] inject_taken;
+  logic [NUM_PORTS-1:0] inject_done;
+  logic [NUM_PORTS-1:0] inject_missed;
+  logic [ECC_COUNT_W-1:0] ecc_corrected;
+  logic [ECC_COUNT_W-1:0] ecc_uncorrectable;
+  logic ecc_log_valid;
+  ecc_log_t ecc_log;
+  logic ecc_zeroed_valid;
+  stream_t ecc_zeroed_stream;
+  logic [LANE_W:0] ecc_zeroed_count;
+
   // Chain returns
   logic [RETURN_PORTS-1:0] ret_valid;
   chain_t [RETURN_PORTS-1:0] ret_chain;
@@ -190,6 +204,7 @@ module bby_top
   block_out_t block;
   logic [NUM_STREAMS-1:0][RATIO_W-1:0] obuf_release;
   logic [NUM_STREAMS-1:0] skip_req;
+  logic [NUM_STREAMS-1:0] skip_short;
   logic [NUM_STREAMS-1:0] skip_done;
   logic [NUM_STREAMS-1:0] grant_notice;
 
@@ -202,7 +217,14 @@ module bby_top
   assign mac0_tready_o = mac_tready[0];
   assign mac1_tready_o = mac_tready[1];
 
-  // Parsers
+  // Parsers, the injection offered to the named port only
+  always_comb begin
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      port_inject[port]     = ecc_inject;
+      port_inject[port].arm = ecc_inject.arm && (ecc_inject.port == PORT_W'(port));
+    end
+  end
+
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port
     bby_rx_parse u_rx_parse (
         .clk_i          (clk_pkt_i),
@@ -229,7 +251,11 @@ module bby_top
         .desc_o         (desc[port]),
         .desc_ready_i   (desc_ready[port]),
         .outcome_valid_o(rx_outcome_valid[port]),
-        .outcome_o      (rx_outcome[port])
+        .outcome_o      (rx_outcome[port]),
+        .inject_i       (port_inject[port]),
+        .inject_taken_o (inject_taken[port]),
+        .inject_done_o  (inject_done[port]),
+        .inject_missed_o(inject_missed[port])
     );
   end
 
@@ -237,25 +263,29 @@ module bby_top
   bby_cellmgr #(
       .RETURN_PORTS(RETURN_PORTS)
   ) u_cellmgr (
-      .clk_i             (clk_pkt_i),
-      .rst_ni            (rst_pkt_n),
-      .alloc_valid_o     (alloc_valid),
-      .alloc_cell_o      (alloc_cell),
-      .alloc_ready_i     (alloc_ready),
-      .wr_valid_i        (cell_wr_valid),
-      .wr_i              (cell_wr),
-      .wr_ready_o        (cell_wr_ready),
-      .rd_req_valid_i    (rd_req_valid),
-      .rd_req_cell_i     (rd_req_cell),
-      .rd_req_ready_o    (rd_req_ready),
-      .rd_rsp_valid_o    (rd_rsp_valid),
-      .rd_rsp_o          (rd_rsp),
-      .ret_valid_i       (ret_valid),
-      .ret_chain_i       (ret_chain),
-      .ret_ready_o       (ret_ready),
-      .free_count_o      (free_count),
-      .high_water_o      (high_water),
-      .high_water_clear_i(high_water_clear)
+      .clk_i              (clk_pkt_i),
+      .rst_ni             (rst_pkt_n),
+      .alloc_valid_o      (alloc_valid),
+      .alloc_cell_o       (alloc_cell),
+      .alloc_ready_i      (alloc_ready),
+      .wr_valid_i         (cell_wr_valid),
+      .wr_i               (cell_wr),
+      .wr_ready_o         (cell_wr_ready),
+      .rd_req_valid_i     (rd_req_valid),
+      .rd_req_cell_i      (rd_req_cell),
+      .rd_req_ready_o     (rd_req_ready),
+      .rd_rsp_valid_o     (rd_rsp_valid),
+      .rd_rsp_o           (rd_rsp),
+      .ret_valid_i        (ret_valid),
+      .ret_chain_i        (ret_chain),
+      .ret_ready_o        (ret_ready),
+      .free_count_o       (free_count),
+      .high_water_o       (high_water),
+      .high_water_clear_i (high_water_clear),
+      .ecc_corrected_o    (ecc_corrected),
+      .ecc_uncorrectable_o(ecc_uncorrectable),
+      .ecc_log_valid_o    (ecc_log_valid),
+      .ecc_log_o          (ecc_log)
   );
 
   // Arrival classification
@@ -334,26 +364,29 @@ module bby_top
 
   // Cells to samples
   bby_unpack u_unpack (
-      .clk_i           (clk_pkt_i),
-      .rst_ni          (rst_pkt_n),
-      .cmd_valid_i     (cmd_valid),
-      .cmd_stream_i    (cmd_stream),
-      .cmd_i           (cmd),
-      .cmd_room_o      (cmd_room),
-      .drop_i          (unpack_drop),
-      .idle_o          (unpack_idle),
-      .rd_req_valid_o  (rd_req_valid),
-      .rd_req_cell_o   (rd_req_cell),
-      .rd_req_ready_i  (rd_req_ready),
-      .rd_rsp_valid_i  (rd_rsp_valid),
-      .rd_rsp_i        (rd_rsp),
-      .ret_valid_o     (ret_valid[RETURN_UNPACK]),
-      .ret_chain_o     (ret_chain[RETURN_UNPACK]),
-      .ret_ready_i     (ret_ready[RETURN_UNPACK]),
-      .fifo_wr_valid_o (fifo_wr_valid),
-      .fifo_wr_stream_o(fifo_wr_stream),
-      .fifo_wr_word_o  (fifo_wr_word),
-      .fifo_free_i     (fifo_free)
+      .clk_i              (clk_pkt_i),
+      .rst_ni             (rst_pkt_n),
+      .cmd_valid_i        (cmd_valid),
+      .cmd_stream_i       (cmd_stream),
+      .cmd_i              (cmd),
+      .cmd_room_o         (cmd_room),
+      .drop_i             (unpack_drop),
+      .idle_o             (unpack_idle),
+      .rd_req_valid_o     (rd_req_valid),
+      .rd_req_cell_o      (rd_req_cell),
+      .rd_req_ready_i     (rd_req_ready),
+      .rd_rsp_valid_i     (rd_rsp_valid),
+      .rd_rsp_i           (rd_rsp),
+      .ret_valid_o        (ret_valid[RETURN_UNPACK]),
+      .ret_chain_o        (ret_chain[RETURN_UNPACK]),
+      .ret_ready_i        (ret_ready[RETURN_UNPACK]),
+      .fifo_wr_valid_o    (fifo_wr_valid),
+      .fifo_wr_stream_o   (fifo_wr_stream),
+      .fifo_wr_word_o     (fifo_wr_word),
+      .fifo_free_i        (fifo_free),
+      .ecc_zeroed_valid_o (ecc_zeroed_valid),
+      .ecc_zeroed_stream_o(ecc_zeroed_stream),
+      .ecc_zeroed_count_o (ecc_zeroed_count)
   );
 
   // Clock domain crossing
@@ -430,6 +463,7 @@ module bby_top
       .block_o       (block),
       .obuf_release_i(obuf_release),
       .skip_req_i    (skip_req),
+      .skip_short_i  (skip_short),
       .skip_done_o   (skip_done),
       .grant_notice_o(grant_notice)
   );
@@ -453,6 +487,7 @@ module bby_top
       .block_i       (block),
       .obuf_release_o(obuf_release),
       .skip_req_o    (skip_req),
+      .skip_short_o  (skip_short),
       .skip_done_i   (skip_done),
       .grant_notice_i(grant_notice),
       .duc_valid_o   (duc_valid_o),
@@ -503,6 +538,17 @@ module bby_top
       .free_count_i          (free_count),
       .high_water_i          (high_water),
       .high_water_clear_o    (high_water_clear),
+      .ecc_corrected_i       (ecc_corrected),
+      .ecc_uncorrectable_i   (ecc_uncorrectable),
+      .ecc_log_valid_i       (ecc_log_valid),
+      .ecc_log_i             (ecc_log),
+      .ecc_zeroed_valid_i    (ecc_zeroed_valid),
+      .ecc_zeroed_stream_i   (ecc_zeroed_stream),
+      .ecc_zeroed_count_i    (ecc_zeroed_count),
+      .ecc_inject_o          (ecc_inject),
+      .inject_taken_i        (inject_taken),
+      .inject_done_i         (inject_done),
+      .inject_missed_i       (inject_missed),
       .radio_in_reset_i      (radio_in_reset),
       .irq_o                 (irq_o)
   );

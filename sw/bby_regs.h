@@ -5,7 +5,7 @@
 #include <stdint.h>
 
 /* ID: "BBJ" in bits 31:8, release major.minor in bits 7:4 and 3:0 */
-#define BBY_ID_VALUE 0x42424A10u
+#define BBY_ID_VALUE 0x42424A11u
 
 /* Global registers */
 #define BBY_ID             0x0000u
@@ -22,6 +22,9 @@
 #define BBY_IRQ_STATUS     0x0028u
 #define BBY_IRQ_ENABLE     0x002Cu
 #define BBY_STREAM_STOPPED 0x0030u
+#define BBY_ECC_LOG        0x0034u
+#define BBY_ECC_INJECT     0x0038u
+#define BBY_ECC_STATUS     0x003Cu
 
 /* Global reset values other than 0 */
 #define BBY_FRAME_PERIOD_RESET   4915200u
@@ -49,7 +52,37 @@
 #define BBY_IRQ_NO_CELL     (1u << 3)
 #define BBY_IRQ_SATURATION  (1u << 4)
 #define BBY_IRQ_LAST_GUARD  (1u << 5)
-#define BBY_IRQ_ALL         0x3Fu
+#define BBY_IRQ_UNCORRECTABLE (1u << 6)
+#define BBY_IRQ_CORRECTED   (1u << 7)
+#define BBY_IRQ_ALL         0xFFu
+
+/* ECC_LOG: write BBY_ECC_LOG_VALID to clear, cell number = 2 x row + group */
+#define BBY_ECC_LOG_SYNDROME_MASK 0x000001FFu
+#define BBY_ECC_LOG_WORD_SHIFT    9
+#define BBY_ECC_LOG_WORD_MASK     0x00000600u
+#define BBY_ECC_LOG_ROW_SHIFT     11
+#define BBY_ECC_LOG_ROW_MASK      0x007FF800u
+#define BBY_ECC_LOG_GROUP         (1u << 23)
+#define BBY_ECC_LOG_VALID         (1u << 31)
+
+/* ECC_INJECT: an ARM write is refused while ARM reads 1 */
+#define BBY_ECC_INJECT_BIT_A_SHIFT 0
+#define BBY_ECC_INJECT_BIT_A_MASK  0x000000FFu
+#define BBY_ECC_INJECT_BIT_B_SHIFT 8
+#define BBY_ECC_INJECT_BIT_B_MASK  0x0000FF00u
+#define BBY_ECC_INJECT_DOUBLE      (1u << 16)
+#define BBY_ECC_INJECT_WORD_SHIFT  17
+#define BBY_ECC_INJECT_WORD_MASK   0x00060000u
+#define BBY_ECC_INJECT_CELL_SHIFT  19
+#define BBY_ECC_INJECT_CELL_MASK   0x00F80000u
+#define BBY_ECC_INJECT_PORT        (1u << 24)
+#define BBY_ECC_INJECT_ARM         (1u << 31)
+#define BBY_ECC_INJECT_BIT_MAX     136u
+#define BBY_ECC_INJECT_CELL_MAX    23u
+
+/* ECC_STATUS, write 1 to clear */
+#define BBY_ECC_STATUS_INJECTED (1u << 0)
+#define BBY_ECC_STATUS_MISSED   (1u << 1)
 
 /* eAxC tables */
 #define BBY_EAXC_PORTS   2u
@@ -140,7 +173,8 @@
 #define BBY_COUNT_LAST_GUARD 9u
 #define BBY_COUNT_SATURATED  10u
 #define BBY_COUNT_ALIGN      11u
-#define BBY_STREAM_COUNTERS  12u
+#define BBY_COUNT_ECC_ZEROED 12u
+#define BBY_STREAM_COUNTERS  13u
 
 #define BBY_OUTCOME_ACCEPTED     0u
 #define BBY_OUTCOME_BAD_FCS      1u
@@ -150,6 +184,10 @@
 #define BBY_OUTCOME_NO_CELL      5u
 #define BBY_OUTCOME_NOT_ECPRI    6u
 #define BBY_PORT_COUNTERS        7u
+
+/* Buffer words read with a corrected or an uncorrectable error */
+#define BBY_CORRECTED     0x2900u
+#define BBY_UNCORRECTABLE 0x2908u
 
 /* Coefficient as a signed value */
 static inline int32_t bby_coef_value(uint32_t word)

@@ -9,11 +9,12 @@ NUM_PORTS = 2
 EAXC_ENTRIES = 16
 COEF_SETS = 8
 TAPS_MAX = 48
-STREAM_COUNTERS = 12
+STREAM_COUNTERS = 13
+GLOBAL_COUNTERS = 2
 PORT_COUNTERS = 7
 COUNTER_MASK = (1 << 48) - 1
 
-BLOCK_ID = 0x42424A10
+BLOCK_ID = 0x42424A11
 PERIOD_RESET = 4_915_200
 PERIOD_MIN = 1024
 LATE_MIN = 2048
@@ -34,6 +35,9 @@ HIGH_WATER = 0x0024
 IRQ_STATUS = 0x0028
 IRQ_ENABLE = 0x002C
 STREAM_STOPPED = 0x0030
+ECC_LOG = 0x0034
+ECC_INJECT = 0x0038
+ECC_STATUS = 0x003C
 GLOBAL_RO = (ID, FRAME_NOW, TOD_SEC_LO, TOD_SEC_HI, TOD_NSEC, STATUS, FREE_CELLS, STREAM_STOPPED)
 
 # Stream registers
@@ -53,6 +57,9 @@ IRQ_ARM_MISSED = 2
 IRQ_NO_CELL = 3
 IRQ_SATURATION = 4
 IRQ_LAST_GUARD = 5
+IRQ_UNCORRECTABLE = 6
+IRQ_CORRECTED = 7
+IRQ_MASK = 0xFF
 
 # Counters
 COUNT_ZERO = 7
@@ -60,9 +67,30 @@ COUNT_DISCARD = 8
 COUNT_LAST_GUARD = 9
 COUNT_SATURATED = 10
 COUNT_ALIGN_ERROR = 11
+COUNT_ECC_ZEROED = 12
+CORRECTED = 0x2900
+UNCORRECTABLE = 0x2908
 OUTCOME_NO_CELL = 5
 
 CYCLES_PER_SAMPLE = {0: 4, 1: 8, 2: 16}
+
+# Payload protection
+CODE_BITS = 137
+MAX_MSG_CELLS = 24
+LOG_VALID = 1 << 31
+INJECT_ARM = 1 << 31
+INJECT_FIELDS = (1 << 25) - 1
+STATUS_INJECTED = 1
+STATUS_MISSED = 2
+
+
+def log_word(syndrome, word, row, group):
+    return syndrome | word << 9 | row << 11 | group << 23
+
+
+def inject_word(bit_a=0, bit_b=0, double=0, word=0, cell=0, port=0, arm=0):
+    return (bit_a | bit_b << 8 | double << 16 | word << 17 | cell << 19 | port << 24
+            | arm << 31)
 
 
 def eaxc_addr(port, entry):
@@ -168,6 +196,11 @@ class CsrModel:
         self.latch = None
         self.tod_high = None
         self.tod_nsec = None
+        self.global_count = [0] * GLOBAL_COUNTERS
+        self.log = 0
+        self.inject = 0
+        self.taken = False
+        self.ecc_status = 0
 
     # Stream state
 
@@ -234,7 +267,7 @@ class CsrModel:
     def decode(addr):
         if addr & 3:
             return None
-        if addr <= STREAM_STOPPED:
+        if addr <= ECC_STATUS:
             return ("global", addr)
         if 0x0100 <= addr < 0x0180:
             return ("eaxc", (addr - 0x0100) // 0x40, (addr & 0x3F) // 4)
@@ -248,6 +281,8 @@ class CsrModel:
             return ("scount", (addr - 0x2000) // 0x100, (addr & 0xFF) // 8, (addr >> 2) & 1)
         if 0x2800 <= addr < 0x2880 and (addr & 0x3F) < 8 * PORT_COUNTERS:
             return ("pcount", (addr - 0x2800) // 0x40, (addr & 0x3F) // 8, (addr >> 2) & 1)
+        if CORRECTED <= addr < CORRECTED + 8 * GLOBAL_COUNTERS:
+            return ("gcount", 0, (addr & 0xF) // 8, (addr >> 2) & 1)
         return None
 
     # Accesses
@@ -277,9 +312,18 @@ class CsrModel:
             elif reg == HIGH_WATER:
                 effects.add("high_water")
             elif reg == IRQ_STATUS:
-                self.irq_status &= ~data & 0x3F
+                self.irq_status &= ~data & IRQ_MASK
             elif reg == IRQ_ENABLE:
-                self.irq_enable = data & 0x3F
+                self.irq_enable = data & IRQ_MASK
+            elif reg == ECC_LOG:
+                if data & LOG_VALID:
+                    self.log = 0
+            elif reg == ECC_INJECT:
+                if self.inject_refused(data):
+                    return True, effects
+                self.inject_write(data)
+            elif reg == ECC_STATUS:
+                self.ecc_status &= ~data & (STATUS_INJECTED | STATUS_MISSED)
             else:
                 return True, effects
         elif kind == "eaxc":
@@ -332,6 +376,8 @@ class CsrModel:
         kind, group, index, _ = where
         if kind == "scount":
             return self.stream_count[group][index]
+        if kind == "gcount":
+            return self.global_count[index]
         return self.port_count[group][index]
 
     def read(self, addr):
@@ -383,6 +429,9 @@ class CsrModel:
             IRQ_STATUS: self.irq_status,
             IRQ_ENABLE: self.irq_enable,
             STREAM_STOPPED: sum(int(self.stopped(s)) << s for s in range(NUM_STREAMS)),
+            ECC_LOG: self.log,
+            ECC_INJECT: self.inject,
+            ECC_STATUS: self.ecc_status,
         }
         return words[reg]
 
@@ -442,3 +491,52 @@ class CsrModel:
         self.port_count[port][code] = (self.port_count[port][code] + 1) & COUNTER_MASK
         if code == OUTCOME_NO_CELL:
             self.irq_status |= 1 << IRQ_NO_CELL
+
+    # Payload protection
+
+    def armed(self):
+        return bool(self.inject & INJECT_ARM)
+
+    def inject_refused(self, data, armed_at_setup=None):
+        """Refusal of an ECC_INJECT write, ARM taken from the setup cycle."""
+        if not data & INJECT_ARM:
+            return False
+        armed = self.armed() if armed_at_setup is None else armed_at_setup
+        bit_a, bit_b = data & 0xFF, (data >> 8) & 0xFF
+        double, cell = (data >> 16) & 1, (data >> 19) & 0x1F
+        return (armed or bit_a >= CODE_BITS or cell >= MAX_MSG_CELLS
+                or (double and (bit_b >= CODE_BITS or bit_b == bit_a)))
+
+    def inject_write(self, data):
+        if data & INJECT_ARM:
+            self.inject = data & (INJECT_FIELDS | INJECT_ARM)
+            self.taken = False
+        elif self.taken:
+            self.inject = (data & INJECT_FIELDS) | INJECT_ARM
+        else:
+            self.inject = data & INJECT_FIELDS
+
+    def offered(self):
+        """The injection as the parsers see it, (arm, port, fields)."""
+        return self.armed() and not self.taken, (self.inject >> 24) & 1, self.inject & INJECT_FIELDS
+
+    def inject_taken(self):
+        assert self.armed() and not self.taken
+        self.taken = True
+
+    def inject_finished(self, done):
+        self.inject &= ~INJECT_ARM
+        self.taken = False
+        self.ecc_status |= STATUS_INJECTED if done else STATUS_MISSED
+
+    def word_counts(self, corrected, uncorrectable):
+        self.global_count[0] = (self.global_count[0] + corrected) & COUNTER_MASK
+        self.global_count[1] = (self.global_count[1] + uncorrectable) & COUNTER_MASK
+        if corrected:
+            self.irq_status |= 1 << IRQ_CORRECTED
+        if uncorrectable:
+            self.irq_status |= 1 << IRQ_UNCORRECTABLE
+
+    def log_error(self, entry):
+        if not self.log & LOG_VALID:
+            self.log = LOG_VALID | entry

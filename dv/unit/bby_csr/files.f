@@ -6,4 +6,5 @@
 ../../../rtl/bby_csr_irq.sv
 ../../../rtl/bby_csr_coef.sv
 ../../../rtl/bby_csr_streams.sv
+../../../rtl/bby_csr_ecc.sv
 ../../../rtl/bby_csr.sv

@@ -23,9 +23,10 @@ APB_OPTIONAL = {"penable": "penable_i", "pstrb": "pstrb_i", "pprot": "pprot_i",
                 "pslverr": "pslverr_o"}
 
 # Addresses that no register holds
-UNMAPPED = [0x0001, 0x0002, 0x0034, 0x00FC, 0x0180, 0x01FC, 0x0220, 0x03FC, 0x0420, 0x043C,
-            0x05E0, 0x0600, 0x0FFC, 0x10C0, 0x10FC, 0x17C0, 0x1800, 0x1FFC, 0x2060, 0x207C,
-            0x2080, 0x27FC, 0x2838, 0x283C, 0x2878, 0x2880, 0x3000, 0x8000, 0xFFFC, 0x0402]
+UNMAPPED = [0x0001, 0x0002, 0x0040, 0x00FC, 0x0180, 0x01FC, 0x0220, 0x03FC, 0x0420, 0x043C,
+            0x05E0, 0x0600, 0x0FFC, 0x10C0, 0x10FC, 0x17C0, 0x1800, 0x1FFC, 0x2068, 0x207C,
+            0x2080, 0x27FC, 0x2838, 0x283C, 0x2878, 0x2880, 0x28FC, 0x2910, 0x2914, 0x2A00,
+            0x2B00, 0x3000, 0x8000, 0xFFFC, 0x0402, 0x3900, 0x2902]
 
 
 def bits(value, low, width):
@@ -63,7 +64,10 @@ class Bench:
                      "timebase_update_busy_i", "rx_outcome_valid_i", "rx_outcome_i",
                      "class_valid_i", "class_stream_i", "class_i", "zero_valid_i",
                      "zero_stream_i", "zero_count_i", "discard_valid_i", "discard_stream_i",
-                     "radio_event_i", "radio_in_reset_i"):
+                     "radio_event_i", "radio_in_reset_i", "ecc_corrected_i",
+                     "ecc_uncorrectable_i", "ecc_log_valid_i", "ecc_log_i", "ecc_zeroed_valid_i",
+                     "ecc_zeroed_stream_i", "ecc_zeroed_count_i", "inject_taken_i",
+                     "inject_done_i", "inject_missed_i"):
             getattr(dut, name).value = 0
         dut.stream_stopped_i.value = 0xFF
         self.drive_environment()
@@ -210,11 +214,35 @@ class Bench:
                         model.irq_status |= 1 << m.IRQ_NO_CELL
             dut.rx_outcome_valid_i.value = valid
             dut.rx_outcome_i.value = codes
+            corrected = uncorrectable = 0
+            if rng.random() < mix.get("ecc", 0):
+                corrected = rng.randint(0, 4)
+                uncorrectable = rng.randint(0, 4 - corrected)
+                self.counted("gcount", 0, 0, corrected)
+                self.counted("gcount", 0, 1, uncorrectable)
+                if corrected:
+                    model.irq_status |= 1 << m.IRQ_CORRECTED
+                if uncorrectable:
+                    model.irq_status |= 1 << m.IRQ_UNCORRECTABLE
+            dut.ecc_corrected_i.value = corrected
+            dut.ecc_uncorrectable_i.value = uncorrectable
+            if rng.random() < mix.get("zeroed", 0):
+                stream, amount = rng.randrange(8), rng.randint(1, 4)
+                dut.ecc_zeroed_valid_i.value = 1
+                dut.ecc_zeroed_stream_i.value = stream
+                dut.ecc_zeroed_count_i.value = amount
+                self.counted("scount", stream, m.COUNT_ECC_ZEROED, amount)
+            else:
+                dut.ecc_zeroed_valid_i.value = 0
 
     def counted(self, kind, group, index, amount):
         if kind == "scount":
             self.model.count(group, index, amount)
             value = self.model.stream_count[group][index]
+        elif kind == "gcount":
+            counts = self.model.global_count
+            counts[index] = (counts[index] + amount) & m.COUNTER_MASK
+            value = counts[index]
         else:
             self.model.port_count[group][index] = (self.model.port_count[group][index] + amount) & m.COUNTER_MASK
             value = self.model.port_count[group][index]
@@ -224,7 +252,8 @@ class Bench:
         self.events_on = False
         await FallingEdge(self.dut.clk_i)
         for name in ("class_valid_i", "zero_valid_i", "discard_valid_i", "radio_event_i",
-                     "rx_outcome_valid_i"):
+                     "rx_outcome_valid_i", "ecc_corrected_i", "ecc_uncorrectable_i",
+                     "ecc_zeroed_valid_i"):
             getattr(self.dut, name).value = 0
         await self.cycles(6)
 
@@ -317,7 +346,7 @@ class Bench:
         assert snap["frame_load_value_o"] == model.frame_load
 
     async def read_all(self):
-        for addr in range(0, m.STREAM_STOPPED + 4, 4):
+        for addr in range(0, m.ECC_STATUS + 4, 4):
             await self.read(addr)
         for port in range(m.NUM_PORTS):
             for entry in range(m.EAXC_ENTRIES):
@@ -342,6 +371,9 @@ class Bench:
             for c in range(m.PORT_COUNTERS):
                 await self.read(m.port_counter_addr(port, c))
                 await self.read(m.port_counter_addr(port, c) + 4)
+        for addr in (m.CORRECTED, m.UNCORRECTABLE):
+            await self.read(addr)
+            await self.read(addr + 4)
 
     # Stream set-up
 
@@ -732,21 +764,23 @@ async def test_counters(dut):
     """Counts under events in every cycle, reads during events and the high-word latch."""
     bench = await new_bench(dut)
     rng = bench.rng
-    bench.event_mix = {"class": 0.7, "zero": 0.5, "discard": 0.3, "radio": 0.15, "outcome": 0.6}
+    bench.event_mix = {"class": 0.7, "zero": 0.5, "discard": 0.3, "radio": 0.15, "outcome": 0.6,
+                       "ecc": 0.6, "zeroed": 0.5}
     bench.events_on = True
 
     async def read_counter(key):
         kind, group, index = key
-        addr = (m.stream_counter_addr(group, index) if kind == "scount"
-                else m.port_counter_addr(group, index))
+        addr = {"scount": m.stream_counter_addr, "pcount": m.port_counter_addr,
+                "gcount": lambda _, c: m.CORRECTED + 8 * c}[kind](group, index)
         first = bench.cycle
         low = await bench.read(addr, check=False)
         last = bench.cycle
         return addr, low, first, last
 
     # Reads and writes while events arrive in every cycle
-    keys = [("scount", s, c) for s in range(8) for c in range(12)] + \
-           [("pcount", p, c) for p in range(2) for c in range(7)]
+    keys = [("scount", s, c) for s in range(8) for c in range(13)] + \
+           [("pcount", p, c) for p in range(2) for c in range(7)] + \
+           [("gcount", 0, c) for c in range(2)] * 8
     for _ in range(150):
         key = rng.choice(keys)
         addr, low, first, last = await read_counter(key)
@@ -811,6 +845,12 @@ async def test_interrupts(dut):
         elif irq_bit == m.IRQ_RADIO_RESET:
             bench.set_radio_reset(1)
             model.radio_reset()
+        elif irq_bit in (m.IRQ_CORRECTED, m.IRQ_UNCORRECTABLE):
+            words = stream % 4 + 1
+            corrected = irq_bit == m.IRQ_CORRECTED
+            dut.ecc_corrected_i.value = words if corrected else 0
+            dut.ecc_uncorrectable_i.value = 0 if corrected else words
+            model.word_counts(words if corrected else 0, 0 if corrected else words)
         else:
             name, value = dut_events[irq_bit]
             getattr(dut, name).value = value(stream)
@@ -821,6 +861,8 @@ async def test_interrupts(dut):
         await FallingEdge(dut.clk_i)
         dut.rx_outcome_valid_i.value = 0
         dut.radio_event_i.value = 0
+        dut.ecc_corrected_i.value = 0
+        dut.ecc_uncorrectable_i.value = 0
         if irq_bit == m.IRQ_RADIO_RESET:
             await bench.cycles(3)
             bench.set_radio_reset(0)
@@ -831,11 +873,11 @@ async def test_interrupts(dut):
         assert int(dut.irq_o.value) == int(model.irq_line()), "irq_o"
 
     for _ in range(60):
-        irq_bit = rng.randrange(6)
+        irq_bit = rng.randrange(8)
         await pulse(irq_bit, rng.randrange(8))
         await bench.settle()
         await bench.read(m.IRQ_STATUS)
-        await bench.write(m.IRQ_ENABLE, rng.getrandbits(6))
+        await bench.write(m.IRQ_ENABLE, rng.getrandbits(8))
         await check_line()
         await bench.read(m.stream_addr(rng.randrange(8), m.SSTATUS))
         if rng.random() < 0.5:
@@ -848,11 +890,11 @@ async def test_interrupts(dut):
             await bench.read(m.stream_addr(s, m.SSTATUS))
 
     # An event during the clearing write wins
-    await bench.write(m.IRQ_ENABLE, 0x3F)
-    bench.event_mix = {"radio": 1.0}
+    await bench.write(m.IRQ_ENABLE, 0xFF)
+    bench.event_mix = {"radio": 1.0, "ecc": 1.0}
     bench.events_on = True
     await bench.cycles(4)
-    await bench.write(m.IRQ_STATUS, 0x3F)
+    await bench.write(m.IRQ_STATUS, 0xFF)
     await bench.write(m.stream_addr(6, m.SSTATUS), 0x6)
     await bench.read(m.IRQ_STATUS, check=False)
     status = await bench.read(m.IRQ_STATUS, check=False)
@@ -861,7 +903,7 @@ async def test_interrupts(dut):
     assert (await bench.read(m.stream_addr(6, m.SSTATUS), check=False)) & 2
     await bench.quiet_events()
     assert int(dut.irq_o.value) == 1
-    await bench.write(m.IRQ_STATUS, 0x3F)
+    await bench.write(m.IRQ_STATUS, 0xFF)
     await bench.read(m.IRQ_STATUS)
     await check_line()
 
@@ -884,7 +926,7 @@ async def test_interrupts(dut):
         await bench.cycles(4)
         status = await bench.read(m.IRQ_STATUS, check=False)
         kept.append(status >> m.IRQ_SATURATION & 1)
-        await bench.write(m.IRQ_STATUS, 0x3F)
+        await bench.write(m.IRQ_STATUS, 0xFF)
     assert kept[0] == 0 and kept[-1] == 1, kept
     assert kept == sorted(kept), f"an event was lost next to a clear: {kept}"
     await bench.read(m.IRQ_STATUS)
@@ -1104,7 +1146,7 @@ async def test_register_header(dut):
         "BBY_ID_VALUE": m.BLOCK_ID, "BBY_FRAME_PERIOD_RESET": m.PERIOD_RESET,
         "BBY_FRAME_PERIOD_MIN": m.PERIOD_MIN, "BBY_LATE_MIN": m.LATE_MIN,
         "BBY_D_ALIGN": m.D_ALIGN, "BBY_CFG_RESET": StreamConfig().cfg_word(),
-        "BBY_GAIN_UNITY": StreamConfig().gain, "BBY_IRQ_ALL": 0x3F,
+        "BBY_GAIN_UNITY": StreamConfig().gain, "BBY_IRQ_ALL": m.IRQ_MASK,
         "BBY_STATUS_BUSY": 1, "BBY_STATUS_UPDATE": 2,
         "BBY_EAXC_VALID": 1 << 31, "BBY_EAXC_STREAM_MASK": 7 << 16, "BBY_EAXC_ID_MASK": 0xFFFF,
         "BBY_COUNTER_HIGH": 4,
@@ -1112,11 +1154,12 @@ async def test_register_header(dut):
     for name in ("ID", "FRAME_PERIOD", "FRAME_LOAD", "FRAME_NOW", "TOD_SEC_LO", "TOD_SEC_HI",
                  "TOD_NSEC", "STATUS", "FREE_CELLS", "HIGH_WATER", "IRQ_STATUS", "IRQ_ENABLE",
                  "STREAM_STOPPED", "CFG", "EARLY_LIMIT", "LATE_LIMIT", "TIMING_ADVANCE",
-                 "ARM_FRAME", "GAIN", "ENABLE"):
+                 "ARM_FRAME", "GAIN", "ENABLE", "ECC_LOG", "ECC_INJECT", "ECC_STATUS",
+                 "CORRECTED", "UNCORRECTABLE"):
         checks[f"BBY_{name}"] = getattr(m, name)
     checks["BBY_SSTATUS"] = m.SSTATUS
     for name in ("RADIO_RESET", "ALIGN_ERROR", "ARM_MISSED", "NO_CELL", "SATURATION",
-                 "LAST_GUARD"):
+                 "LAST_GUARD", "UNCORRECTABLE", "CORRECTED"):
         checks[f"BBY_IRQ_{name}"] = 1 << getattr(m, f"IRQ_{name}")
     cfg = StreamConfig(rate=3, packing=3, interp=15, decim=15, coef_set=7, delay_drop=63)
     full = cfg.cfg_word()
@@ -1139,12 +1182,37 @@ async def test_register_header(dut):
         checks[f"BBY_STREAM({s}, BBY_SSTATUS)"] = m.stream_addr(s, m.SSTATUS)
         checks[f"BBY_STREAM_COUNTER({s}, BBY_COUNT_ALIGN)"] = m.stream_counter_addr(s, 11)
         checks[f"BBY_STREAM_COUNTER({s}, BBY_COUNT_ZERO_FILL)"] = m.stream_counter_addr(s, 7)
+    checks["BBY_STREAM_COUNTERS"] = m.STREAM_COUNTERS
+    checks["BBY_ECC_LOG_VALID"] = m.LOG_VALID
+    checks["BBY_ECC_LOG_SYNDROME_MASK"] = m.log_word(0x1FF, 0, 0, 0)
+    checks["BBY_ECC_LOG_WORD_MASK"] = m.log_word(0, 3, 0, 0)
+    checks["BBY_ECC_LOG_ROW_MASK"] = m.log_word(0, 0, 0xFFF, 0)
+    checks["BBY_ECC_LOG_GROUP"] = m.log_word(0, 0, 0, 1)
+    checks["BBY_ECC_LOG_WORD_SHIFT"] = 9
+    checks["BBY_ECC_LOG_ROW_SHIFT"] = 11
+    checks["BBY_ECC_INJECT_BIT_A_MASK"] = m.inject_word(bit_a=0xFF)
+    checks["BBY_ECC_INJECT_BIT_B_MASK"] = m.inject_word(bit_b=0xFF)
+    checks["BBY_ECC_INJECT_DOUBLE"] = m.inject_word(double=1)
+    checks["BBY_ECC_INJECT_WORD_MASK"] = m.inject_word(word=3)
+    checks["BBY_ECC_INJECT_CELL_MASK"] = m.inject_word(cell=31)
+    checks["BBY_ECC_INJECT_PORT"] = m.inject_word(port=1)
+    checks["BBY_ECC_INJECT_ARM"] = m.inject_word(arm=1)
+    for field, shift in (("BIT_A", 0), ("BIT_B", 8), ("WORD", 17), ("CELL", 19)):
+        checks[f"BBY_ECC_INJECT_{field}_SHIFT"] = shift
+    checks["BBY_ECC_INJECT_BIT_MAX"] = m.CODE_BITS - 1
+    checks["BBY_ECC_INJECT_CELL_MAX"] = m.MAX_MSG_CELLS - 1
+    checks["BBY_ECC_STATUS_INJECTED"] = m.STATUS_INJECTED
+    checks["BBY_ECC_STATUS_MISSED"] = m.STATUS_MISSED
+    for s in (0, 7):
+        checks[f"BBY_STREAM_COUNTER({s}, BBY_COUNT_ECC_ZEROED)"] = \
+            m.stream_counter_addr(s, m.COUNT_ECC_ZEROED)
     for port in range(m.NUM_PORTS):
         checks[f"BBY_PORT_COUNTER({port}, BBY_OUTCOME_NO_CELL)"] = m.port_counter_addr(port, 5)
         checks[f"BBY_PORT_COUNTER({port}, BBY_OUTCOME_NOT_ECPRI)"] = m.port_counter_addr(port, 6)
     for addr_name, value in list(checks.items()):
-        if addr_name.startswith(("BBY_EAXC(", "BBY_TAP_COUNT(", "BBY_COEF(", "BBY_STREAM",
-                                 "BBY_PORT_COUNTER(")):
+        if addr_name.startswith(("BBY_EAXC(", "BBY_TAP_COUNT(", "BBY_COEF(", "BBY_STREAM(",
+                                 "BBY_STREAM_COUNTER(", "BBY_PORT_COUNTER(")) \
+                or addr_name in ("BBY_CORRECTED", "BBY_UNCORRECTABLE"):
             assert m.CsrModel.decode(value) is not None, f"{addr_name} is not mapped"
     lines = [f'    printf("%s %lu\\n", "{name}", (unsigned long)({name}));' for name in checks]
     lines.append('    printf("coef %ld %ld\\n", (long)bby_coef_value(0x20000u), '
@@ -1162,3 +1230,394 @@ async def test_register_header(dut):
     for name, want in checks.items():
         assert got[name] == want, f"{name} = 0x{got[name]:x}, model 0x{want:x}"
     assert output.splitlines()[-1] == "coef -131072 131071"
+
+
+# Payload protection
+
+def offered(dut):
+    """ecc_inject_o as (arm, port, fields)."""
+    value = int(dut.ecc_inject_o.value)
+    return value >> 25 & 1, value >> 24 & 1, value & m.INJECT_FIELDS
+
+
+def check_offer(bench):
+    arm, port, fields = bench.model.offered()
+    assert offered(bench.dut) == (int(arm), port, fields), \
+        f"ecc_inject_o {offered(bench.dut)}, model {(int(arm), port, fields)}"
+
+
+async def pulse(bench, name, value):
+    await FallingEdge(bench.dut.clk_i)
+    getattr(bench.dut, name).value = value
+    await FallingEdge(bench.dut.clk_i)
+    getattr(bench.dut, name).value = 0
+
+
+async def swept_write(bench, addr, data, offset, name, value, lead=4):
+    """A raw write with a one-cycle pulse on an input, offset cycles after its setup cycle."""
+    dut = bench.dut
+    await FallingEdge(dut.clk_i)
+
+    async def delayed_write():
+        await bench.cycles(lead)
+        return await bench.raw_write(addr, data)
+
+    task = cocotb.start_soon(delayed_write())
+    for _ in range(lead + 1 + offset):
+        await FallingEdge(dut.clk_i)
+    pulsed = True
+    if name == "inject_taken_i":
+        # A parser binds on a cycle with the offer up and reports the take one cycle later
+        pulsed = bool(offered(dut)[0])
+        await FallingEdge(dut.clk_i)
+        if pulsed:
+            getattr(dut, name).value = value
+    else:
+        getattr(dut, name).value = value
+    await FallingEdge(dut.clk_i)
+    getattr(dut, name).value = 0
+    error = await task
+    await bench.cycles(2)
+    return error, pulsed
+
+
+def random_log(rng):
+    return m.log_word(rng.getrandbits(9), rng.getrandbits(2), rng.getrandbits(12), rng.getrandbits(1))
+
+
+async def log_event(bench, entry, words=1):
+    dut = bench.dut
+    await FallingEdge(dut.clk_i)
+    dut.ecc_log_valid_i.value = 1
+    dut.ecc_log_i.value = entry
+    dut.ecc_uncorrectable_i.value = words
+    bench.model.log_error(entry)
+    bench.model.word_counts(0, words)
+    await FallingEdge(dut.clk_i)
+    dut.ecc_log_valid_i.value = 0
+    dut.ecc_uncorrectable_i.value = 0
+
+
+@cocotb.test()
+async def test_ecc_reset_values(dut):
+    """The release number and the reset values of the protection registers and counters."""
+    bench = await new_bench(dut)
+    assert await bench.read(m.ID) == 0x42424A11
+    for addr in (m.ECC_LOG, m.ECC_INJECT, m.ECC_STATUS, m.CORRECTED, m.CORRECTED + 4,
+                 m.UNCORRECTABLE, m.UNCORRECTABLE + 4):
+        assert await bench.read(addr) == 0, f"0x{addr:04x} after reset"
+    for s in range(m.NUM_STREAMS):
+        assert await bench.read(m.stream_counter_addr(s, m.COUNT_ECC_ZEROED)) == 0
+    assert int(dut.ecc_inject_o.value) == 0
+    for addr in (m.CORRECTED, m.UNCORRECTABLE + 4, m.stream_counter_addr(3, m.COUNT_ECC_ZEROED)):
+        error, _ = await bench.write(addr, 1)
+        assert error, "counter write accepted"
+
+
+@cocotb.test()
+async def test_ecc_inject_refusals(dut):
+    """Every refusal of ECC_INJECT, its edges, and random words against the model."""
+    bench = await new_bench(dut)
+    rng = bench.rng
+    model = bench.model
+    word = m.inject_word
+
+    async def attempt(data, strb=0xF, expect=None):
+        before = int(dut.ecc_inject_o.value)
+        error, _ = await bench.write(m.ECC_INJECT, data, strb)
+        if expect is not None:
+            assert error == expect, f"ECC_INJECT 0x{data:08x}: error {error}"
+        await bench.cycles(2)
+        if error:
+            assert int(dut.ecc_inject_o.value) == before, "refused write moved the injection"
+        check_offer(bench)
+        await bench.read(m.ECC_INJECT)
+        return error
+
+    async def withdraw():
+        assert not await attempt(rng.getrandbits(31), expect=False)
+        assert not model.armed()
+
+    for data in (word(bit_a=137, arm=1), word(bit_a=255, arm=1), word(cell=24, arm=1),
+                 word(cell=31, bit_a=3, arm=1), word(double=1, bit_a=4, bit_b=137, arm=1),
+                 word(double=1, bit_a=9, bit_b=9, arm=1), word(double=1, bit_a=136, bit_b=136, arm=1),
+                 word(double=1, bit_a=0, bit_b=255, arm=1), word(double=1, bit_a=200, bit_b=3, arm=1)):
+        await attempt(data | rng.getrandbits(6) << 25, expect=True)
+
+    for data in (word(bit_a=136, cell=23, word=3, port=1, arm=1), word(arm=1),
+                 word(double=1, bit_a=0, bit_b=136, arm=1), word(double=1, bit_a=136, bit_b=0, arm=1),
+                 word(double=0, bit_a=5, bit_b=5, cell=1, arm=1),
+                 word(double=0, bit_a=5, bit_b=250, cell=7, arm=1)):
+        assert not await attempt(data | rng.getrandbits(6) << 25, expect=False)
+        assert model.armed()
+
+        # Armed, so a second arming is refused whatever it holds
+        await attempt(word(bit_a=1, arm=1), expect=True)
+        await attempt(data, expect=True)
+        await withdraw()
+
+    # Partial strobes
+    for strb in (0x0, 0x7, 0x8, 0xE):
+        await attempt(word(bit_a=2, arm=1), strb=strb, expect=True)
+    assert not model.armed()
+
+    # Random words, armed or not
+    for _ in range(150):
+        data = rng.getrandbits(32)
+        if rng.random() < 0.5:
+            data = data & ~(0x1F << 19) | rng.randrange(26) << 19
+            data = data & ~0xFF | rng.randrange(130, 140)
+        await attempt(data)
+    if model.armed():
+        await withdraw()
+    assert model.ecc_status == 0
+    await bench.read(m.ECC_STATUS)
+
+
+@cocotb.test()
+async def test_ecc_inject_sequences(dut):
+    """Arm, take, done, missed and withdraw through the parser pulses, and their races with writes."""
+    bench = await new_bench(dut)
+    rng = bench.rng
+    model = bench.model
+    word = m.inject_word
+
+    async def arm(data):
+        error, _ = await bench.write(m.ECC_INJECT, data)
+        assert not error
+        await bench.cycles(2)
+        check_offer(bench)
+
+    async def take(port):
+        assert offered(dut)[0] == 1 and offered(dut)[1] == port
+        model.inject_taken()
+        await pulse(bench, "inject_taken_i", 1 << port)
+        check_offer(bench)
+        assert offered(dut)[0] == 0, "still offered after the take"
+
+    async def finish(port, done):
+        model.inject_finished(done)
+        await pulse(bench, "inject_done_i" if done else "inject_missed_i", 1 << port)
+        await bench.cycles(2)
+        check_offer(bench)
+        await bench.read(m.ECC_INJECT)
+        await bench.read(m.ECC_STATUS)
+
+    # Offered from the cycle after the arming write completes
+    data = word(bit_a=17, bit_b=99, double=1, word=2, cell=5, port=1, arm=1)
+    model.write(m.ECC_INJECT, data)
+    task = cocotb.start_soon(bench.apb.write(m.ECC_INJECT, data))
+    while True:
+        await FallingEdge(dut.clk_i)
+        if int(dut.pready_o.value):
+            break
+        assert offered(dut)[0] == 0
+    assert offered(dut)[0] == 0, "offered in the cycle the arming write completes"
+    for _ in range(3):
+        await FallingEdge(dut.clk_i)
+        if offered(dut)[0]:
+            break
+    check_offer(bench)
+    assert offered(dut) == (1, 1, data & m.INJECT_FIELDS)
+    await task
+    await bench.read(m.ECC_INJECT)
+
+    # Taken, a withdrawal only stores the fields, then done
+    await bench.cycles(rng.randint(0, 20))
+    await take(1)
+    await bench.read(m.ECC_INJECT)
+    error, _ = await bench.write(m.ECC_INJECT, word(bit_a=3, cell=2))
+    assert not error and model.armed()
+    await bench.read(m.ECC_INJECT)
+    check_offer(bench)
+    assert (await bench.write(m.ECC_INJECT, word(bit_a=3, arm=1)))[0], "armed twice"
+    await finish(1, done=True)
+    assert model.ecc_status == m.STATUS_INJECTED
+
+    # Missed on port 0, then both status bits cleared one at a time
+    await arm(word(bit_a=136, cell=23, port=0, arm=1))
+    await take(0)
+    await bench.cycles(rng.randint(0, 30))
+    await finish(0, done=False)
+    assert model.ecc_status == m.STATUS_INJECTED | m.STATUS_MISSED
+    for clear in (0, m.STATUS_MISSED, 0xFFFFFFFC, m.STATUS_INJECTED):
+        await bench.write(m.ECC_STATUS, clear)
+        await bench.read(m.ECC_STATUS)
+
+    # Withdrawn before any take, so no outcome
+    for port in (0, 1):
+        await arm(word(bit_a=port, port=port, arm=1))
+        await bench.cycles(rng.randint(0, 10))
+        await bench.write(m.ECC_INJECT, word(bit_a=7, port=port))
+        check_offer(bench)
+        await bench.read(m.ECC_INJECT)
+    assert model.ecc_status == 0
+
+    # A take swept across a withdrawal: taken in or before the commit cycle, it stays armed
+    withdrawn = []
+    for offset in range(-2, 8):
+        await arm(word(bit_a=offset + 2, port=1, arm=1))
+        fields = word(bit_a=50 + offset, cell=offset + 2)
+        error, took = await swept_write(bench, m.ECC_INJECT, fields, offset, "inject_taken_i", 2)
+        assert not error
+        if took:
+            model.inject_taken()
+        model.inject_write(fields)
+        withdrawn.append(int(not took))
+        check_offer(bench)
+        await bench.read(m.ECC_INJECT)
+        if took:
+            await finish(1, done=True)
+            await bench.write(m.ECC_STATUS, 3)
+    assert withdrawn[0] == 0 and withdrawn[-1] == 1, f"withdrawn by offset {withdrawn}"
+    assert withdrawn == sorted(withdrawn), f"withdrawn by offset {withdrawn}"
+
+    # Done swept across a write of ARM = 0: fields stored, ARM clear, outcome kept
+    for offset in range(-2, 8):
+        await arm(word(bit_a=1, port=0, arm=1))
+        await take(0)
+        fields = word(bit_a=60 + offset, word=offset & 3)
+        error, _ = await swept_write(bench, m.ECC_INJECT, fields, offset, "inject_done_i", 1)
+        assert not error
+        model.inject_finished(True)
+        model.inject_write(fields)
+        check_offer(bench)
+        await bench.read(m.ECC_INJECT)
+        await bench.read(m.ECC_STATUS)
+        await bench.write(m.ECC_STATUS, 3)
+
+    # Missed swept across a write of ARM = 1: refused when ARM was 1 in its setup cycle
+    for offset in range(-3, 6):
+        await arm(word(bit_a=2, port=1, arm=1))
+        await take(1)
+        data = word(bit_a=70 + offset, cell=3, port=offset & 1, arm=1)
+        error, _ = await swept_write(bench, m.ECC_INJECT, data, offset, "inject_missed_i", 2)
+        model.inject_finished(False)
+        assert error == (offset >= 0), f"missed at {offset}: error {error}"
+        if not error:
+            model.inject_write(data)
+        check_offer(bench)
+        await bench.read(m.ECC_INJECT)
+        await bench.read(m.ECC_STATUS)
+        if model.armed():
+            await bench.write(m.ECC_INJECT, 0)
+        await bench.write(m.ECC_STATUS, 3)
+    await bench.read_all()
+
+
+@cocotb.test()
+async def test_ecc_log(dut):
+    """First uncorrectable word held, later ones counted only, clear, and a word at the clear."""
+    bench = await new_bench(dut)
+    rng = bench.rng
+    model = bench.model
+
+    first = random_log(rng)
+    await log_event(bench, first, 2)
+    await bench.cycles(3)
+    assert await bench.read(m.ECC_LOG) == m.LOG_VALID | first
+    for _ in range(6):
+        await log_event(bench, random_log(rng), rng.randint(1, 4))
+        await bench.cycles(rng.randint(0, 3))
+    await bench.cycles(3)
+    await bench.read(m.ECC_LOG)
+    await bench.read(m.UNCORRECTABLE)
+
+    # Writes without bit 31 change nothing
+    for data in (0, 0x7FFFFFFF, rng.getrandbits(31)):
+        assert not (await bench.write(m.ECC_LOG, data))[0]
+        await bench.read(m.ECC_LOG)
+    assert (await bench.write(m.ECC_LOG, m.LOG_VALID, strb=0x7))[0]
+    await bench.read(m.ECC_LOG)
+
+    # Clear, then words on consecutive cycles: the first one stays
+    await bench.write(m.ECC_LOG, m.LOG_VALID | rng.getrandbits(31))
+    assert await bench.read(m.ECC_LOG) == 0
+    await FallingEdge(dut.clk_i)
+    entries = [random_log(rng) for _ in range(3)]
+    for entry in entries:
+        dut.ecc_log_valid_i.value = 1
+        dut.ecc_log_i.value = entry
+        model.log_error(entry)
+        await FallingEdge(dut.clk_i)
+    dut.ecc_log_valid_i.value = 0
+    await bench.cycles(3)
+    assert await bench.read(m.ECC_LOG) == m.LOG_VALID | entries[0]
+
+    # A word swept across the clearing write, the log full before it
+    logged = []
+    for offset in range(-3, 9):
+        entry = random_log(rng)
+        await bench.cycles(2)
+        assert model.log & m.LOG_VALID
+        dut.ecc_log_i.value = entry
+        error, _ = await swept_write(bench, m.ECC_LOG, m.LOG_VALID, offset, "ecc_log_valid_i", 1)
+        assert not error
+        value = await bench.read(m.ECC_LOG, check=False)
+        assert value in (0, m.LOG_VALID | entry), f"ECC_LOG 0x{value:08x} at {offset}"
+        logged.append(int(value != 0))
+        model.log = value
+        if not value:
+            await log_event(bench, random_log(rng))
+        await bench.cycles(3)
+        await bench.read(m.ECC_LOG)
+    assert logged[0] == 0, f"a word before the clearing write survived it: {logged}"
+    assert all(logged[3 + 4:]), f"a word decoded as the clearing write completed was lost: {logged}"
+    assert logged == sorted(logged), f"logged by offset {logged}"
+
+
+@cocotb.test()
+async def test_ecc_counters(dut):
+    """Word counts of 0 to 4 a cycle, ECC_ZEROED per stream, and the low-word latch."""
+    bench = await new_bench(dut)
+    rng = bench.rng
+    model = bench.model
+
+    # Random amounts in every cycle, exact once quiet
+    bench.event_mix = {"ecc": 1.0, "zeroed": 0.7}
+    bench.events_on = True
+    await bench.cycles(300)
+    await bench.quiet_events()
+    await bench.read_counters()
+    await bench.read(m.IRQ_STATUS)
+
+    # Each stream on its own, the others must not move
+    for s in range(m.NUM_STREAMS):
+        await FallingEdge(dut.clk_i)
+        for amount in [rng.randint(1, 4) for _ in range(rng.randint(1, 6))]:
+            dut.ecc_zeroed_valid_i.value = 1
+            dut.ecc_zeroed_stream_i.value = s
+            dut.ecc_zeroed_count_i.value = amount
+            model.count(s, m.COUNT_ECC_ZEROED, amount)
+            await FallingEdge(dut.clk_i)
+        dut.ecc_zeroed_valid_i.value = 0
+        await bench.cycles(4)
+        for other in range(m.NUM_STREAMS):
+            await bench.read(m.stream_counter_addr(other, m.COUNT_ECC_ZEROED))
+
+    # Word counters preloaded just below a low-word wrap, read across it under events
+    for index in (0, 1, 0, 1):
+        key = ("gcount", 0, index)
+        addr = m.CORRECTED + 8 * index
+        value = (1 << 32) - rng.randint(50, 60) + (rng.getrandbits(16) << 32)
+        counter = dut.u_counters.g_global[index].u_counter
+        counter.low_q.value = value & 0xFFFFFF
+        counter.high_q.value = value >> 24
+        model.global_count[index] = value
+        bench.history[key] = [(bench.cycle, value)]
+        await bench.cycles(2)
+        bench.event_mix = {"ecc": 1.0}
+        bench.events_on = True
+        first = bench.cycle
+        low = await bench.read(addr, check=False)
+        options = [v for v in bench.candidates(key, first - 4, bench.cycle) if v & 0xFFFFFFFF == low]
+        assert options, f"{key} low 0x{low:x} matches no model value"
+        await bench.cycles(200)
+        assert model.global_count[index] >> 32 == (value >> 32) + 1, "the low word did not wrap"
+        high = await bench.read(addr + 4, check=False)
+        assert any(v >> 32 == high for v in options), f"{key} latched high 0x{high:x}"
+        assert high == value >> 32, "high word read live, not latched"
+        await bench.quiet_events()
+        await bench.read(addr)
+        await bench.read(addr + 4)
+    await bench.read_counters()
