@@ -35,6 +35,7 @@ module bby_align
     input  block_out_t                                   block_i,
     output logic         [NUM_STREAMS-1:0][ RATIO_W-1:0] obuf_release_o,
     output logic         [NUM_STREAMS-1:0]               skip_req_o,
+    output logic         [NUM_STREAMS-1:0]               skip_short_o,
     input  logic         [NUM_STREAMS-1:0]               skip_done_i,
     input  logic         [NUM_STREAMS-1:0]               grant_notice_i,
     // Up-converter
@@ -163,6 +164,7 @@ module bby_align
         .skip_issue_i     (skip_done_i[s]),
         .grant_notice_i   (grant_notice_i[s]),
         .skip_req_o       (skip_req_o[s]),
+        .skip_short_o     (skip_short_o[s]),
         .release_o        (obuf_release_o[s]),
         .valid_o          (stream_valid[s]),
         .i_o              (duc_i_o[s]),

@@ -35,6 +35,7 @@ module bby_align_credit
     input  logic                skip_issue_i,
     input  logic                arrive_i,
     output logic                skip_req_o,
+    output logic                skip_short_o,
     output ratio_t              release_o
 );
 
@@ -71,6 +72,7 @@ module bby_align_credit
   logic [DUE_W-1:0] due_d, due_q;
   logic [INFLIGHT_W-1:0] inflight_d, inflight_q;
   logic skip_req_d, skip_req_q;
+  logic skip_short_d, skip_short_q;
   logic starved_d, starved_q;
   logic skipped_d, skipped_q;
   logic [PTR_W-1:0] head_last_q;
@@ -110,16 +112,23 @@ module bby_align_credit
   // and leaves no debt in a register. A skip for less than a block of debt
   // must be followed by a granted block before the next one. In a flush
   // only whole blocks of debt count, since the buffer is dropped anyway.
+  //
+  // A request is marked short when the margin is below L, or when only a
+  // starved strobe holds it. The resampler takes a short skip only on a full
+  // engine, because elsewhere a short wait pays the debt by dropping.
   always_comb begin
     logic signed [MARGIN_W-1:0] margin;
     logic short;
     logic whole;
+    logic near;
     margin = $signed(MARGIN_W'(debt_i)) + $signed(MARGIN_W'(due_q)) - $signed(MARGIN_W'(fill_i)) -
         $signed(MARGIN_W'(inflight_q));
     if (notice_i) begin
       short = (margin > $signed(MARGIN_W'(interp_i))) && (debt_i != '0);
+      near  = margin < $signed(MARGIN_W'({interp_i, 1'b0}));
     end else begin
       short = (margin > 0) && (debt_i != '0);
+      near  = margin < $signed(MARGIN_W'(interp_i));
     end
     whole = short && (debt_i >= DEBT_W'(interp_i));
 
@@ -127,9 +136,11 @@ module bby_align_credit
         (starved_q && !skip_issue_i && (margin > -$signed(MARGIN_W'({interp_i, 1'b0}))));
     skipped_d = (skipped_q || skip_issue_i) && !(notice_i && !skip_issue_i);
     if (flushing_i) begin
-      skip_req_d = (debt_i >= DEBT_W'(interp_i));
+      skip_req_d   = (debt_i >= DEBT_W'(interp_i));
+      skip_short_d = 1'b0;
     end else begin
-      skip_req_d = whole || ((short || starved_q) && !skipped_d);
+      skip_req_d   = whole || ((short || starved_q) && !skipped_d);
+      skip_short_d = !short || near;
     end
     if (!active_i || state_change_i) begin
       skip_req_d = 1'b0;
@@ -154,28 +165,31 @@ module bby_align_credit
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      due_q       <= '0;
-      inflight_q  <= '0;
-      skip_req_q  <= 1'b0;
-      starved_q   <= 1'b0;
-      skipped_q   <= 1'b0;
-      head_last_q <= '0;
-      owed_q      <= '0;
-      release_q   <= '0;
+      due_q        <= '0;
+      inflight_q   <= '0;
+      skip_req_q   <= 1'b0;
+      skip_short_q <= 1'b0;
+      starved_q    <= 1'b0;
+      skipped_q    <= 1'b0;
+      head_last_q  <= '0;
+      owed_q       <= '0;
+      release_q    <= '0;
     end else begin
-      due_q       <= due_d;
-      inflight_q  <= inflight_d;
-      skip_req_q  <= skip_req_d;
-      starved_q   <= starved_d;
-      skipped_q   <= skipped_d;
-      head_last_q <= head_i;
-      owed_q      <= owed_d;
-      release_q   <= release_d;
+      due_q        <= due_d;
+      inflight_q   <= inflight_d;
+      skip_req_q   <= skip_req_d;
+      skip_short_q <= skip_short_d && skip_req_d;
+      starved_q    <= starved_d;
+      skipped_q    <= skipped_d;
+      head_last_q  <= head_i;
+      owed_q       <= owed_d;
+      release_q    <= release_d;
     end
   end
 
   assign skip_req_o = skip_req_q;
-  assign release_o  = release_q;
+  assign skip_short_o = skip_short_q;
+  assign release_o = release_q;
 
   // Notices of the last grant latency, for the checks
 `ifndef SYNTHESIS
@@ -205,6 +219,11 @@ module bby_align_credit
   `BBY_ASSERT_MESSAGE(a_owed_bound, owed_q <= OWED_W'(OBUF_DEPTH),
       "align_credit: more credit owed than the buffer holds")
 
+  `BBY_ASSERT_MESSAGE(a_short_with_request, skip_short_q |-> skip_req_q,
+      "align_credit: short skip marked without a request")
+
+  `BBY_COVER(c_short_skip_request, skip_req_q && skip_short_q)
+  `BBY_COVER(c_whole_skip_request, skip_req_q && !skip_short_q && !flushing_i)
   `BBY_COVER(c_skip_for_small_debt, skip_req_q && !flushing_i && (debt_i < DEBT_W'(interp_i)))
   `BBY_COVER(c_notice_covers_debt, notice_i && !flushing_i && (debt_i != '0) && !skip_req_d)
   // verilog_format: on

@@ -44,6 +44,7 @@ module bby_align_stream
     input  logic                         skip_issue_i,
     input  logic                         grant_notice_i,
     output logic                         skip_req_o,
+    output logic                         skip_short_o,
     output ratio_t                       release_o,
     // Up-converter
     output logic                         valid_o,
@@ -180,8 +181,9 @@ module bby_align_stream
   assign head_index = head_q[ADDR_W-1:0];
   assign found_index = found_ptr_q[ADDR_W-1:0];
   // The search ran a cycle ago, so its mark may have left since. With nothing
-  // owed in either cycle the head only moves by a sent sample, so the mark is
-  // gone only if that sample was it.
+  // owed in either cycle the head only moves by a sent sample or by a jump,
+  // and both record whether a mark went out. A jump always sends the found
+  // mark, so two first strobes on adjacent cycles never reuse it.
   assign found_live = !owing_last_q && !sent_mark_q;
   // The sample read takes its index from a negated copy of the head, which
   // keeps the wide read multiplexer off the head pointer
@@ -276,7 +278,7 @@ module bby_align_stream
   // Strobe decision
   assign owing = flushing_q || (debt_q != '0);
   assign owing_last_d = owing;
-  assign sent_mark_d = sent && entry_mark_q[head_index];
+  assign sent_mark_d = jump || (sent && entry_mark_q[head_index]);
 
   always_comb begin
     restart   = 1'b0;
@@ -528,6 +530,7 @@ module bby_align_stream
       .skip_issue_i   (skip_issue_i),
       .arrive_i       (write || skip),
       .skip_req_o     (skip_req_o),
+      .skip_short_o   (skip_short_o),
       .release_o      (release_o)
   );
 
@@ -657,6 +660,12 @@ module bby_align_stream
   `BBY_ASSERT_MESSAGE(a_jump_in_buffer,
       jump |-> ((found_ptr_q - head_q) < fill) && entry_mark_q[found_index],
       "align_stream: frame start sent a mark outside the buffer")
+
+  // A search result that a first strobe could still use lies in the buffer,
+  // whatever the cadence does on the next cycle
+  `BBY_ASSERT_MESSAGE(a_live_mark_in_buffer,
+      found_q && found_live && !owing |-> ((found_ptr_q - head_q) < fill),
+      "align_stream: mark already sent is still offered to a frame start")
 
   `BBY_ASSERT_MESSAGE(a_sent_owes_nothing, sent |-> debt_now == '0 && !seeking,
       "align_stream: sample sent while samples are owed")

@@ -5,7 +5,8 @@
 // round-robin scheduler grants one stream per cycle while its output buffer
 // has room for L more outputs. The engine returns the block of L exact sums
 // SRC_LATENCY cycles after the grant, and every grant of a block or a skip is
-// also told to the aligner.
+// also told to the aligner. A skip for less than a block of debt is only taken
+// while the engine is full.
 
 `include "bby_assert.svh"
 
@@ -27,9 +28,13 @@ module bby_src
     output block_out_t                                   block_o,
     input  logic         [NUM_STREAMS-1:0][ RATIO_W-1:0] obuf_release_i,
     input  logic         [NUM_STREAMS-1:0]               skip_req_i,
+    input  logic         [NUM_STREAMS-1:0]               skip_short_i,
     output logic         [NUM_STREAMS-1:0]               skip_done_o,
     output logic         [NUM_STREAMS-1:0]               grant_notice_o
 );
+
+  // Cycles of back-to-back grants that make the engine full
+  localparam int unsigned FULL_CYCLES = 8;
 
   ratio_t [NUM_STREAMS-1:0] interp;
   ratio_t [NUM_STREAMS-1:0] decim;
@@ -43,6 +48,8 @@ module bby_src
   sample_t [NUM_STREAMS-1:0][WINDOW-1:0] window_q;
   logic [NUM_STREAMS-1:0][FILL_W-1:0] fill;
   logic [NUM_STREAMS-1:0] waited_d, waited_q;
+  logic [FULL_CYCLES-2:0] granted_q;
+  logic engine_full_q;
   logic [NUM_STREAMS-1:0] skip_take;
 
   always_comb begin
@@ -61,15 +68,22 @@ module bby_src
     waited_d &= ~stream_clear_i;
   end
 
+  // The full flag is registered from the grants of the eight cycles before
+  // the current one, so the skip decision sees only flops.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      waited_q <= '0;
+      waited_q      <= '0;
+      granted_q     <= '0;
+      engine_full_q <= 1'b0;
     end else begin
-      waited_q <= waited_d;
+      waited_q      <= waited_d;
+      granted_q     <= {granted_q[FULL_CYCLES-3:0], grant_valid};
+      engine_full_q <= grant_valid && (&granted_q);
     end
   end
 
-  assign skip_take = skip_req_i & waited_q;
+  // Short skips wait for a full engine
+  assign skip_take = skip_req_i & waited_q & (~skip_short_i | {NUM_STREAMS{engine_full_q}});
   assign grant_notice_o = grant | skip_done_o;
 
   // Staging and history
@@ -204,6 +218,22 @@ module bby_src
       grant_valid == (grant != '0) && (!grant_valid || grant[grant_stream]),
       "src: grant vector and granted stream disagree")
 
+`ifndef SYNTHESIS
+  logic [FULL_CYCLES-1:0] grant_history;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      grant_history <= '0;
+    end else begin
+      grant_history <= {grant_history[FULL_CYCLES-2:0], grant_valid};
+    end
+  end
+
+  `BBY_ASSERT_MESSAGE(a_short_skip_full,
+      (skip_done_o & skip_short_i) != '0 |-> grant_history == '1,
+      "src: short skip taken without a grant on each of the last eight cycles")
+`endif
+
   `BBY_ASSERT_MESSAGE(a_skip_no_grant, (skip_done_o & grant) == '0,
       "src: block both skipped and granted")
 
@@ -213,6 +243,8 @@ module bby_src
 
   // Skips, tags and the 3/5 example
   `BBY_COVER(c_skip, skip_done_o != '0)
+  `BBY_COVER(c_short_skip, (skip_done_o & skip_short_i) != '0)
+  `BBY_COVER(c_short_skip_held, (skip_req_i & skip_short_i & waited_q & request) != '0 && !engine_full_q)
   `BBY_COVER(c_tagged_block, block_valid_o && block_o.start_of_frame)
   `BBY_COVER(c_ratio_3_5_taps_15,
       grant_valid && interp[grant_stream] == ratio_t'(3) && decim[grant_stream] == ratio_t'(5)

@@ -20,6 +20,7 @@ module tb_radio
     output logic    [                     NUM_STREAMS-1:0] src_run_o,
     output logic    [                     NUM_STREAMS-1:0] src_clear_o,
     output logic    [                     NUM_STREAMS-1:0] skip_req_o,
+    output logic    [                     NUM_STREAMS-1:0] skip_short_o,
     output logic    [                     NUM_STREAMS-1:0] skip_done_o,
     output logic    [                     NUM_STREAMS-1:0] duc_valid_o,
     output logic    [            NUM_STREAMS*SAMPLE_W-1:0] duc_i_o,
@@ -66,6 +67,7 @@ module tb_radio
       .block_o       (block),
       .obuf_release_i(obuf_release),
       .skip_req_i    (skip_req_o),
+      .skip_short_i  (skip_short_o),
       .skip_done_o   (skip_done_o),
       .grant_notice_o(grant_notice)
   );
@@ -88,6 +90,7 @@ module tb_radio
       .block_i       (block),
       .obuf_release_o(obuf_release),
       .skip_req_o    (skip_req_o),
+      .skip_short_o  (skip_short_o),
       .skip_done_i   (skip_done_o),
       .grant_notice_i(grant_notice),
       .duc_valid_o   (duc_valid_o),

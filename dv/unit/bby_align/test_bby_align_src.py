@@ -90,9 +90,26 @@ class RadioBench(AlignBench):
         self.skips = {s: 0 for s in range(NUM_STREAMS)}
         self.ready_before = 0
         self.gaps = getattr(self, "gaps", {})
+        self.watched = getattr(self, "watched", ())
+        self.landings = {s: [] for s in self.watched}
+        self.held_short = {s: 0 for s in self.watched}
         self.cycle = self.read("cycle_o")
 
+    def _watch(self):
+        """Cycles in which a block or skip of a watched stream reaches its output buffer."""
+        if not self.watched:
+            return
+        src = self.dut.u_src
+        waiting = int(src.waited_q.value) & (int(src.request.value) | self.read("skip_done_o"))
+        short = self.read("skip_req_o") & self.read("skip_short_o")
+        for s in self.watched:
+            port = self.dut.u_align.g_stream[s].u_stream
+            if int(port.block_valid_i.value) or int(port.skip_i.value):
+                self.landings[s].append(self.cycle)
+            self.held_short[s] += (waiting & short) >> s & 1
+
     def _source(self):
+        self._watch()
         # A word was taken at the edge that began this cycle if it was offered and ready
         # in the cycle before. Ready only depends on resampler and aligner registers.
         taken = self.driven["fifo_valid_i"] & self.ready_before
@@ -117,10 +134,11 @@ class RadioBench(AlignBench):
         self.drive("fifo_valid_i", valid)
 
 
-async def run_bench(dut, seed, period, plans, pulses, frames, gaps=None):
+async def run_bench(dut, seed, period, plans, pulses, frames, gaps=None, watched=()):
     rng = random.Random(seed)
     bench = RadioBench(dut, seed, period)
     bench.gaps = gaps or {}
+    bench.watched = watched
     for s, (rate, interp, decim, drop, ta, tap_count) in enumerate(plans):
         taps = [rng.randint(-12000, 12000) for _ in range(tap_count)]
         bench.add_stream(FedStream(rng, s, rate, interp, decim, drop, ta, taps, period, frames))
@@ -355,38 +373,49 @@ async def test_underrun_four_streams_4_1_long(dut):
     await underrun(dut, 44, FULL_4_1, 2, 400)
 
 
-@cocotb.test()
-async def test_early_pulse_exact(dut):
-    """With spare engine cycles, a pulse early by at most B outputs sends no last-guard zero."""
+async def early_pulses(dut, seed, plans, first_cut, second_cut):
+    """Frames 3 and 5 cut short by the given cycles.
+
+    Returns the frames cut by at least one output, those of them within B, and the alignment
+    errors of every stream.
+    """
     period = 1536
-    plans = [(0, 3, 2, 0, 30, 48), (1, 1, 1, 5, 100, 17), (2, 2, 3, 9, 500, 30), (0, 5, 4, 2, 13, 7)]
     pulses = [FIRST_PULSE + n * period for n in range(4)]
-    # Frame 3 is cut by 24 cycles, frame 5 by 39, which cuts stream 0 by exactly its B of 14
-    pulses.append(pulses[-1] + period - 24)
+    pulses.append(pulses[-1] + period - first_cut)
     pulses.append(pulses[-1] + period)
-    pulses.append(pulses[-1] + period - 39)
+    pulses.append(pulses[-1] + period - second_cut)
     pulses.append(pulses[-1] + period)
-    bench = await run_bench(dut, 45, period, plans, pulses, 7)
+    bench = await run_bench(dut, seed, period, plans, pulses, 7)
+    cut_seen = 0
     exact_seen = 0
     for s in range(len(plans)):
         src = bench.streams[s]
         limit = exact_limit(src)
-        first, last = span(bench, s, 2)[0], span(bench, s, 6)[1]
         exact_after = 0
         for frame in (3, 5):
             cut = cut_outputs(bench, s, frame)
-            assert cut >= 1, f"stream {s}: frame {frame} was not cut"
+            cut_seen += cut >= 1
             if cut <= limit:
-                exact_seen += 1
-                dut._log.info(f"stream {s}: frame {frame} cut by {cut} of at most {limit}, exact")
+                exact_seen += cut >= 1
             else:
                 exact_after = max(exact_after, early_window_end(bench, s, frame + 1, cut))
-                dut._log.info(f"stream {s}: frame {frame} cut by {cut}, above {limit}")
-        guards = bench.check_stream(s, [2, 3, 4, 5, 6], first, last, exact_after=exact_after,
-                                    log=dut._log)
+            dut._log.info(f"stream {s}: frame {frame} cut by {cut}, exact limit {limit}")
+        guards = bench.check_stream(s, [2, 3, 4, 5, 6], span(bench, s, 2)[0], span(bench, s, 6)[1],
+                                    exact_after=exact_after, log=dut._log)
         if exact_after == 0:
             assert guards == 0, f"stream {s}: {guards} guard zeros after early pulses within B"
-        assert len(bench.events[s][EVENT_ALIGN_ERROR]) == 2
+    errors = [len(bench.events[s][EVENT_ALIGN_ERROR]) for s in range(len(plans))]
+    return cut_seen, exact_seen, errors
+
+
+@cocotb.test()
+async def test_early_pulse_exact(dut):
+    """With spare engine cycles, a pulse early by at most B outputs sends no last-guard zero."""
+    # Frame 5 is cut by 39 cycles, which cuts stream 0 by exactly its B of 14
+    plans = [(0, 3, 2, 0, 30, 48), (1, 1, 1, 5, 100, 17), (2, 2, 3, 9, 500, 30), (0, 5, 4, 2, 13, 7)]
+    cut_seen, exact_seen, errors = await early_pulses(dut, 45, plans, 24, 39)
+    assert cut_seen == 2 * len(plans), "a frame was not cut"
+    assert errors == [2] * len(plans), f"alignment errors {errors}"
     assert exact_seen >= 6
 
 
@@ -400,29 +429,47 @@ async def test_underrun_alone(dut):
 @cocotb.test()
 async def test_early_pulse_exact_eight_streams(dut):
     """Eight streams at 90 % engine load, pulses 24 and 12 cycles early, exact where C <= B."""
-    period = 1536
     plans = [(0, 2, 1, 3, 0, 48), (0, 1, 1, 0, 40, 24), (0, 5, 2, 7, 80, 48), (1, 3, 2, 2, 120, 36),
              (0, 7, 8, 1, 160, 48), (2, 4, 3, 4, 200, 40), (1, 3, 1, 5, 240, 48), (1, 1, 2, 0, 280, 12)]
-    pulses = [FIRST_PULSE + n * period for n in range(4)]
-    pulses.append(pulses[-1] + period - 24)
-    pulses.append(pulses[-1] + period)
-    pulses.append(pulses[-1] + period - 12)
-    pulses.append(pulses[-1] + period)
-    bench = await run_bench(dut, 47, period, plans, pulses, 7)
-    exact_seen = 0
-    for s in range(len(plans)):
-        src = bench.streams[s]
-        limit = exact_limit(src)
-        exact_after = 0
-        for frame in (3, 5):
-            cut = cut_outputs(bench, s, frame)
-            if cut <= limit:
-                exact_seen += cut >= 1
-            else:
-                exact_after = max(exact_after, early_window_end(bench, s, frame + 1, cut))
-            dut._log.info(f"stream {s}: frame {frame} cut by {cut}, exact limit {limit}")
-        guards = bench.check_stream(s, [2, 3, 4, 5, 6], span(bench, s, 2)[0], span(bench, s, 6)[1],
-                                    exact_after=exact_after, log=dut._log)
-        if exact_after == 0:
-            assert guards == 0, f"stream {s}: {guards} guard zeros after early pulses within B"
+    _, exact_seen, _ = await early_pulses(dut, 47, plans, 24, 12)
     assert exact_seen >= 10
+
+
+def owed_strobes(bench, stream, frames, first, last):
+    """Strobes in [first, last] whose output had not reached the buffer, one per owed sample.
+
+    A block or skip that reaches the buffer in cycle t is seen by a strobe decided in t + 1,
+    and that strobe shows at the output one cycle later.
+    """
+    src = bench.streams[stream]
+    landings = bench.landings[stream]
+    owed = []
+    for cycle, (_, _, _, frame, k) in sorted(bench.expected(stream, frames).items()):
+        if not first <= cycle <= last:
+            continue
+        block = ((frame - src.arm) * src.n_out + src.delay_drop + k) // src.interp
+        if block >= len(landings) or landings[block] > cycle - 2:
+            owed.append(cycle)
+    return owed
+
+
+@cocotb.test()
+async def test_short_debt_spare_engine(dut):
+    """Two 3/2 streams, stream 0 runs dry and owes fewer than L samples, no skip past its debt."""
+    period = 1536
+    # Stream 1's time advance puts its requests on stream 0's ready blocks after the gap
+    plans = [(0, 3, 2, 4, 30, 48), (0, 3, 2, 1, 36, 48)]
+    pulses = [FIRST_PULSE + n * period for n in range(6)]
+    first = pulses[3] + 400
+    last = first + 82 - 1
+    bench = await run_bench(dut, 48, period, plans, pulses, 4, gaps={0: (first, last)},
+                            watched=(0,))
+    window = span(bench, 0, 2)[0], span(bench, 0, 4)[1]
+    owed = owed_strobes(bench, 0, [2, 3, 4], *window)
+    bench.check_stream(0, [2, 3, 4], *window, log=dut._log)
+    zeros = [t[0] for t in bench.strobes[0] if window[0] <= t[0] <= window[1] and t[3]]
+    dut._log.info(f"gap {first}..{last}: owed {owed}, zeros {zeros}, skips {bench.skips[0]}")
+    assert 0 < len(owed) < plans[0][1], f"{len(owed)} samples owed, the case needs 1 to L - 1"
+    assert bench.held_short[0] > 0, "no waited block of stream 0 met a short skip request"
+    assert zeros == owed, f"{len(zeros)} guard zeros for {len(owed)} owed samples"
+    assert bench.check_stream(1, [2, 3, 4], *span(bench, 1, 2), log=dut._log) == 0

@@ -49,6 +49,8 @@ class Stream:
         self.push_period = 0
         self.push_phase = 0
         self.skip = False
+        self.short = False
+        self.held_short_grants = []
         self.clear = False
 
     def load(self, interp, decim, coef_set, x_i, x_q, tags):
@@ -68,6 +70,7 @@ class Stream:
         self.skips = []
         self.skip_grants = []
         self.waited_skip_grants = []
+        self.held_short_grants = []
         self.waited = False
         self.held = 0
         self.fifo_peak = 0
@@ -89,6 +92,7 @@ class Bench:
         self.errors = []
         self.last_words = None
         self.pending = {}
+        self.grant_cycles = deque(maxlen=8)
 
     async def start(self):
         dut = self.dut
@@ -103,6 +107,7 @@ class Bench:
         dut.tap_count_i.value = 0
         dut.obuf_release_i.value = 0
         dut.skip_req_i.value = 0
+        dut.skip_short_i.value = 0
         for _ in range(3):
             await FallingEdge(dut.clk_i)
         dut.rst_ni.value = 1
@@ -161,6 +166,7 @@ class Bench:
         run = 0
         clear = 0
         skip = 0
+        short = 0
         for s, stream in enumerate(self.streams):
             self.push(stream)
             if stream.fifo:
@@ -172,6 +178,7 @@ class Bench:
             run |= int(stream.running) << s
             clear |= int(stream.clear) << s
             skip |= int(stream.skip) << s
+            short |= int(stream.skip and stream.short) << s
         dut.fifo_valid_i.value = valid
         if words != self.last_words:
             dut.fifo_word_i.value = words
@@ -180,24 +187,33 @@ class Bench:
         dut.stream_run_i.value = run
         dut.stream_clear_i.value = clear
         dut.skip_req_i.value = skip
+        dut.skip_short_i.value = short
 
         await ReadOnly()
         ready = int(dut.fifo_ready_o.value)
         for s, stream in enumerate(self.streams):
             if (valid >> s) & 1 and (ready >> s) & 1:
                 stream.fifo.popleft()
+        # A short skip needs a grant on each of the eight cycles before
+        full = len(self.grant_cycles) == 8 and self.grant_cycles[0] == self.cycle - 8
         skips = int(dut.skip_done_o.value)
         for s, stream in enumerate(self.streams):
             if (skips >> s) & 1:
                 stream.skips.append(self.cycle)
+                if not stream.waited or (stream.short and not full):
+                    self.errors.append(f"stream {s}: skip at cycle {self.cycle}, waited"
+                                       f" {stream.waited}, short {stream.short}, full {full}")
         grant = 0
         if int(dut.u_sched.grant_valid_o.value):
             grant = 1 << int(dut.u_sched.grant_stream_o.value)
             granted = self.streams[int(dut.u_sched.grant_stream_o.value)]
             granted.grants.append(self.cycle)
+            self.grant_cycles.append(self.cycle)
             if granted.skip:
                 granted.skip_grants.append(self.cycle)
-                if granted.waited:
+                if granted.waited and granted.short and not full:
+                    granted.held_short_grants.append(self.cycle)
+                elif granted.waited:
                     granted.waited_skip_grants.append(self.cycle)
         notice = int(dut.grant_notice_o.value)
         if notice != grant | skips:
@@ -526,6 +542,67 @@ async def test_skip_clear(dut):
     stream.running = True
     await bench.run_until(lambda: bench.finished([stream]), 5000)
     bench.check(stream)
+
+
+@cocotb.test()
+async def test_short_skip(dut):
+    """Short skips wait for a full engine: none at half load, some at full load."""
+    bench = Bench(dut, 17)
+    await bench.start()
+    interp, decim, cps = 3, 2, 4
+    for c in range(COEF_SETS):
+        bench.random_set(c, TAPS_MAX)
+    bench.write_coefs()
+
+    # Four streams in step collide on every block and leave half of the engine idle
+    half = bench.streams[:4]
+    for s, stream in enumerate(half):
+        stream.load(interp, decim, s, *bench.random_input(120 * decim))
+        stream.push_period = LANES * cps
+        stream.push_phase = 0
+        stream.skip = True
+        stream.short = True
+    bench.write_config()
+    await bench.step()
+    for stream in half:
+        stream.running = True
+    await bench.run_until(lambda: bench.finished(half), 4000)
+    for stream in half:
+        assert not stream.skips, f"stream {stream.index}: short skip at half load"
+        bench.check(stream)
+    held = sum(len(st.held_short_grants) for st in half)
+    assert held >= 20, f"only {held} waited blocks met a short skip request"
+    dut._log.info("half load: %d waited blocks granted under a short skip request", held)
+    for stream in half:
+        stream.skip = False
+        stream.short = False
+    await bench.clear(half)
+
+    # Eight streams fill the engine, and short requests come in phases
+    for s, stream in enumerate(bench.streams):
+        stream.load(interp, decim, s, *bench.random_input(240 * decim, 32))
+        stream.push_period = LANES * cps
+        stream.push_phase = 0 if s < NUM_STREAMS // 2 else LANES * cps // 2
+        stream.short = True
+    bench.write_config()
+    await bench.step()
+    for stream in bench.streams:
+        stream.running = True
+    start = bench.cycle
+    while not bench.finished(bench.streams):
+        if bench.cycle - start > 6000:
+            raise AssertionError("watchdog: full-load skip run did not finish")
+        phase = (bench.cycle - start) // 50
+        for s, stream in enumerate(bench.streams):
+            stream.skip = phase % 4 == 1 and s % 2 == 0
+        await bench.step()
+    assert not bench.errors, bench.errors[:5]
+    for stream in bench.streams:
+        stream.skip = False
+        bench.check(stream)
+    taken = sum(len(st.skips) for st in bench.streams)
+    assert taken > 0, "no short skip taken on a full engine"
+    dut._log.info("full load: %d short skips taken", taken)
 
 
 @cocotb.test()
