@@ -613,7 +613,11 @@ four. IRQ_STATUS.CORRECTED is set by every corrected word.
 An uncorrectable word poisons its 16 bytes. Every sample of which any bit
 lies in a poisoned byte, and every sample of a block floating point group
 whose shift byte is poisoned, enters the stream's FIFO as zero (I and Q both),
-in its own position, and is counted in the stream's ECC_ZEROED counter. Every
+in its own position, and is counted in the stream's ECC_ZEROED counter when
+it enters the FIFO. Samples enter the FIFO four at a time, in groups counted
+from sample 0 of the arm frame, so the last one
+to three samples of a message can be counted only with the next run of the
+stream, and not at all if the stream stops first. Every
 other sample of the message is decoded as usual, so the message keeps its
 sample count and timing, and every input sample is still its message's value
 or zero. With 16-bit packing a poisoned word zeroes exactly its four samples.
@@ -626,7 +630,7 @@ last sample, zeroes nothing.
 
 The decoder adds two packet cycles to every cell read, and a read is
 answered within 18 packet cycles of unpack's request. Unpack needs at most
-1.64 samples per radio cycle for eight streams and decodes four per packet
+1.64 samples per packet cycle for eight streams and decodes four per packet
 cycle, so the added latency costs no throughput and no position is decided
 later than the bounds under Decision time allow.
 
@@ -646,8 +650,10 @@ since it was last cleared: the bank group and row of its cell (cell number
 2 x row + group), the word number within the cell and its syndrome. Where one
 cell read has several uncorrectable words, the lowest word number is logged.
 Later uncorrectable words are counted but leave the log unchanged until
-firmware clears it by writing 1 to ECC_LOG.VALID. A word that is decoded in
-the cycle in which the clearing write completes is logged.
+firmware clears it by writing 1 to ECC_LOG.VALID, after which the whole
+register reads 0. A word that is decoded in the cycle in which the clearing
+write completes (``pready_o`` high), or in one of the two cycles before it,
+is logged after the clear.
 
 Error injection
 ~~~~~~~~~~~~~~~
@@ -663,7 +669,7 @@ may be taken instead). The other port never applies it.
 
 When that frame writes its cell with the named number, the named bits of
 the named word are inverted after its check bits have been computed. ARM
-then clears and ECC_STATUS.INJECTED is set. If the frame ends before it
+then clears (the other fields of ECC_INJECT keep their values) and ECC_STATUS.INJECTED is set. If the frame ends before it
 writes that cell, ARM clears and ECC_STATUS.MISSED is set. A frame that the
 parser drops stops writing cells once its cause is found, so an injection
 into a dropped frame can end either way. A frame classed disabled, or any
@@ -673,8 +679,9 @@ stream that receives the frame and plays it out.
 A write of ARM = 1 is refused when ARM reads 1 in the setup cycle of the
 write, when BIT_A is above 136, when CELL is above 23, or when DOUBLE is set
 and BIT_B is above 136 or equals BIT_A. A write of ARM = 0 withdraws an
-injection whose frame has not started. Once its frame has started an
-injection cannot be withdrawn: ARM stays 1 until the flip is made or missed,
+injection whose frame has not started, that is, whose first beat was not
+accepted before the cycle in which the write completes. Once its frame has
+started an injection cannot be withdrawn: ARM stays 1 until the flip is made or missed,
 and the write only stores the other fields. If hardware clears ARM in the
 cycle in which a write completes, a write of ARM = 1 is refused (ARM was
 set in its setup cycle), a write of ARM = 0 completes with no other effect,

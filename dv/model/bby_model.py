@@ -4,7 +4,8 @@ from dataclasses import dataclass
 
 import numpy as np
 
-from ecpri import RX_ACCEPTED, parse_frame
+import ecc
+from ecpri import RX_ACCEPTED, RX_NOT_ECPRI, parse_frame
 from playout import CLASS_DELAY, Message, StreamConfig, StreamState
 from resampler import D_ALIGN, OUT_MAX, OUT_MIN, block_load, output_offset, upfirdn_int64
 from timebase import TimeBase, frame_distance
@@ -20,6 +21,11 @@ CNT_DISCARDED = 8
 CNT_LAST_GUARD = 9
 CNT_SATURATED = 10
 CNT_ALIGN_ERROR = 11
+
+# ECC_INJECT outcomes
+INJECT_DONE = "injected"
+INJECT_MISSED = "missed"
+INJECT_EITHER = "injected or missed"
 
 # Last guard
 GRANT_LATENCY = 16
@@ -53,6 +59,29 @@ def underrun_recovery_end(cfg, start, end):
     """E = b + ceil((b - a) (M + 1) / (M (cps - 1) - 1)) + 160 for an underrun of the FIFO from a to b."""
     rate = cfg.M * (cfg.cps - 1) - 1
     return end + -(-(end - start) * (cfg.M + 1) // rate) + RECOVERY_CYCLES
+
+
+def strobes_within(cfg, cycles):
+    """Most strobes of the output cadence that fall in any `cycles` consecutive radio cycles."""
+    return -(-max(0, cycles) * cfg.L // (cfg.M * cfg.cps))
+
+
+def underrun_debt_most(cfg, later):
+    """Most samples a stream can owe when its FIFO is refilled `later` cycles after a refill that left it
+    owing none, with one strobe more for the refill's crossing phase."""
+    return strobes_within(cfg, later) + 1
+
+
+def guard_zeros(cfg, owed, engine_full):
+    """Least and most last-guard zeros for `owed` strobes that found the buffer empty.
+
+    With idle engine cycles the debt is paid by dropping computed samples, so the zeros are the debt. A full
+    engine pays through whole-block skips, and the skipped outputs beyond the debt go out as zeros too."""
+    if owed <= 0:
+        return 0, 0
+    if not engine_full:
+        return owed, owed
+    return owed, -(-owed // cfg.L) * cfg.L
 
 
 @dataclass
@@ -121,6 +150,9 @@ class BbyModel:
         self.underruns = {}
         self.guard_spans = {}
         self.early_pulses = {}
+        self.injections = []
+        self.bound = {}
+        self.inject_outcomes = []
 
     # Setup
     def set_eaxc(self, port, entry, eaxc_id, stream, valid=True):
@@ -146,11 +178,48 @@ class BbyModel:
     def add_frame(self, port, data, bad_fcs, arrival):
         self.frames.append(FrameIn(port, bytes(data), bool(bad_fcs), arrival))
 
+    def inject(self, port, after, cell, word, bit_a, bit_b=None):
+        """ECC_INJECT armed at radio cycle `after`. It binds to the first frame on the port whose last beat
+        comes after that cycle, so the test must keep the port idle across the write."""
+        injection = ecc.Injection(port, after, cell, word, bit_a, bit_b)
+        self.injections.append(injection)
+        return injection
+
+    def _bind_injections(self):
+        self.bound = {}
+        self.inject_outcomes = []
+        taken = set()
+        ordered = sorted(self.frames, key=lambda f: (f.arrival, f.port))
+        for injection in sorted(self.injections, key=lambda i: i.after):
+            frame = next((f for f in ordered if f.port == injection.port and f.arrival > injection.after
+                          and id(f) not in taken), None)
+            if frame is None:
+                self.inject_outcomes.append((injection, None))
+                continue
+            taken.add(id(frame))
+            self.bound[id(frame)] = injection
+            parsed = parse_frame(frame.data, frame.bad_fcs, self.eaxc[frame.port], self._packing())
+            if parsed.outcome == RX_ACCEPTED:
+                cells = ecc.cell_count(len(parsed.body))
+                outcome = INJECT_DONE if injection.cell < cells else INJECT_MISSED
+            elif parsed.outcome == RX_NOT_ECPRI:
+                # the EtherType is known before the first sample byte
+                outcome = INJECT_MISSED
+            else:
+                outcome = INJECT_EITHER
+            self.inject_outcomes.append((injection, outcome))
+
+    def _packing(self):
+        packing = {s: 0 for s in range(NUM_STREAMS)}
+        packing.update({s: cfg.packing for s, cfg in self.configs.items()})
+        return packing
+
     # Run
     def run(self, until):
         """Plays every frame in. Playout is run twice, deciding each position at its gate and as late as the
         design may, and any arrival whose class differs between the two is reported in warnings."""
         self.until = until
+        self._bind_injections()
         self.streams = self._play(until, lagging=False)
         late = self._play(until, lagging=True)
         self.lagging_streams = late
@@ -185,8 +254,13 @@ class BbyModel:
             if state is None:
                 self.unconfigured[parsed.stream] += 1
                 continue
+            samples, read = parsed.samples, None
+            injection = self.bound.get(id(frame))
+            if injection is not None:
+                read = ecc.read_message(parsed.packing, parsed.count, parsed.body, injection)
+                samples = read.samples
             state.arrive(Message(parsed.stream, parsed.seq, parsed.frame, parsed.index, parsed.count,
-                                 parsed.samples, frame.arrival, frame.port))
+                                 samples, frame.arrival, frame.port, ecc=read))
         for t, s in stops:
             streams[s].stop(t)
         for state in streams.values():
@@ -374,6 +448,87 @@ class BbyModel:
 
     def classes(self, stream):
         return [(arrival, klass, message.seq) for arrival, klass, message in self.streams[stream].classes]
+
+    # Payload protection
+    def _ecc_reads(self, t):
+        """(first read, last read, message, certain) of every released message that an injection hit."""
+        reads = []
+        for state in self.streams.values():
+            certain, possible = state.ecc_reads(t)
+            reads += [(first, last, m, True) for first, last, m in certain if m.ecc is not None]
+            reads += [(first, last, m, False) for first, last, m in possible if m.ecc is not None]
+        return sorted(reads, key=lambda r: (r[0], r[1]))
+
+    def ecc_zeroed_bounds(self, stream, t=None):
+        """Least and most ECC_ZEROED of a stream may read at cycle t.
+
+        Zeroed samples are counted as they enter the FIFO, four positions at a time from sample 0 of the arm
+        frame, so one whose group of four runs past its message waits for the next run, or for ever if the
+        stream stops first."""
+        t = self.until if t is None else t
+        state = self.streams[stream]
+        certain, possible = state.ecc_reads(t)
+        low = high = 0
+        for _, _, message in certain:
+            if message.ecc is None:
+                continue
+            for k in message.ecc.zeroed_at:
+                group_end = (message.position + k) | 3
+                high += 1
+                if group_end < message.position + message.count:
+                    low += 1
+                else:
+                    need = state.need(group_end)
+                    low += need <= t and (state.stop_time is None or need <= state.stop_time)
+        high += sum(m.ecc.zeroed for _, _, m in possible if m.ecc is not None)
+        return low, high
+
+    def ecc_count_bounds(self, t=None):
+        """Least and most CORRECTED and UNCORRECTABLE may read at cycle t, as ((low, high), (low, high))."""
+        t = self.until if t is None else t
+        bounds = []
+        for kind in ("corrected", "uncorrectable"):
+            low = high = 0
+            for _, _, message, certain in self._ecc_reads(t):
+                count = getattr(message.ecc, kind)
+                high += count
+                low += count if certain else 0
+            bounds.append((low, high))
+        return tuple(bounds)
+
+    def ecc_irq(self, t=None):
+        """IRQ_STATUS bits 6 and 7 that are certainly set by cycle t, and those that may be."""
+        (corrected_low, corrected_high), (bad_low, bad_high) = self.ecc_count_bounds(t)
+        certain = (1 << 7 if corrected_low else 0) | (1 << 6 if bad_low else 0)
+        possible = (1 << 7 if corrected_high else 0) | (1 << 6 if bad_high else 0)
+        return certain, possible
+
+    def ecc_log(self, since=None, t=None):
+        """ECC_LOG values it may read at cycle t after a clear at cycle since, with the cell fields (bits 23:11)
+        left zero, because the cell a message gets is not seen at the ports."""
+        t = self.until if t is None else t
+        candidates = []
+        for first, last, message, certain in self._ecc_reads(t):
+            bad = [e for e in message.ecc.events if e.outcome == ecc.UNCORRECTABLE]
+            if not bad:
+                continue
+            if since is not None and last < since:
+                continue
+            event = min(bad, key=lambda e: (e.cell, e.word))
+            whole = certain and (since is None or first >= since)
+            candidates.append((first, last, message.stream, ecc.log_word(0, event.word, event.syndrome), whole))
+        # unpack reads the messages of one stream in order, so only other streams can overtake the first
+        allowed = set()
+        settled = None
+        for first, last, stream, value, whole in candidates:
+            if settled is not None and (first > settled[0] or stream == settled[1]):
+                continue
+            allowed.add(value)
+            if whole and settled is None:
+                settled = (last, stream)
+        if settled is None:
+            allowed.add(0)
+        return allowed
 
 
 __all__ = ["BbyModel", "StreamConfig", "Strobe", "FrameIn", "frame_distance"]

@@ -146,6 +146,7 @@ class ParsedFrame:
     packing: int = None
     samples: list = None
     payload_bytes: int = 0
+    body: bytes = None
 
 
 def parse_frame(data, bad_fcs, eaxc_table, stream_packing):
@@ -205,4 +206,4 @@ def parse_frame(data, bad_fcs, eaxc_table, stream_packing):
         return ParsedFrame(RX_FRAGMENTED, **fields)
     if stream is None:
         return ParsedFrame(RX_UNKNOWN_EAXC, **fields)
-    return ParsedFrame(RX_ACCEPTED, stream=stream, samples=samples, **fields)
+    return ParsedFrame(RX_ACCEPTED, stream=stream, samples=samples, body=body, **fields)

@@ -68,6 +68,8 @@ class Message:
     arrival: int
     port: int = 0
     position: int = None
+    # what the buffer read gives back (ecc.CellRead), where an injection hit the message
+    ecc: object = None
 
 
 class StreamState:
@@ -245,6 +247,22 @@ class StreamState:
         return verdict
 
     # Results
+    def ecc_reads(self, t):
+        """Released messages whose cells are certainly read by cycle t, and those that may have been.
+
+        A message is read between its release and the strobe that first needs its last sample. Once a stop
+        has reached the stream, a message that had not finished by then may have been read in part."""
+        certain, possible = [], []
+        for decided, message in self.released:
+            if decided > t:
+                continue
+            last = self.need(message.position + message.count - 1)
+            if last <= t and (self.stop_time is None or last <= self.stop_time):
+                certain.append((decided, last, message))
+            else:
+                possible.append((decided, last, message))
+        return certain, possible
+
     def input_samples(self, positions):
         x_i = [0] * positions
         x_q = [0] * positions

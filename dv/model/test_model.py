@@ -664,3 +664,242 @@ def test_random_playout_invariants(seed):
     assert counts[7] == sum(count for _, count in state.zero_runs)
     for _, message in state.released:
         assert message.position >= 0
+
+
+# Payload protection
+
+import ecc  # noqa: E402
+from ecpri import PACK_BFP9, PACK_BFP12, PACK_16  # noqa: E402
+
+
+def test_code_columns():
+    columns = ecc.COLUMNS
+    assert len(columns) == 128 and len(set(columns)) == 128
+    assert all(bin(c).count("1") in (3, 5) for c in columns)
+    assert not set(columns) & set(ecc.UNIT_COLUMNS)
+    assert columns[0] == 0x007 and columns[84] == 0x01F and columns[127] == 0x097
+
+
+def test_check_bits_by_rows():
+    # check bit r is the parity of the data bits whose column holds bit r
+    rows = [sum(1 << i for i, c in enumerate(ecc.COLUMNS) if c >> r & 1) for r in range(9)]
+    rng = random.Random(5)
+    for _ in range(200):
+        data = rng.getrandbits(128)
+        expected = sum((bin(data & rows[r]).count("1") & 1) << r for r in range(9))
+        code = ecc.encode(data)
+        assert code >> 128 == expected and code & ((1 << 128) - 1) == data
+        assert ecc.decode(code) == (data, ecc.NO_ERROR, 0)
+    assert ecc.encode(1) == 0x007 << 128 | 1
+    assert ecc.encode(1 << 127 | 1 << 84) == (0x097 ^ 0x01F) << 128 | 1 << 127 | 1 << 84
+
+
+def test_every_single_flip_is_corrected():
+    data = random.Random(6).getrandbits(128)
+    code = ecc.encode(data)
+    for bit in range(137):
+        fixed, outcome, found = ecc.decode(code ^ 1 << bit)
+        assert outcome == ecc.CORRECTED and fixed == data
+        assert found == (ecc.COLUMNS[bit] if bit < 128 else 1 << (bit - 128))
+
+
+def test_every_double_flip_is_uncorrectable():
+    code = ecc.encode(random.Random(7).getrandbits(128))
+    for a in range(137):
+        for b in range(a + 1, 137):
+            data, outcome, found = ecc.decode(code ^ 1 << a ^ 1 << b)
+            assert outcome == ecc.UNCORRECTABLE, (a, b)
+            assert found == ecc.syndrome(ecc.encode(0) ^ 1 << a ^ 1 << b)
+
+
+def test_word_byte_order():
+    cell = bytes(range(64))
+    assert ecc.word_data(cell, 0) & 0xFF == 0x00
+    assert ecc.word_data(cell, 1) >> 8 & 0xFF == 17
+    assert ecc.word_data(cell, 3) >> 120 == 63
+    # data bit 8 x 2 + 1 of word 1 is bit 1 of cell byte 18
+    assert ecc.word_data(bytes(18) + b"\x02" + bytes(45), 1) == 1 << 17
+
+
+def ecc_message(packing, count, seed=1):
+    rng = random.Random(seed)
+    if packing == PACK_16:
+        samples = [(rng.randint(-30000, 30000), rng.randint(-30000, 30000)) for _ in range(count)]
+        return samples, ecpri.pack_samples(packing, samples), samples
+    width = ecpri.MANTISSA_BITS[packing]
+    top = 1 << (width - 1)
+    mantissas = [(rng.randrange(-top, top), rng.randrange(-top, top)) for _ in range(count)]
+    shifts = [rng.randint(0, 16 - width) for _ in range(count // 12)]
+    body = ecpri.pack_samples(packing, mantissas, shifts)
+    return mantissas, body, unpack_samples(packing, body, count)[0]
+
+
+def zeroed_at(read, expected):
+    return [k for k, pair in enumerate(read.samples) if pair == (0, 0) and expected[k] != (0, 0)]
+
+
+def test_read_16bit_poisons_four_samples():
+    _, body, expected = ecc_message(PACK_16, 40)
+    read = ecc.read_message(PACK_16, 40, body, ecc.Injection(0, 0, 1, 2, 5, 77))
+    assert read.uncorrectable == 1 and read.corrected == 0 and read.zeroed == 4
+    assert [k for k in range(40) if read.samples[k] != expected[k]] == [24, 25, 26, 27]
+    assert read.events[0].cell == 1 and read.events[0].word == 2
+    assert read.events[0].syndrome == ecc.COLUMNS[5] ^ ecc.COLUMNS[77]
+
+
+@pytest.mark.parametrize("bit", [0, 63, 127, 128, 136])
+def test_read_single_flip_changes_nothing(bit):
+    for packing, count in ((PACK_16, 30), (PACK_BFP9, 36), (PACK_BFP12, 24)):
+        _, body, expected = ecc_message(packing, count, seed=bit)
+        read = ecc.read_message(packing, count, body, ecc.Injection(0, 0, 0, 3, bit))
+        assert read.samples == expected and read.corrected == 1 and read.uncorrectable == 0 and read.zeroed == 0
+
+
+def test_read_bfp9_group_across_cells():
+    # groups of 28 bytes at 0, 28 and 56; group 2 straddles cells 0 and 1
+    _, body, expected = ecc_message(PACK_BFP9, 36, seed=3)
+    # word 3 of cell 0 (bytes 48 to 63): pairs 8 to 11 of group 1 and the shift byte of group 2
+    read = ecc.read_message(PACK_BFP9, 36, body, ecc.Injection(0, 0, 0, 3, 128, 129))
+    assert read.zeroed == 16
+    assert [k for k in range(36) if read.samples[k] == (0, 0)] == list(range(20, 36))
+    assert read.samples[:20] == expected[:20]
+    assert read.events[0].syndrome == 0x003
+    # word 0 of cell 1 (bytes 64 to 79): pairs 3 to 10 of group 2, whose shift byte is intact
+    read = ecc.read_message(PACK_BFP9, 36, body, ecc.Injection(0, 0, 1, 0, 0, 1))
+    assert read.zeroed == 8
+    assert [k for k in range(36) if read.samples[k] != expected[k]] == list(range(27, 35))
+
+
+def test_read_bfp12_group_across_cells():
+    # groups of 37 bytes at 0 and 37; pair j of group 1 lies in bytes 38 + 3j to 40 + 3j
+    _, body, expected = ecc_message(PACK_BFP12, 24, seed=4)
+    read = ecc.read_message(PACK_BFP12, 24, body, ecc.Injection(0, 0, 0, 3, 10, 100))
+    assert [k for k in range(24) if read.samples[k] != expected[k]] == list(range(15, 21))
+    assert all(read.samples[k] == (0, 0) for k in range(15, 21)) and read.zeroed == 6
+    # word 0 holds the shift byte of group 0
+    read = ecc.read_message(PACK_BFP12, 24, body, ecc.Injection(0, 0, 0, 0, 130, 7))
+    assert read.samples[:12] == [(0, 0)] * 12 and read.samples[12:] == expected[12:] and read.zeroed == 12
+
+
+def test_read_poisoned_padding_zeroes_nothing():
+    _, body, expected = ecc_message(PACK_16, 10)
+    read = ecc.read_message(PACK_16, 10, body, ecc.Injection(0, 0, 0, 3, 1, 2))
+    assert read.samples == expected and read.uncorrectable == 1 and read.zeroed == 0
+
+
+@pytest.mark.parametrize("value,armed,refused", [
+    (1 << 31 | 136, False, False), (1 << 31 | 137, False, True), (1 << 31 | 5, True, True),
+    (1 << 31 | 23 << 19 | 5, False, False), (1 << 31 | 24 << 19 | 5, False, True),
+    (1 << 31 | 1 << 16 | 136 << 8 | 5, False, False), (1 << 31 | 1 << 16 | 137 << 8 | 5, False, True),
+    (1 << 31 | 1 << 16 | 5 << 8 | 5, False, True), (1 << 31 | 200 << 8 | 5, False, False),
+    (24 << 19 | 200, True, False),
+])
+def test_inject_refusals(value, armed, refused):
+    assert ecc.inject_refused(value, armed) == refused
+
+
+def test_injection_register_layout():
+    assert ecc.Injection(1, 0, 23, 3, 136, 135).register() == 0x81BF_8788
+    assert ecc.Injection(0, 0, 2, 1, 7).register(arm=False) == 0x0012_0007
+
+
+def ecc_model():
+    model = build_model()
+    model.set_eaxc(0, 1, 0x101, 1)
+    model.enable(1, CFG, 100)
+    return model
+
+
+def test_model_counts_and_zeroes_played_messages():
+    model = ecc_model()
+    # seq 1 takes a double flip in cell 1 word 0, seq 2 a single flip, seq 3 is late and never read
+    first = send(model, 1, 2, 0, 100, 30000)
+    model.inject(0, first - 500, 1, 0, 3, 4)
+    second = send(model, 2, 2, 100, 100, 30000)
+    model.inject(0, first + 1, 0, 2, 128)
+    model.inject(0, second + 1, 0, 0, 0, 1)
+    send(model, 3, 2, 200, 100, CFG.late - 3000)
+    model.run(until=1000 + 4 * P)
+    assert [o for _, o in model.inject_outcomes] == ["injected"] * 3
+    x_i, x_q = model.streams[0].input_samples(6720 * 3)
+    position = 6720 * 0
+    assert x_i[position + 16:position + 20] == [0] * 4 and x_q[position + 16:position + 20] == [0] * 4
+    assert x_i[position + 15] == 115 and x_i[position + 20] == 120 and x_i[100:200] == [200 + k for k in range(100)]
+    assert model.ecc_zeroed_bounds(0) == (4, 4) and model.ecc_zeroed_bounds(1) == (0, 0)
+    assert model.ecc_count_bounds() == ((1, 1), (1, 1))
+    assert model.ecc_irq() == (0xC0, 0xC0)
+    assert model.ecc_log() == {1 << 31 | 0 << 9 | (ecc.COLUMNS[3] ^ ecc.COLUMNS[4])}
+    # after a clear that follows the reads, the log stays empty
+    assert model.ecc_log(since=air(2, 200)) == {0}
+    # before the release nothing is counted
+    assert model.ecc_count_bounds(t=air(2, 0) - CFG.late) == ((0, 0), (0, 0))
+
+
+def test_model_injection_misses():
+    model = ecc_model()
+    first = send(model, 1, 2, 0, 100, 30000)
+    model.add_frame(0, ether(b"\0" * 100, ethertype=0x0800), False, first + 200)
+    model.inject(0, first + 100, 0, 0, 1, 2)
+    model.inject(0, first + 300, 7, 0, 1, 2)
+    send(model, 2, 2, 100, 100, arrival=first + 400)
+    model.add_frame(0, ether(IqMessage(0x100, 9, 2, 300, 10, 0, [(1, 1)] * 10).ecpri_bytes(), ethertype=0x0800),
+                    True, first + 600)
+    model.inject(0, first + 500, 0, 0, 1, 2)
+    model.run(until=1000 + 4 * P)
+    assert [o for _, o in model.inject_outcomes] == ["missed", "missed", "injected or missed"]
+    assert model.ecc_count_bounds() == ((0, 0), (0, 0)) and model.ecc_log() == {0}
+
+
+def test_model_stop_gives_bounds():
+    model = ecc_model()
+    for seq in range(1, 6):
+        arrival = send(model, seq, 2, 100 * (seq - 1), 100, 30000)
+        model.inject(0, arrival - 50, 0, 1, 10, 20)
+    # stop while seq 3 plays out; seq 4 and 5 are released too, and unpack may have read ahead into them
+    model.stop(0, air(2, 250) + 64)
+    model.run(until=1000 + 4 * P)
+    assert model.ecc_zeroed_bounds(0) == (8, 20)
+    assert model.ecc_count_bounds() == ((0, 0), (2, 5))
+    assert model.ecc_irq() == (0x40, 0x40)
+    word = 1 << 31 | 1 << 9 | (ecc.COLUMNS[10] ^ ecc.COLUMNS[20])
+    assert model.ecc_log() == {word}
+
+
+from bby_model import guard_zeros, strobes_within, underrun_debt_most  # noqa: E402
+
+
+@pytest.mark.parametrize("L, M, rate", [(3, 2, 0), (4, 1, 0), (5, 4, 1), (1, 7, 2)])
+def test_strobes_within_any_window(L, M, rate):
+    cfg = StreamConfig(rate=rate, packing=0, L=L, M=M, early=49152, late=12288, ta=0, arm=2)
+    cycles = [output_offset(k, L, M, cfg.cps) for k in range(200)]
+    for width in range(0, 40):
+        most = max(sum(1 for c in cycles if start <= c < start + width) for start in range(60))
+        assert strobes_within(cfg, width) == most
+
+
+def test_short_underrun_zeros():
+    cfg = StreamConfig(rate=0, packing=0, L=3, M=2, early=49152, late=12288, ta=0, arm=2)
+    # strobes at 0, 3, 6, 8, 11, ...: a refill one cycle later can miss one strobe, plus one for the crossing
+    assert underrun_debt_most(cfg, 1) == 2
+    assert underrun_debt_most(cfg, 3) == 3
+    assert [guard_zeros(cfg, owed, False) for owed in range(4)] == [(0, 0), (1, 1), (2, 2), (3, 3)]
+    # a full engine may skip a whole block for one owed sample
+    assert [guard_zeros(cfg, owed, True) for owed in range(5)] == [(0, 0), (1, 3), (2, 3), (3, 3), (4, 6)]
+
+
+def test_model_zeroed_tail_waits_for_next_run():
+    # seq 1 ends at position 101, so its zeroed samples 100 and 101 (cell 6, word 1) share a FIFO word with seq 2
+    model = ecc_model()
+    first = send(model, 1, 2, 0, 102, 30000)
+    model.inject(0, first - 500, 6, 1, 0, 1)
+    send(model, 2, 2, 102, 98, arrival=first + 300)
+    model.run(until=1000 + 4 * P)
+    assert model.streams[0].released[0][1].ecc.zeroed_at == [100, 101]
+    assert model.ecc_zeroed_bounds(0) == (2, 2)
+    assert model.ecc_zeroed_bounds(0, t=air(2, 101) + 64) == (0, 2)
+    stopped = ecc_model()
+    first = send(stopped, 1, 2, 0, 102, 30000)
+    stopped.inject(0, first - 500, 6, 1, 0, 1)
+    stopped.stop(0, air(2, 102) + 64)
+    stopped.run(until=1000 + 4 * P)
+    assert stopped.ecc_zeroed_bounds(0) == (0, 2)
