@@ -4,8 +4,9 @@ Formal proofs
 We prove with SymbiYosys the properties that random simulation is most likely
 to miss: that the free lists never lose or duplicate a cell, that the sample
 FIFO keeps order across its two clocks, that reorder runs one operation
-per stream and answers each request once, and that the 48-bit counters carry,
-wrap and latch their high word correctly. Each unit has a harness in
+per stream and answers each request once, that the 48-bit counters carry,
+wrap and latch their high word correctly, and that the payload code corrects
+every single flip and flags every double flip. Each unit has a harness in
 ``formal/`` that wraps it, taps its registers and states every property once
 as a single expression. The proof reads the harness through the Yosys slang
 frontend, which takes immediate assertions only, so the same harness also
@@ -49,10 +50,10 @@ with where the tracked cell is, and never more cells than it holds.
 Results
 -------
 
-Every proof and cover task ended in PASS in ``make formal`` at this release,
-which took 5 minutes 5 seconds in all. The times are wall-clock times on an
-8-core machine that other jobs shared, so they vary with the load.
-``make formal-sim`` passes all seven tests of the four harnesses.
+Every proof and cover task ended in PASS in ``make formal`` at this release.
+The times are wall-clock times on an 8-core machine that other jobs shared,
+so they vary with the load. ``make formal-sim`` passes every test of the five
+harnesses.
 
 .. list-table::
    :header-rows: 1
@@ -82,6 +83,12 @@ which took 5 minutes 5 seconds in all. The times are wall-clock times on an
      - 37 s
      - 16 cycles
      - 6 s
+   * - ``bby_ecc_encode`` and ``bby_ecc_decode``: full 137-bit code word
+     - k-induction of depth 5 (bitwuzla), unbounded, data-bit flips on the
+       zero word only (see Code words)
+     - 25 s
+     - 6 cycles
+     - 11 s
 
 Free lists
 ~~~~~~~~~~
@@ -204,6 +211,48 @@ on, and the harness assumes the same.
    * - ``p_latch_state``
      - Helper relation for the induction: the latch register, its tag and
        valid bit against the harness shadow
+
+Code words
+~~~~~~~~~~
+
+The harness (``formal/ecc``) feeds a free 128-bit word through
+``bby_ecc_encode``, inverts zero, one or two bits of the 137-bit code word at
+free positions (``flips_i``, ``bit_a_i``, ``bit_b_i``) and passes the result
+to ``bby_ecc_decode``. It carries the word and its flip count alongside the
+two decoder stages and checks each result against them when it comes out.
+Both modules and the check matrix are used at full size, and the proof is
+unbounded (k-induction of depth 5, bitwuzla, 25 s). The cover task reaches a
+clean word, a corrected data bit, a corrected check bit, an uncorrectable word
+and back-to-back words within 6 cycles (11 s).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Label
+     - Property
+   * - ``p_latency``
+     - ``valid_o`` follows ``valid_i`` by exactly two cycles
+   * - ``p_clean``
+     - A word without flips comes back as written, with a zero syndrome and
+       neither flag
+   * - ``p_single``
+     - A word with any one of the 137 bits inverted comes back as written,
+       with ``corrected_o`` and without ``uncorrectable_o``
+   * - ``p_double``
+     - A word with two distinct bits inverted raises ``uncorrectable_o`` and
+       never ``corrected_o``, so no double error is miscorrected
+
+Note that a flip of a data bit is proved on the all-zero word only, while
+clean words and flips of check bits are proved with free data. With free data
+under a flip at a free position, the solver has to cancel two 53-input XOR
+trees over the same data bits. Bitwuzla had not finished after 10 minutes,
+and yices, boolector, z3 and abc pdr made no visible progress in shorter
+runs. Because both decoder stages are XOR-linear in the data (the syndrome is
+an XOR of code bits, and the output is the stored data XOR a function of the
+syndrome), the result for the zero word carries over to every word. The simulation run (``test_ecc_formal``) drives free data
+with random flips at every position, and the unit test of the decoder checks
+all 137 single flips of several words against its own encoder built from the
+column table in the specification.
 
 What the proofs leave out
 -------------------------

@@ -5,7 +5,7 @@ BUILD ?= $(ROOT)/build/formal
 PYTHON ?= python3
 SEED ?= 1
 
-PROOFS := cellmgr_free cdc_fifo reorder csr_counter
+PROOFS := cellmgr_free cdc_fifo reorder csr_counter ecc
 TASKS := prove cover
 RUNS := $(foreach proof,$(PROOFS),$(foreach task,$(TASKS),$(proof)_$(task)))
 
@@ -41,6 +41,9 @@ sim:
 	cd $(ROOT) && $(PYTHON) dv/run_test.py --top bby_csr_counters_formal \
 	  --filelist formal/sim/csr_counter.f --module test_csr_counter_formal \
 	  --pythonpath formal/sim --build $(BUILD)/sim/csr_counter --seed $(SEED)
+	cd $(ROOT) && $(PYTHON) dv/run_test.py --top bby_ecc_formal \
+	  --filelist formal/sim/ecc.f --module test_ecc_formal \
+	  --pythonpath formal/sim --build $(BUILD)/sim/ecc --seed $(SEED)
 
 clean:
 	rm -rf $(BUILD)

@@ -110,7 +110,8 @@ module bby_ecc_decode
   `BBY_ASSERT_MESSAGE(a_flags_follow_syndrome,
       valid_o |-> ((corrected_o || uncorrectable_o) == (syndrome_o != '0)),
       "ecc_decode: outcome flags disagree with the syndrome")
-  `BBY_ASSERT_MESSAGE(a_one_column_matched, $onehot0({data_flip, check_flip}),
+  `BBY_ASSERT_MESSAGE(a_one_column_matched,
+      syndrome_valid_q |-> $onehot0({data_flip, check_flip}),
       "ecc_decode: syndrome matched more than one column")
   `BBY_ASSERT_MESSAGE(a_valid_known, !$isunknown(valid_o),
       "ecc_decode: valid unknown after reset")
