@@ -45,9 +45,32 @@ The header verdict trails the header fields by two cycles, and the token
 pipeline has one stage more than it strictly needs, so the first word of an
 untagged frame finds its verdict ready one cycle early.
 
+Every cell write then passes an encode stage on its way to the write queue.
+The stage registers the assembled cell and computes the check bits of its
+four words from there, so the check-bit trees start at flops and do not
+lengthen the merge of the last word into the cell. A write therefore reaches
+the queue one cycle later than the pack unit makes it, and the descriptor
+and drop queues count a write in the stage among the writes ahead of them.
+
+An armed error injection binds to the next frame whose first beat is
+accepted while no injection is bound, and ``inject_taken_o`` pulses one
+cycle later. The beats of that frame carry a bound flag and a one-bit tag
+down the token pipeline. We flip the tag with every bind, because the tail
+of a frame whose flip is already made can still be on its way when the next
+injection binds. The bound frame's writes are counted at the encode stage,
+and the write with the named number leaves it with the named bits inverted
+after its check bits, with a pulse on ``inject_done_o``. When the frame's
+end token gets there first, ``inject_missed_o`` pulses one cycle after the
+frame's outcome instead. An injection into cell 2 of a 128-byte message
+therefore ends as missed, and so does any injection into a frame that is
+not eCPRI.
+
 ``bby_cellmgr`` owns the 8,192 cells in eight single-port banks of
-4,096 x 128 bits, arranged as two groups of four, so a cell is one row of one
-group and is written or read in one cycle. The link RAM holds the next cell of
+4,096 x 137 bits, arranged as two groups of four, so a cell is one row of one
+group and is written or read in one cycle. Bank w of a group holds word w of
+each of its cells as a code word, 128 data bits with their 9 check bits. A
+bank already needed four columns of the 39-bit macro for 128 bits, so the
+check bits fit in the 156 bits those columns give and no macro was added. The link RAM holds the next cell of
 every chained cell. Free cells live on two linked lists in the same RAM.
 Cells are handed out from a first-use counter until each has been used once,
 so no initialization sweep is needed after reset. A chain of any length goes
@@ -59,8 +82,9 @@ Each bank group has a round-robin arbiter for the two port writers and the
 unpack reader. Both ports' writes are registered whole every cycle, and the
 grant is registered as a select with one copy per bank, which then steers the
 registered write into the bank's command register. A write therefore reaches
-its bank two cycles after its grant, and a read answers four cycles after its
-grant. No handshake input of the unit fans out to the 512 data bits. For the
+its bank two cycles after its grant, and a read's code words leave the bank
+four cycles after its grant. No handshake input of the unit fans out to the
+548 bits of a cell. For the
 same reason allocations and returns are added to the count of cells in use
 one cycle after their handshakes. The free count stays exact, and the
 high-water mark follows it two cycles late.
@@ -82,6 +106,42 @@ queued before it, so a pop never follows a link that is still queued. The
 return arbiter sees only offers that were already waiting in the previous
 cycle, which keeps each source's valid off the grant path, and the two
 parsers' dropped chains go ahead of the other sources of returns.
+
+The cell manager stores the code words exactly as the parser sends them and
+never computes check bits itself. On the way out, the four code words of a
+read go from the bank group's output register into four ``bby_ecc_decode``
+instances, which register the syndrome in one cycle and the corrected word
+in the next. We free the read slot as the words enter the decoders and carry
+the cell number and its link beside them for those two cycles, so a slot is
+held no longer than before and the read rate is unchanged. A response
+therefore comes six cycles after the bank grant, and at most 18 cycles after
+unpack's request. The link still arrives before the data, because the link
+read is issued no later than the bank read and its pipeline is shorter.
+
+The response carries the corrected data, and ``poison`` marks each word that
+could not be corrected. In the same cycle the unit reports the outcome of
+the read on the outputs below, which the register block counts and logs.
+Reads of a stream that is stopping are reported like any other.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Output
+     - Meaning in the cycle of a response
+   * - ``ecc_corrected_o``
+     - Words of the cell with a single-bit error, 0 to 4
+   * - ``ecc_uncorrectable_o``
+     - Words of the cell that could not be corrected, 0 to 4
+   * - ``ecc_log_valid_o``
+     - At least one word could not be corrected
+   * - ``ecc_log_o``
+     - Group (``cell[0]``), row (``cell[12:1]``), word number and syndrome of
+       the lowest-numbered uncorrectable word
+
+For example, a read of cell 9 with one flipped bit in word 0 and two in each
+of words 1 and 3 reports one corrected and two uncorrectable words, and the
+log names group 1, row 4 and word 1. All four outputs are zero in a cycle
+without a response.
 
 ``bby_window`` merges both ports' descriptors, computes the air time of the
 first sample with ``bby_airtime`` and classes the arrival by time first. Only
@@ -161,12 +221,41 @@ The decoder takes the group's shift from a register loaded one cycle ahead
 and works in two stages, first the 16-byte chunk out of the window, then the
 mantissas.
 
+Every byte in the window carries the poison mark of the word it was read
+from, and the carry keeps the marks of its bytes (``bby_unpack_carry``), so a
+BFP group that straddles two cells or two words sees the marks of both. In
+its second stage the decoder zeroes a lane whose pair has a bit in a poisoned
+byte, or whose group has a poisoned shift byte. This costs one AND per sample
+bit next to the mantissa shift. For example, with BFP12 the shift byte of
+group 3 is byte 111, the last byte of word 2 of the second cell, so that
+word zeroes all of group 3 and the five pairs of group 2 that reach into it.
+The merge keeps a poison flag per residual lane and reports the number of
+zeroed samples in each word it writes (``ecc_zeroed_count_o``). A word of a
+stream being stopped is neither written nor counted.
+
+The read buffer holds four responses and every request reserves its entry.
+With the 18-cycle read bound a read and its step take about 21 cycles, so
+four reads in flight carry 64 samples of 16-bit payload per 21 cycles,
+almost twice the 1.64 samples per cycle that eight streams need.
+
 ``bby_csr`` serves the APB4 registers with a fixed access of five cycles.
 Each 48-bit counter adds to its lower half and passes the carry to the upper
 half one cycle later, and the read port applies a carry that is still
 pending. Reading a low word latches the high word of the same value in
 ``bby_csr_counters``. The ToD seconds have a latch of their own in the same
-style.
+style. CORRECTED and UNCORRECTABLE add the cell manager's word counts (0 to 4)
+in every cycle, and ECC_ZEROED takes unpack's count of zeroed samples.
+
+The error log, the injection and ECC_STATUS sit in ``bby_csr_ecc``. The log
+takes its word from a register one cycle after the cell manager reports it.
+A word that meets the clearing commit wins over the clear, which means a word
+decoded as the clearing write completes is always logged. ARM is sampled in the setup
+cycle for the refusal check. A withdrawal is applied only if no parser has
+taken the injection, counting a take in the commit cycle itself. The offer to
+the parsers rises one cycle after ARM is set, so a frame that starts as the
+arming write completes is never taken, and it falls as soon as ARM clears or
+a parser takes it. A done or missed pulse clears ARM at the next clock edge. The top level gates the offer with the PORT field, and
+each parser latches the fields when it takes them.
 
 Queues at line rate
 ~~~~~~~~~~~~~~~~~~~
@@ -272,6 +361,21 @@ once that block has waited for the engine since the stream's last grant. A
 stream that the engine serves at once therefore never skips, and pays what
 it owes by dropping computed samples, which costs it no more time than a
 skip would, since the history takes M + 1 cycles per block either way.
+
+The aligner marks a request as short when the debt it projects is below L.
+We take a short skip only while the engine is full, that is when a block or
+a skip was granted on each of the eight cycles before. Elsewhere a collision
+with another stream delays a block by a cycle or two, and skipping it would
+send up to L - 1 zeros beyond the debt. A skip has to count as well, because
+a stream catching up on a full engine leaves the engine idle in the cycle of
+its skip. Counting grants alone refused the next short skip after every
+skip, and four 4/1 streams on a full engine then sent last-guard zeros until
+the next frame. The full flag is a single register fed by the grants and
+skips, so the skip decision still sees flops only. Eight 3/2 streams from
+122.88 Msps or four 4/1 streams fill every cycle, so a fully loaded engine
+keeps taking short skips as before. While one stream of such a load
+runs dry the engine does have idle cycles, and its recovery may then take a
+skip more or less than before, within the same bounds.
 
 Tap t of the filter serves output l of a block when t mod L = (lM) mod L, so
 we sort the 48 complex MAC slots by that residue and every residue owns a run
@@ -406,7 +510,12 @@ At the first strobe of a frame whose mark is not at the head, the mark found
 by the search of the previous cycle is sent if it still lies between head and
 tail, and the entries before it are dropped. This is the case after an early
 pulse whose new frame has already reached the buffer, and it needs a second
-read multiplexer on the registered search result.
+read multiplexer on the registered search result. The jump sets the same
+sent-mark flag as a mark sent from the head. The search result of the
+following cycle was formed before the jump and still points at the mark
+just sent, so the flag keeps a first strobe on the next cycle from sending
+it again. The cadence never gives two first strobes that close, and an
+assertion checks the flag every cycle rather than relying on that.
 
 ``bby_align_credit`` holds the skip request and the credit released to the
 scheduler. It counts the outputs of every grant notice until the block or the
@@ -414,9 +523,13 @@ skip reaches the buffer, 16 cycles later, and asks for skips while the debt
 is larger than the fill plus those outputs, less the strobes due within the
 16 cycles. The due count comes from a constant table indexed by rate, L and M,
 so no divider is built, and the margin is formed from registers with the
-cycle's notice only choosing the threshold. Two cases need more than that
-count. A stream on a full engine whose blocks each land one strobe late
-sends a zero and pays it with the same block, so its debt is never seen in a
+cycle's notice only choosing the threshold. A request is sent with a short
+flag when the margin is below L or when only an empty-buffer strobe holds
+it. For example, a 3/2 stream that owes one sample with one block in flight
+and an empty buffer has a margin of 1 + 6 - 3 = 4 and asks for a whole skip.
+With two blocks in flight its margin is 1, and the request is short. Two
+cases need more than that count. A stream on a full engine whose blocks each
+land one strobe late sends a zero and pays it with the same block, so its debt is never seen in a
 register. A strobe that finds the buffer empty therefore asks for a skip until
 one is taken. A skip for less than a block of debt must then be followed by a
 granted block before the next, because a stream whose ready block waits for
@@ -452,7 +565,8 @@ high and ready is low.
    * - unpack
      - cellmgr
      - Cell read
-     - In-order responses with data and link within 16 cycles, no backpressure
+     - In-order responses with corrected data, poison and link within 18
+       cycles, no backpressure
    * - rx_parse
      - window
      - Descriptor

@@ -732,8 +732,9 @@ a stream whose blocks are granted as soon as they are ready pays what it owes
 by dropping computed samples and never skips. A skip asked for while the
 owed samples exceed that cover by less than L (a short skip, which includes
 the skip asked for by a strobe that found the buffer empty) is taken only
-while the engine is full, that is when the resampler has granted a block on
-each of the eight cycles before the one in which the block would be skipped.
+while the engine is full, that is when the resampler has granted a block or
+a skip on each of the eight cycles before the one in which the block would be
+skipped.
 On an engine with idle cycles a stream whose ready block meets another
 stream's request is granted a cycle or a few later and pays by dropping
 computed samples, so no skip goes past what is owed. On a fully loaded engine

@@ -33,7 +33,7 @@ module bby_src
     output logic         [NUM_STREAMS-1:0]               grant_notice_o
 );
 
-  // Cycles of back-to-back grants that make the engine full
+  // Cycles of back-to-back grants or skips that make the engine full
   localparam int unsigned FULL_CYCLES = 8;
 
   ratio_t [NUM_STREAMS-1:0] interp;
@@ -50,6 +50,7 @@ module bby_src
   logic [NUM_STREAMS-1:0] waited_d, waited_q;
   logic [FULL_CYCLES-2:0] granted_q;
   logic engine_full_q;
+  logic engine_busy;
   logic [NUM_STREAMS-1:0] skip_take;
 
   always_comb begin
@@ -68,8 +69,11 @@ module bby_src
     waited_d &= ~stream_clear_i;
   end
 
-  // The full flag is registered from the grants of the eight cycles before
-  // the current one, so the skip decision sees only flops.
+  // The full flag is registered from the eight cycles before the current
+  // one, so the skip decision sees only flops. A skip counts like a grant,
+  // because a stream that catches up on a full engine leaves the engine idle
+  // in the cycle of its skip, and its next short skip must not wait for that.
+  assign engine_busy = grant_valid || (skip_done_o != '0);
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       waited_q      <= '0;
@@ -77,8 +81,8 @@ module bby_src
       engine_full_q <= 1'b0;
     end else begin
       waited_q      <= waited_d;
-      granted_q     <= {granted_q[FULL_CYCLES-3:0], grant_valid};
-      engine_full_q <= grant_valid && (&granted_q);
+      granted_q     <= {granted_q[FULL_CYCLES-3:0], engine_busy};
+      engine_full_q <= engine_busy && (&granted_q);
     end
   end
 
@@ -225,13 +229,13 @@ module bby_src
     if (!rst_ni) begin
       grant_history <= '0;
     end else begin
-      grant_history <= {grant_history[FULL_CYCLES-2:0], grant_valid};
+      grant_history <= {grant_history[FULL_CYCLES-2:0], engine_busy};
     end
   end
 
   `BBY_ASSERT_MESSAGE(a_short_skip_full,
       (skip_done_o & skip_short_i) != '0 |-> grant_history == '1,
-      "src: short skip taken without a grant on each of the last eight cycles")
+      "src: short skip taken without a grant or skip on each of the last eight cycles")
 `endif
 
   `BBY_ASSERT_MESSAGE(a_skip_no_grant, (skip_done_o & grant) == '0,
