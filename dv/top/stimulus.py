@@ -110,6 +110,41 @@ def compare_outputs(env, model, stream, frames):
     return faults
 
 
+def check_strobes(env, model, stream, frames):
+    """Strobes of `frames` frames from the arm frame on against the model.
+
+    A strobe must fall on its model cycle and carry the model's sample, or (0, 0) where the model allows a
+    last-guard zero. Returns the faults, the zeros seen in each of the model's guard spans, the
+    guard-allowed strobes whose own sample is (0, 0) and the expected strobes."""
+    expected = model.outputs(stream, frames)
+    got = env.duc.samples[stream]
+    faults = []
+    if len(got) < len(expected):
+        faults.append(f"stream {stream}: {len(got)} strobes seen, expected at least {len(expected)}")
+    zeros = [0] * len(model.guard_spans[stream])
+    unsure = bad = 0
+    for k, (want, seen) in enumerate(zip(expected, got)):
+        cycle, i, q = seen
+        if cycle != want.cycle:
+            faults.append(f"stream {stream} strobe {k}: at cycle {cycle}, expected cycle {want.cycle}")
+            break
+        if (i, q) == (want.i, want.q):
+            unsure += want.guard_allowed and (i, q) == (0, 0)
+            continue
+        if want.guard_allowed and (i, q) == (0, 0):
+            zeros[want.span] += 1
+            continue
+        bad += 1
+        if bad <= 5:
+            faults.append(f"stream {stream} strobe {k} at cycle {cycle}: ({i}, {q}), expected ({want.i}, {want.q})"
+                          + (" where no zero is allowed" if (i, q) == (0, 0) else ""))
+    if bad > 5:
+        faults.append(f"stream {stream}: {bad} strobes differ in all")
+    cocotb.log.info(f"stream {stream}: {min(len(got), len(expected))} strobes compared, {bad} differ, "
+                    f"last-guard zeros per span {zeros}")
+    return faults, zeros, unsure, expected
+
+
 async def read_stream_counters(env, stream):
     """Reads counters 0 to 11 and the radio cycles the reads spanned."""
     start = env.radio_cycle()

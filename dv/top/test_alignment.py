@@ -10,15 +10,17 @@ import scipy.signal  # noqa: E402, F401
 sys.meta_path[:0] = _rewriters
 
 import cocotb  # noqa: E402
+from cocotb.handle import Force, Release  # noqa: E402
 from cocotb.triggers import RisingEdge  # noqa: E402
 
 import regs  # noqa: E402
-from bby_model import CNT_ALIGN_ERROR, CNT_LAST_GUARD, CNT_SATURATED, CNT_ZERO_FILLED  # noqa: E402
+from bby_model import (CNT_ALIGN_ERROR, CNT_LAST_GUARD, CNT_SATURATED, CNT_ZERO_FILLED,  # noqa: E402
+                       guard_zeros, underrun_debt_most)
 from ecpri import PACK_16, PACK_BFP9, PACK_BFP12  # noqa: E402
 from playout import StreamConfig  # noqa: E402
 from resampler import D_ALIGN, block_load, design_taps  # noqa: E402
-from stimulus import (EARLY, LATE, StreamPlan, build_messages, counter_faults, program_stream,  # noqa: E402
-                      read_stream_counters)
+from stimulus import (EARLY, LATE, StreamPlan, build_messages, check_strobes, counter_faults,  # noqa: E402
+                      program_stream, read_stream_counters)
 from test_scenarios import irq_faults, schedule  # noqa: E402
 from test_top import bring_up, log_model, report  # noqa: E402
 
@@ -29,24 +31,33 @@ EARLY_EXACT = (16, 39)
 # 24 cycles early cut 9 outputs at 3/2 and 24 at 4/1
 EARLY_FULL = 24
 UNDERRUNS = (90, 400)
-# The specification gives no time from a restart of the packet clock to the FIFO. We allow the decision
-# bound's 56 cycles and the crossing's 3, rounded up to 64, for the first word to reach the radio side.
+# After a release, unpack's next cell read is answered within 18 packet cycles and the crossing takes up to
+# three radio cycles. We allow 64 radio cycles for the first input to reach the FIFO's read side.
 REFILL = 64
+DRY_LIMIT = 5000
 STREAM_UNDER_TEST = 3
+# short underrun sweep, in radio cycles that keep every attempt on the same phase of the 8-cycle block period
+ATTEMPT_GAP = 1200
+ATTEMPT_FIRST = 800
+COARSE_STEP = 32
 
 
-def stream_plans(ratio, streams, arm):
+def stream_plans(ratio, streams, arm, in_phase=False):
+    """With in_phase, every stream has the same delay drop and an advance that differs by a whole number of
+    blocks, so their blocks become ready on the same cycles."""
     L, M = ratio
     packings = [PACK_16, PACK_BFP9, PACK_BFP12]
     plans = []
     for n, stream in enumerate(streams):
-        cfg = StreamConfig(rate=0, packing=packings[n % 3], L=L, M=M, coef_set=0 if n % 2 else 6, K=n % 5,
-                           early=EARLY, late=LATE, ta=100 + 173 * n, arm=arm, gain=0x20000 - 0x800 * n)
+        ta = 100 + (256 if in_phase else 173) * n
+        cfg = StreamConfig(rate=0, packing=packings[n % 3], L=L, M=M, coef_set=0 if n % 2 else 6,
+                           K=0 if in_phase else n % 5, early=EARLY, late=LATE, ta=ta, arm=arm,
+                           gain=0x20000 - 0x800 * n)
         plans.append(StreamPlan(stream, cfg, n % 2, 0x0700 + stream, n, 240, amplitude=9000))
     return plans
 
 
-async def start_streams(dut, ratio, streams, seed, frames, early=()):
+async def start_streams(dut, ratio, streams, seed, frames, early=(), in_phase=False):
     """Brings up the streams at ratio L/M from 122.88 Msps and queues `frames` frames of messages for each.
     `early` holds (frame after the arm frame, cycles early) per early pulse, and the period runs on from each."""
     env, first, faults = await bring_up(dut, P)
@@ -61,7 +72,7 @@ async def start_streams(dut, ratio, streams, seed, frames, early=()):
     L, M = ratio
     await env.set_coefficients(0, design_taps(L, M, 48))
     await env.set_coefficients(6, design_taps(L, M, 33))
-    plans = stream_plans(ratio, streams, arm)
+    plans = stream_plans(ratio, streams, arm, in_phase)
     for plan in plans:
         await program_stream(env, plan)
     await env.write(regs.IRQ_ENABLE, regs.IRQ_LAST_GUARD | regs.IRQ_ALIGN_ERROR)
@@ -72,55 +83,42 @@ async def start_streams(dut, ratio, streams, seed, frames, early=()):
     return env, faults, plans, arm, epochs
 
 
-async def underrun(env, stream, extra):
-    """Stops the packet clock until `stream` strobes a zero, then for `extra` radio cycles more.
+async def hold_writes(env, stream):
+    """Shows unpack a full sample FIFO for the stream from now on. Returns the radio cycle."""
+    # Forcing one element of bby_top's fifo_free is ignored by the simulator, so we force unpack's input
+    # port, which carries the same net as unpack sees it.
+    room = env.dut.u_unpack.fifo_free_i[stream]
+    room.value = Force(0)
+    cycle = env.radio_cycle()
+    await RisingEdge(env.dut.clk_pkt_i)
+    if room.value != 0:
+        raise AssertionError(f"stream {stream}: forcing the free FIFO words to 0 had no effect")
+    return cycle
 
-    Returns the radio cycles of the stop, of that zero and of the restart, or None for the zero when none
-    came within 5,000 cycles."""
-    stop = await env.stop_pkt_clock()
+
+def release_writes(env, stream):
+    env.dut.u_unpack.fifo_free_i[stream].value = Release()
+    return env.radio_cycle()
+
+
+def zeros_between(env, stream, first, last):
+    return sum(1 for cycle, i, q in env.duc.samples[stream] if first <= cycle <= last and (i, q) == (0, 0))
+
+
+async def run_dry(env, stream, extra):
+    """Holds the stream's FIFO writes until it strobes a zero, then for `extra` radio cycles more.
+
+    Returns the radio cycles of the hold, of that zero and of the release, or None for the zero when none
+    came within DRY_LIMIT cycles."""
+    hold = await hold_writes(env, stream)
     seen = len(env.duc.samples[stream])
     dry = None
-    while dry is None and env.radio_cycle() - stop < 5000:
+    while dry is None and env.radio_cycle() - hold < DRY_LIMIT:
         await RisingEdge(env.dut.clk_radio_i)
         dry = next((cycle for cycle, i, q in env.duc.samples[stream][seen:] if (i, q) == (0, 0)), None)
         seen = len(env.duc.samples[stream])
     await env.wait_radio((dry or env.radio_cycle()) + extra)
-    return stop, dry, env.restart_pkt_clock()
-
-
-def check_strobes(env, model, stream, frames):
-    """Strobes of `frames` frames from the arm frame on against the model.
-
-    A strobe must fall on its model cycle and carry the model's sample, or (0, 0) where the model allows a
-    last-guard zero. Returns the faults, the zeros seen per guard span, the guard-allowed strobes whose
-    own sample is (0, 0) and the expected strobes."""
-    expected = model.outputs(stream, frames)
-    got = env.duc.samples[stream]
-    faults = []
-    if len(got) < len(expected):
-        faults.append(f"stream {stream}: {len(got)} strobes seen, expected at least {len(expected)}")
-    zeros = [0] * len(model.guard_spans[stream])
-    unsure = bad = 0
-    for k, (want, seen) in enumerate(zip(expected, got)):
-        cycle, i, q = seen
-        if cycle != want.cycle:
-            faults.append(f"stream {stream} strobe {k}: at cycle {cycle}, expected cycle {want.cycle}")
-            break
-        if (i, q) == (want.i, want.q):
-            unsure += want.guard_allowed and (i, q) == (0, 0)
-            continue
-        if want.guard_allowed and (i, q) == (0, 0):
-            zeros[want.span] += 1
-            continue
-        bad += 1
-        if bad <= 5:
-            faults.append(f"stream {stream} strobe {k} at cycle {cycle}: ({i}, {q}), expected ({want.i}, {want.q})"
-                          + (" where no zero is allowed" if (i, q) == (0, 0) else ""))
-    if bad > 5:
-        faults.append(f"stream {stream}: {bad} strobes differ in all")
-    cocotb.log.info(f"stream {stream}: {min(len(got), len(expected))} strobes compared, {bad} differ, "
-                    f"last-guard zeros per span {zeros}")
-    return faults, zeros, unsure, expected
+    return hold, dry, release_writes(env, stream)
 
 
 def span_faults(model, stream, expected, zeros):
@@ -221,6 +219,12 @@ async def early_pulse_full_engine(dut, ratio, streams, seed, pcap):
     report(env, faults)
 
 
+def guard_counter_faults(stream, values, zeros, unsure):
+    if not zeros <= values[CNT_LAST_GUARD] <= zeros + unsure:
+        return [f"stream {stream}: last-guard counter {values[CNT_LAST_GUARD]}, {zeros} zeros seen"]
+    return []
+
+
 async def underrun_full_engine(dut, ratio, streams, seed, pcap):
     frames = 5
     env, faults, plans, arm, epochs = await start_streams(dut, ratio, streams, seed, frames)
@@ -228,35 +232,39 @@ async def underrun_full_engine(dut, ratio, streams, seed, pcap):
         faults.append("the streams do not fill the engine exactly")
 
     # one underrun in each of frames arm + 1 and arm + 2, then two whole frames
-    stops = []
+    holds = []
     for rel, extra in zip((1, 2), UNDERRUNS):
         await env.wait_radio(epochs[arm + rel] + P // 3)
-        stop, dry, restart = await underrun(env, STREAM_UNDER_TEST, extra)
+        hold, dry, release = await run_dry(env, STREAM_UNDER_TEST, extra)
         if dry is None:
-            faults.append(f"stream {STREAM_UNDER_TEST} sent no zero within 5,000 cycles of the packet clock stop")
-        cocotb.log.info(f"packet clock stopped at cycle {stop}, stream {STREAM_UNDER_TEST} first zero at {dry}, "
-                        f"restarted at {restart}")
-        stops.append((stop, restart))
+            faults.append(f"stream {STREAM_UNDER_TEST} sent no zero within {DRY_LIMIT} cycles of the hold")
+        cocotb.log.info(f"stream {STREAM_UNDER_TEST}: writes held from cycle {hold}, first zero at {dry}, "
+                        f"released at {release}")
+        holds.append((hold, release))
 
     await env.wait_radio(epochs[arm + frames] + max(p.cfg.ta for p in plans) + D_ALIGN + 200)
     model = env.model()
-    for plan in plans:
-        for stop, restart in stops:
-            model.underrun(plan.stream, stop, restart + REFILL)
+    for hold, release in holds:
+        model.underrun(STREAM_UNDER_TEST, hold, release + REFILL)
     faults += model.warnings
     log_model(model)
+    total = 0
     for plan in plans:
         s = plan.stream
-        found, zeros, _, expected = check_strobes(env, model, s, frames)
+        found, zeros, unsure, expected = check_strobes(env, model, s, frames)
         faults += found + span_faults(model, s, expected, zeros)
+        if s == STREAM_UNDER_TEST and 0 in zeros:
+            faults.append(f"stream {s}: an underrun without a last-guard zero ({zeros} per span)")
+        total += sum(zeros)
         values, start, end = await read_stream_counters(env, s)
         faults += counter_faults(model, s, values, start, end,
                                  skip=(CNT_ZERO_FILLED, CNT_LAST_GUARD, CNT_SATURATED, CNT_ALIGN_ERROR))
         faults += saturation_faults(model, s, values)
-        cocotb.log.info(f"stream {s}: last-guard counter {values[CNT_LAST_GUARD]}, {sum(zeros)} zeros seen")
+        faults += guard_counter_faults(s, values, sum(zeros), unsure)
         if values[CNT_ALIGN_ERROR] != 0:
             faults.append(f"stream {s}: alignment error counter {values[CNT_ALIGN_ERROR]} after underruns alone")
-    faults += await irq_faults(env, dut, regs.IRQ_LAST_GUARD, regs.IRQ_LAST_GUARD | regs.IRQ_ALIGN_ERROR)
+    faults += await irq_faults(env, dut, regs.IRQ_LAST_GUARD if total else 0,
+                               regs.IRQ_LAST_GUARD | regs.IRQ_ALIGN_ERROR)
     env.write_pcap(pcap)
     report(env, faults)
 
@@ -284,16 +292,13 @@ async def test_early_pulse_four_streams_4_1(dut):
 async def test_underrun_eight_streams_3_2(dut):
     """Eight 3/2 streams fill the engine and stream 3 runs dry for about 90 and about 400 cycles.
 
-    No input at the ports can empty one stream's FIFO, because playout decides far ahead of the strobes,
-    so the testbench stops the packet clock. Every stream then drains. The clock starts again 90 (then 400)
-    radio cycles after stream 3 strobes its first zero. The FIFO runs dry no sooner than the stop and is
-    taken to be refilled within REFILL cycles of the restart, and these two cycles are the underrun's a and b.
-    Zeros may fall on strobes from a to E = b + ceil((b - a) x (M + 1) / (M x (cps - 1) - 1)) + 160 and on
-    one strobe more, and every other strobe of every stream is bit-exact to the end of the two frames after.
-
-    Note that the radio side's event counts cross on a packet clock that is taken to be the faster one, so
-    the last-guard counter is logged but not compared, because it cannot follow the zeros sent while the
-    packet clock is stopped."""
+    No traffic at the ports can empty a FIFO, so the testbench shows unpack no free words in stream 3's
+    sample FIFO until stream 3 strobes its first zero and for 90 (then 400) radio cycles more, with both
+    clocks running. The FIFO's read side is not seen, so we take the underrun's a and b conservatively: the
+    FIFO runs dry no sooner than the hold and is refilled within REFILL cycles of the release. Zeros may fall
+    on stream 3's strobes from a to E = b + ceil((b - a) x (M + 1) / (M x (cps - 1) - 1)) + 160 and on one
+    strobe more. Every other strobe of stream 3, and every strobe of the other streams, is bit-exact to the
+    end of the two frames after, and each last-guard counter equals the zeros seen."""
     await underrun_full_engine(dut, (3, 2), list(range(8)), 74, "underrun_eight_streams_3_2.pcap")
 
 
@@ -303,3 +308,110 @@ async def test_underrun_four_streams_4_1(dut):
 
     The underruns are made and checked as in test_underrun_eight_streams_3_2."""
     await underrun_full_engine(dut, (4, 1), [1, 3, 5, 6], 75, "underrun_four_streams_4_1.pcap")
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_short_underrun_spare_engine(dut):
+    """Two 3/2 streams leave the engine idle cycles and stream 0 runs dry just long enough to owe a sample.
+
+    The streams have the same delay drop and advances a whole number of blocks apart, so their blocks meet
+    at the engine in steady state and stream 0's meet stream 1's requests while it catches up. We first hold
+    stream 0's FIFO writes until its first zero, then repeat the hold, each time from the same phase of the
+    block period, with spans searched for the shortest that gives a zero. That hold ends one cycle after
+    one that gave none, so stream 0 owes at most underrun_debt_most(cfg, 1) samples, fewer than L. With idle
+    engine cycles no skip goes past the debt, so that underrun must give as many zeros as it owes, from 1 to
+    that bound, where a whole-block skip would give L. Every hold is an underrun from a to b as in
+    test_underrun_eight_streams_3_2, and every other strobe of both streams is bit-exact."""
+    frames = 5
+    stream, other = 0, 1
+    env, faults, plans, arm, epochs = await start_streams(dut, (3, 2), [stream, other], 76, frames,
+                                                          in_phase=True)
+    cfg = plans[0].cfg
+    full = block_load((p.cfg.rate, p.cfg.M) for p in plans) >= 1
+    if full:
+        faults.append("the streams leave the engine no idle cycle")
+    debt_most = underrun_debt_most(cfg, 1)
+    zeros_most = max(guard_zeros(cfg, owed, full)[1] for owed in range(1, debt_most + 1))
+    if zeros_most >= cfg.L:
+        faults.append(f"the model allows {zeros_most} zeros for the shortest underrun, no fewer than L")
+
+    # attempt slots from frame arm + 1 on, all on one phase of the block period and clear of the frame starts
+    slots = [epochs[f] + ATTEMPT_FIRST + n * ATTEMPT_GAP for f in range(arm + 1, arm + frames)
+             for n in range((P - ATTEMPT_FIRST - 600) // ATTEMPT_GAP)]
+    holds = []
+    seen = {}
+
+    async def attempt(span=None):
+        start = slots[len(holds)]
+        await env.wait_radio(start)
+        if span is None:
+            hold, dry, release = await run_dry(env, stream, 0)
+            span = None if dry is None else release - hold
+        else:
+            hold = await hold_writes(env, stream)
+            await env.wait_radio(start + span)
+            release = release_writes(env, stream)
+        holds.append((hold, release))
+        await env.wait_radio(start + ATTEMPT_GAP - 1)
+        zeros = zeros_between(env, stream, hold, start + ATTEMPT_GAP - 1)
+        cocotb.log.info(f"stream {stream}: writes held from cycle {hold} to {release}, {zeros} zeros")
+        if span is not None:
+            seen[span] = (len(holds) - 1, zeros)
+        return span, zeros
+
+    # the probe runs until the first zero, then a coarse and a halving search from below
+    dry_span, _ = await attempt()
+    if dry_span is None or dry_span > ATTEMPT_GAP // 2:
+        faults.append(f"stream {stream}: the first zero came {dry_span} cycles into the hold, the attempts "
+                      f"leave room for {ATTEMPT_GAP // 2}")
+        report(env, faults)
+    low = max(1, dry_span - 7 * COARSE_STEP)
+    while (await attempt(low))[1]:
+        if low == 1 or len(holds) >= len(slots) - 8:
+            faults.append(f"stream {stream}: a hold of {low} cycles already gives zeros")
+            report(env, faults)
+        low = max(1, low - 2 * COARSE_STEP)
+    high = low + COARSE_STEP
+    while not (await attempt(high))[1]:
+        low, high = high, high + COARSE_STEP
+        if high > dry_span or len(holds) >= len(slots) - 5:
+            faults.append(f"stream {stream}: no hold shorter than the probe's {dry_span} cycles gave a zero")
+            report(env, faults)
+    while high - low > 1:
+        middle = (low + high) // 2
+        if (await attempt(middle))[1]:
+            high = middle
+        else:
+            low = middle
+    cocotb.log.info(f"stream {stream}: holds of {low} cycles give no zero, of {high} cycles "
+                    f"{seen[high][1]} zeros")
+
+    await env.wait_radio(epochs[arm + frames] + max(p.cfg.ta for p in plans) + D_ALIGN + 200)
+    model = env.model()
+    for hold, release in holds:
+        model.underrun(stream, hold, release + REFILL)
+    faults += model.warnings
+    log_model(model)
+    total = 0
+    for plan in plans:
+        s = plan.stream
+        found, zeros, unsure, expected = check_strobes(env, model, s, frames)
+        faults += found + span_faults(model, s, expected, zeros)
+        total += sum(zeros)
+        if s == stream:
+            shortest = zeros[seen[high][0]]
+            if not 1 <= shortest <= zeros_most:
+                faults.append(f"stream {s}: {shortest} last-guard zeros for a hold of {high} cycles, one cycle "
+                              f"longer than one that gave none, expected 1 to {zeros_most} (no skip past "
+                              "the debt)")
+        values, start, end = await read_stream_counters(env, s)
+        faults += counter_faults(model, s, values, start, end,
+                                 skip=(CNT_ZERO_FILLED, CNT_LAST_GUARD, CNT_SATURATED, CNT_ALIGN_ERROR))
+        faults += saturation_faults(model, s, values)
+        faults += guard_counter_faults(s, values, sum(zeros), unsure)
+        if values[CNT_ALIGN_ERROR] != 0:
+            faults.append(f"stream {s}: alignment error counter {values[CNT_ALIGN_ERROR]} after underruns alone")
+    faults += await irq_faults(env, dut, regs.IRQ_LAST_GUARD if total else 0,
+                               regs.IRQ_LAST_GUARD | regs.IRQ_ALIGN_ERROR)
+    env.write_pcap("short_underrun_spare_engine.pcap")
+    report(env, faults)

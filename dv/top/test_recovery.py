@@ -18,11 +18,11 @@ from env import PKT_PERIOD_PS, RADIO_PERIOD_PS  # noqa: E402
 from mac import READY_EDGES  # noqa: E402
 from playout import CLASS_DUPLICATE, CLASS_ON_TIME, StreamConfig  # noqa: E402
 from resampler import D_ALIGN, design_taps  # noqa: E402
-from stimulus import (EARLY, LATE, StreamPlan, build_messages, counter_faults, packet_of,  # noqa: E402
-                      program_stream, read_stream_counters)
+from stimulus import (EARLY, LATE, StreamPlan, build_messages, check_strobes, counter_faults,  # noqa: E402
+                      packet_of, program_stream, read_stream_counters)
 from test_exhaustion import (ANCHOR, BURST_LEAD, MESSAGE_SAMPLES, MESSAGES_PER_FRAME,  # noqa: E402
                              P as EXHAUSTION_PERIOD, program_single_tap_streams)
-from test_scenarios import schedule, span_model, strobe_check, wait_stopped  # noqa: E402
+from test_scenarios import schedule, span_model, wait_stopped  # noqa: E402
 from test_top import bring_up, log_model, report  # noqa: E402
 from timebase import TimeBase  # noqa: E402
 
@@ -72,7 +72,7 @@ async def played_faults(env, model, streams, frames, base=None):
     """Strobes and arrival counters of each stream against the model, counters less a base where given."""
     faults = []
     for stream in streams:
-        faults += strobe_check(env, model, stream, frames)[0]
+        faults += check_strobes(env, model, stream, frames)[0]
         values, start, end = await read_stream_counters(env, stream)
         if base is not None:
             values = [v - b for v, b in zip(values, base[stream])]
@@ -284,7 +284,7 @@ async def test_frame_load_wrap(dut):
     model = span_model(env, spans, env.coefs, env.mac_monitor.arrivals, env.radio_cycle(), load=(load, load_pulse))
     faults += model.warnings
     log_model(model)
-    faults += strobe_check(env, model, 5, 3)[0]
+    faults += check_strobes(env, model, 5, 3)[0]
     values, start, end = await read_stream_counters(env, 5)
     faults += counter_faults(model, 5, values, start, end, skip=(7,))
     if values[CLASS_DUPLICATE] != len(messages) or values[CLASS_ON_TIME] != len(messages):
@@ -525,7 +525,7 @@ async def test_stop_before_arm(dut):
                        env.radio_cycle())
     faults += whole.warnings
     log_model(whole)
-    faults += strobe_check(env, whole, 5, 5)[0]
+    faults += check_strobes(env, whole, 5, 5)[0]
     if env.duc.samples[4]:
         faults.append(f"stream 4 strobed {len(env.duc.samples[4])} times, stopped {stops[4] - epochs[arm]} cycles "
                       "after its arm pulse")
@@ -539,7 +539,7 @@ async def test_stop_before_arm(dut):
                         env.radio_cycle())
     faults += first2.warnings + second.warnings
     log_model(first2)
-    faults += strobe_check(env, second, 2, 2)[0]
+    faults += check_strobes(env, second, 2, 2)[0]
 
     # counters, with the discards by a stop between deciding at the gates and as late as the design may
     read = {}

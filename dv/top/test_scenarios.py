@@ -18,8 +18,8 @@ from bby_model import BbyModel  # noqa: E402
 from ecpri import PACK_16, PACK_BFP9, PACK_BFP12  # noqa: E402
 from playout import CLASS_DISABLED, LATE_MIN, StreamConfig  # noqa: E402
 from resampler import D_ALIGN, block_load, design_taps  # noqa: E402
-from stimulus import (EARLY, LATE, StreamPlan, build_messages, counter_faults, packet_of,  # noqa: E402
-                      program_stream, read_stream_counters)
+from stimulus import (EARLY, LATE, StreamPlan, build_messages, check_strobes, counter_faults,  # noqa: E402
+                      packet_of, program_stream, read_stream_counters)
 from test_top import bring_up, log_model, report  # noqa: E402
 
 P = 13440
@@ -51,38 +51,6 @@ def schedule(plan, messages, epochs, rng, lead=LEAD, jitter=JITTER, skip=()):
         air = epochs[message.frame] + message.index * plan.cfg.cps + plan.cfg.ta
         out.append((air - lead - rng.randint(-jitter, jitter), plan.port, packet_of(plan, message), False))
     return out
-
-
-def strobe_check(env, model, stream, frames):
-    """Strobes of `frames` frames from the arm frame on against the model, position by position.
-
-    Where the model allows a last-guard zero, (0, 0) is taken as one. Returns the faults, the guard zeros
-    seen, the guard-allowed strobes whose model value is itself (0, 0), and the expected strobes."""
-    expected = model.outputs(stream, frames)
-    got = env.duc.samples[stream]
-    faults = []
-    if len(got) < len(expected):
-        faults.append(f"stream {stream}: {len(got)} strobes seen, expected at least {len(expected)}")
-    zeros = unsure = bad = 0
-    for k, (want, seen) in enumerate(zip(expected, got)):
-        cycle, i, q = seen
-        if cycle != want.cycle:
-            faults.append(f"stream {stream} strobe {k}: at cycle {cycle}, expected cycle {want.cycle}")
-            break
-        if (i, q) == (want.i, want.q):
-            unsure += want.guard_allowed and (i, q) == (0, 0)
-            continue
-        if want.guard_allowed and (i, q) == (0, 0):
-            zeros += 1
-            continue
-        bad += 1
-        if bad <= 5:
-            faults.append(f"stream {stream} strobe {k} at cycle {cycle}: ({i}, {q}), expected ({want.i}, {want.q})")
-    if bad > 5:
-        faults.append(f"stream {stream}: {bad} strobes differ in all")
-    cocotb.log.info(f"stream {stream}: {min(len(got), len(expected))} strobes compared, {bad} differ, "
-                    f"{zeros} last-guard zeros")
-    return faults, zeros, unsure, expected
 
 
 def span_model(env, spans, coefs, arrivals, until, load=None, since=None):
@@ -186,7 +154,8 @@ async def test_early_and_late_pulse(dut):
     total_zeros = 0
     for plan in plans:
         s, cfg = plan.stream, plan.cfg
-        found, zeros, unsure, expected = strobe_check(env, model, s, frames)
+        found, spans, unsure, expected = check_strobes(env, model, s, frames)
+        zeros = sum(spans)
         faults += found
         total_zeros += zeros
 
@@ -280,7 +249,7 @@ async def test_withheld_messages(dut):
     log_model(model)
     for plan in plans:
         s = plan.stream
-        found, zeros, _, expected = strobe_check(env, model, s, frames)
+        found, _, _, expected = check_strobes(env, model, s, frames)
         faults += found
         faults += counter_faults(model, s, *reads[s])
         values = reads[s][0]
@@ -374,7 +343,7 @@ async def test_arm_missed(dut):
     model = env.model(arrivals=env.mac_monitor.arrivals[cut:])
     faults += model.warnings
     log_model(model)
-    found, zeros, _, _ = strobe_check(env, model, stream, 2)
+    found = check_strobes(env, model, stream, 2)[0]
     faults += found
     values, start, end = await read_stream_counters(env, stream)
     values[CLASS_DISABLED] -= 1
@@ -456,7 +425,7 @@ async def test_reconfigure_running(dut):
     faults += [w for w in whole.warnings if w.startswith("stream 3")]
     log_model(steady_model)
     for plan in steady:
-        faults += strobe_check(env, steady_model, plan.stream, frames)[0]
+        faults += check_strobes(env, steady_model, plan.stream, frames)[0]
         values, start, stop = await read_stream_counters(env, plan.stream)
         faults += counter_faults(steady_model, plan.stream, values, start, stop, skip=(7,))
 
@@ -482,7 +451,7 @@ async def test_reconfigure_running(dut):
 
     # the second span, bit-exact from its own arm frame
     env.duc.samples[3] = got[len(first_span):]
-    faults += strobe_check(env, later, 3, 2)[0]
+    faults += check_strobes(env, later, 3, 2)[0]
     values, start, stop = await read_stream_counters(env, 3)
     first_counts = whole.stream_counters(3)
     values = [v - c for v, c in zip(values, first_counts)]
@@ -543,7 +512,7 @@ async def full_engine(dut, ratio, streams, seed, pcap):
     faults += model.warnings
     log_model(model)
     for plan in plans:
-        faults += strobe_check(env, model, plan.stream, frames)[0]
+        faults += check_strobes(env, model, plan.stream, frames)[0]
         values, start, end = await read_stream_counters(env, plan.stream)
         faults += counter_faults(model, plan.stream, values, start, end, skip=(7,))
     irq = await env.read(regs.IRQ_STATUS)
