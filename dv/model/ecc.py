@@ -210,3 +210,45 @@ def inject_refused(value, armed):
 def log_word(cell, word, found):
     """ECC_LOG as read with VALID set, for buffer cell number `cell`."""
     return 1 << 31 | (cell & 1) << 23 | (cell >> 1) << 11 | word << 9 | found
+
+
+# Helpers for the unit benches
+
+ROWS = [sum(1 << i for i, column in enumerate(COLUMNS) if column >> r & 1) for r in range(CHECK_BITS)]
+
+
+def table_is_sound():
+    """The properties the specification states for its table."""
+    return (len(COLUMNS) == DATA_BITS and len(set(COLUMNS)) == DATA_BITS
+            and all(bin(c).count("1") in (3, 5) for c in COLUMNS)
+            and not set(UNIT_COLUMNS) & set(COLUMNS))
+
+
+def encode_cell(data):
+    """Four code words of a 512-bit cell, word w from data bit 128w up."""
+    mask = (1 << DATA_BITS) - 1
+    return [encode(data >> (DATA_BITS * w) & mask) for w in range(CELL_WORDS)]
+
+
+def bit_syndrome(bit):
+    """Syndrome of a flip of code word bit `bit`: a data column or a unit column."""
+    return COLUMNS[bit] if bit < DATA_BITS else UNIT_COLUMNS[bit - DATA_BITS]
+
+
+def flips_syndrome(bits):
+    value = 0
+    for bit in bits:
+        value ^= bit_syndrome(bit)
+    return value
+
+
+def flip_mask(bit_a, bit_b=None):
+    mask = 1 << bit_a if bit_a < CODE_BITS else 0
+    if bit_b is not None and bit_b < CODE_BITS:
+        mask |= 1 << bit_b
+    return mask
+
+
+def unknown_checks(unknown_data):
+    """Check bits that depend on a data bit the simulator holds as unknown."""
+    return sum(1 << r for r in range(CHECK_BITS) if ROWS[r] & unknown_data)

@@ -6,17 +6,17 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge
 
-import secded
+import ecc
 
 CELL_COUNT = 8192
 CELL_W = 13
 CELL_DATA_W = 512
 CHAIN_LEN_W = 5
 CHAIN_W = 2 * CELL_W + CHAIN_LEN_W
-CELL_WORDS = secded.CELL_WORDS
-CODE_W = secded.CODE_W
+CELL_WORDS = ecc.CELL_WORDS
+CODE_W = ecc.CODE_BITS
 WRITE_W = 2 * CELL_W + 1 + CELL_WORDS * CODE_W
-ECC_LOG_W = 1 + 12 + 2 + secded.CHECK_W
+ECC_LOG_W = 1 + 12 + 2 + ecc.CHECK_BITS
 NUM_PORTS = 2
 RETURN_PORTS = 5
 MAX_MSG_CELLS = 24
@@ -31,7 +31,7 @@ def pack_write(cell, has_next, following, data):
     word = cell
     word = (word << 1) | int(has_next)
     word = (word << CELL_W) | following
-    for code in reversed(secded.encode_cell(data)):
+    for code in reversed(ecc.encode_cell(data)):
         word = (word << CODE_W) | code
     return word
 
@@ -41,8 +41,8 @@ def word_outcome(flips):
     if not flips:
         return "clean", 0
     if len(flips) == 1:
-        return "corrected", secded.syndrome(flips)
-    return "uncorrectable", secded.syndrome(flips)
+        return "corrected", ecc.flips_syndrome(flips)
+    return "uncorrectable", ecc.flips_syndrome(flips)
 
 
 def pack_chain(cells):
@@ -354,7 +354,7 @@ class Bench:
 
     def check_decode(self, cell, data, flips, rsp, corrected, uncorrectable, log_valid):
         """Corrected data, poison, counts and log of one response against the flips made."""
-        mask = (1 << secded.DATA_W) - 1
+        mask = (1 << ecc.DATA_BITS) - 1
         poison = known_field(rsp, CELL_DATA_W, CELL_WORDS, f"poison of cell {cell}")
         expect_poison = 0
         expect_corrected = 0
@@ -367,9 +367,9 @@ class Bench:
                     first_bad = (word, syndrome)
                 continue
             expect_corrected += outcome == "corrected"
-            got = known_field(rsp, secded.DATA_W * word, secded.DATA_W,
+            got = known_field(rsp, ecc.DATA_BITS * word, ecc.DATA_BITS,
                               f"data of cell {cell} word {word}")
-            assert got == (data >> (secded.DATA_W * word)) & mask, (
+            assert got == (data >> (ecc.DATA_BITS * word)) & mask, (
                 f"cycle {self.cycle}: data of cell {cell} word {word} differs ({outcome})")
         expect_uncorrectable = bin(expect_poison).count("1")
         assert poison == expect_poison, (
@@ -385,7 +385,7 @@ class Bench:
         if first_bad is not None:
             log = known_field(self.dut.ecc_log_o.value, 0, ECC_LOG_W, "error log")
             word, syndrome = first_bad
-            expect_log = (((cell & 1) << 23) | ((cell >> 1) << 11) | (word << secded.CHECK_W)
+            expect_log = (((cell & 1) << 23) | ((cell >> 1) << 11) | (word << ecc.CHECK_BITS)
                           | syndrome)
             assert log == expect_log, (
                 f"cycle {self.cycle}: cell {cell} log {log:06x}, expected {expect_log:06x}")

@@ -2,7 +2,7 @@
 import cocotb
 from cocotb.triggers import RisingEdge, with_timeout
 
-import secded
+import ecc
 from cellmgr_bench import (CELL_COUNT, CELL_W, CELL_WORDS, MAX_MSG_CELLS, MAX_WRITE_WAIT, Bench,
                            Chain)
 
@@ -468,11 +468,11 @@ async def read_back(bench, chains):
 
 
 def random_data_bit(rng):
-    return rng.randrange(secded.DATA_W)
+    return rng.randrange(ecc.DATA_BITS)
 
 
 def random_check_bit(rng):
-    return secded.DATA_W + rng.randrange(secded.CHECK_W)
+    return ecc.DATA_BITS + rng.randrange(ecc.CHECK_BITS)
 
 
 @cocotb.test()
@@ -490,7 +490,7 @@ async def ecc_single_flips(dut):
         words = range(CELL_WORDS) if index % 3 == 0 else [rng.randrange(CELL_WORDS)]
         for word in words:
             if index % 2:
-                bit = secded.DATA_W + check_bit % secded.CHECK_W
+                bit = ecc.DATA_BITS + check_bit % ecc.CHECK_BITS
                 check_bit += 1
             else:
                 bit = random_data_bit(rng)
@@ -516,14 +516,14 @@ async def ecc_double_flips(dut):
     for index, cell in enumerate(cells):
         kind = index % 3
         if kind == 0:
-            bits = rng.sample(range(secded.DATA_W), 2)
+            bits = rng.sample(range(ecc.DATA_BITS), 2)
         elif kind == 1:
             bits = [random_data_bit(rng), random_check_bit(rng)]
         else:
-            bits = [secded.DATA_W + bit for bit in rng.sample(range(secded.CHECK_W), 2)]
+            bits = [ecc.DATA_BITS + bit for bit in rng.sample(range(ecc.CHECK_BITS), 2)]
         word = index % CELL_WORDS
         bench.flip(cell, word, bits)
-        expected.append((cell, word, secded.syndrome(bits)))
+        expected.append((cell, word, ecc.flips_syndrome(bits)))
     await read_back(bench, chains)
     report(dut, bench)
     assert bench.checked_reads == len(cells)
@@ -553,14 +553,14 @@ async def ecc_several_bad_words(dut):
         lowest = None
         for word, kind in enumerate(pattern):
             if kind == "single":
-                bench.flip(cell, word, [rng.randrange(secded.CODE_W)])
+                bench.flip(cell, word, [rng.randrange(ecc.CODE_BITS)])
                 corrected += 1
             elif kind == "double":
-                bits = rng.sample(range(secded.CODE_W), 2)
+                bits = rng.sample(range(ecc.CODE_BITS), 2)
                 bench.flip(cell, word, bits)
                 uncorrectable += 1
                 if lowest is None:
-                    lowest = (cell, word, secded.syndrome(bits))
+                    lowest = (cell, word, ecc.flips_syndrome(bits))
         expected_log.append(lowest)
 
     # Clean cells in between, read in the same stream

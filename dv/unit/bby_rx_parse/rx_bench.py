@@ -6,7 +6,7 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge, with_timeout
 
-import rx_ecc
+import ecc
 from rx_model import ACCEPTED, NO_CELL, OUTCOME_NAMES, predict
 
 CLOCK_PS = 1666
@@ -16,7 +16,7 @@ TIME_MASK = (1 << 40) - 1
 
 # Packed layouts, most significant field first
 CELL_WORDS = 4
-CODE_BITS = CELL_WORDS * rx_ecc.CODE_W
+CODE_BITS = CELL_WORDS * ecc.CODE_BITS
 CELL_WRITE = [("cell_id", 13), ("has_next", 1), ("next", 13), ("code", CODE_BITS)]
 CHAIN = [("head", 13), ("tail", 13), ("length", 5)]
 DESC = [("stream", 3), ("seq", 8), ("arrival", 40), ("frame", 16), ("index", 24),
@@ -85,7 +85,7 @@ class Injection:
 
     @property
     def mask(self):
-        return rx_ecc.flip_mask(self.spec["bit_a"], self.spec["bit_b"] if self.spec["double"]
+        return ecc.flip_mask(self.spec["bit_a"], self.spec["bit_b"] if self.spec["double"]
                                 else None)
 
     def __repr__(self):
@@ -143,7 +143,7 @@ class Bench:
         self.bound = {}
         self.awaiting_write = deque()
         self.flipped = {}
-        assert rx_ecc.table_is_sound(), "column table breaks the code's stated properties"
+        assert ecc.table_is_sound(), "column table breaks the code's stated properties"
 
     def error(self, message):
         if len(self.errors) < 20:
@@ -365,8 +365,8 @@ class Bench:
         write = unpack(int(clean, 2) << CODE_BITS, CELL_WRITE)
         words = []
         for word in range(CELL_WORDS):
-            end = len(text) - rx_ecc.CODE_W * word
-            bits = text[end - rx_ecc.CODE_W:end]
+            end = len(text) - ecc.CODE_BITS * word
+            bits = text[end - ecc.CODE_BITS:end]
             value = int("".join(bit if bit in "01" else "0" for bit in bits), 2)
             unknown = int("".join("0" if bit in "01" else "1" for bit in bits), 2)
             words.append((value, unknown))
@@ -375,13 +375,13 @@ class Bench:
 
     def syndrome(self, value, unknown):
         """Check bits that differ from the data's own, over the bits known on both sides."""
-        data_mask = (1 << rx_ecc.DATA_W) - 1
-        known = ~rx_ecc.unknown_checks(unknown & data_mask) & ((1 << rx_ecc.CHECK_W) - 1)
-        unknown_checks = (unknown >> rx_ecc.DATA_W) & known
+        data_mask = (1 << ecc.DATA_BITS) - 1
+        known = ~ecc.unknown_checks(unknown & data_mask) & ((1 << ecc.CHECK_BITS) - 1)
+        unknown_checks = (unknown >> ecc.DATA_BITS) & known
         if unknown_checks:
             self.error(f"unknown check bits {unknown_checks:#x} over known data")
-        stored = value >> rx_ecc.DATA_W
-        return (stored ^ rx_ecc.check_bits(value & data_mask)) & known
+        stored = value >> ecc.DATA_BITS
+        return (stored ^ ecc.check_bits(value & data_mask)) & known
 
     def check_code(self, write):
         """Every word clean, but the one flip an injection that is done put there."""
@@ -405,7 +405,7 @@ class Bench:
                     self.error(f"cell {cell} word {word}: the flip is not at the bits of {record}")
                 words[word] = value ^ record.mask
                 self.flipped[cell] = record
-        write["data"] = sum((value & ((1 << rx_ecc.DATA_W) - 1)) << (rx_ecc.DATA_W * word)
+        write["data"] = sum((value & ((1 << ecc.DATA_BITS) - 1)) << (ecc.DATA_BITS * word)
                             for word, value in enumerate(words))
 
     # Checkers
@@ -484,7 +484,7 @@ class Bench:
         start = target * CELL_BYTES
         payload = prediction.payload[start:start + CELL_BYTES]
         data[:len(payload)] = payload
-        expected = rx_ecc.encode(rx_ecc.word_data(data, word)) ^ record.mask
+        expected = ecc.encode(ecc.word_data(data, word)) ^ record.mask
         _, unknown = written["words"][word]
         if (record.code ^ expected) & ~unknown:
             self.error(f"{record}: code word {record.code:#x}, expected {expected:#x}")
