@@ -163,25 +163,25 @@ built yet, so nothing covers them at this release.
    * - 17
      - Eight streams at 3/2 from 122.88 Msps fill the engine and stream 3 underruns for 90 cycles. If every granted output counts as cover, the debt (at most 5) stays below the 6 outputs in flight, no skip is asked for, every block is dropped whole to pay the debt and every later strobe is a last-guard zero.
      - Data loss, permanent
-     - The resampler sends a notice on every grant of a block or a skip. Granted outputs count as cover only after the strobes due within the 16 cycles from grant to buffer are taken off. A strobe that finds the buffer empty asks for one skip, a skip is taken only for a block that has waited for the engine, and a granted block comes between two skips for less than a block of debt.
-     - ``test_bby_align_src.test_underrun_full_engine_3_2_short`` and ``_long`` (stream 3 withheld for 90 and 400 cycles on a full engine), ``test_bby_align_src.test_underrun_four_streams_4_1_short`` and ``_long``, ``test_bby_align_src.test_underrun_alone``, ``test_alignment.test_early_pulse_eight_streams_3_2`` and ``test_early_pulse_four_streams_4_1`` (early pulse on a full engine, recovery within the bound, then bit-exact). The top-level underrun tests are listed as known failures (Known issues).
+     - The resampler sends a notice on every grant of a block or a skip. Granted outputs count as cover only after the strobes due within the 16 cycles from grant to buffer are taken off. A strobe that finds the buffer empty asks for one skip, a skip is taken only for a block that has waited for the engine, and a granted block comes between two skips for less than a block of debt. A skip for less than a block of debt is taken only on a full engine (a grant or a skip on each of the last eight cycles), so no skip goes past the debt where the engine has idle cycles.
+     - ``test_bby_align_src.test_underrun_full_engine_3_2_short`` and ``_long`` (stream 3 withheld for 90 and 400 cycles on a full engine), ``test_bby_align_src.test_underrun_four_streams_4_1_short`` and ``_long``, ``test_bby_align_src.test_underrun_alone``, ``test_bby_align_src.test_short_debt_spare_engine`` (two 3/2 streams, last-guard zeros equal to the debt, fails with the old rule), ``test_bby_src.test_short_skip``, ``test_alignment.test_underrun_eight_streams_3_2`` and ``test_underrun_four_streams_4_1`` (stream 3's FIFO writes held with both clocks running, recovery within the bound, the other streams bit-exact), ``test_alignment.test_short_underrun_spare_engine``, ``test_alignment.test_early_pulse_eight_streams_3_2`` and ``test_early_pulse_four_streams_4_1`` (early pulse on a full engine, recovery within the bound, then bit-exact)
    * - 18
      - Moving the link RAM port onto the shared round-robin lets a dropped chain's splice overtake a queued link write near exhaustion, so a pop follows a stale link and cells are handed out twice. It also removes the priority of dropped chains and the read turn that the queue and read bounds rest on.
      - Data corruption
      - The shared arbiter serves only the round-robins. The link port order is written out in the cell manager: a read on its turn, then every queued link write with the ports in turn, then pops and splices in turn, and a splice waits for the link writes queued before its chain.
-     - ``test_bby_cellmgr.read_of_queued_links``, ``test_bby_cellmgr.exhaustion_and_recovery``, ``test_stress.test_back_to_back``, ``test_exhaustion.test_exhaustion_missing_head``, ``test_recovery.test_exhaustion_recovery``, the free-list proof (``make formal``) and the assertion ``a_writes_first`` in every simulation
+     - ``test_bby_cellmgr.dropped_chain_with_queued_link`` makes the case happen 16 times: a dropped chain is returned while the link write of its head is queued, and a return and a pop follow within four cycles. On a copy with the fixed order removed the test still passes, because a splice also waits for the link writes owed to its chain. On a copy with both removed the test fails (a cell handed out twice). Also ``test_bby_cellmgr.read_of_queued_links``, ``test_bby_cellmgr.exhaustion_and_recovery``, ``test_stress.test_back_to_back``, ``test_exhaustion.test_exhaustion_missing_head``, ``test_recovery.test_exhaustion_recovery`` and the free-list proof (``make formal``)
    * - 19
      - One injection arm flips a word in both bank groups when both ports write in one cycle. An arm that names only bits cannot reach word 3 of a cell, where the shift byte of a straddling BFP9 group lies, and a flip into a frame for a disabled stream is never read.
      - Test gap
      - The injection register names the port, the cell within the next frame on that port, the word and the bits. Only that port applies it, and a missed injection is reported.
-     - Not built (SECDED on the payload buffer is later work)
+     - ``test_ecc.test_ecc_packings`` (single and double flips into 16-bit, BFP9 and BFP12 messages on both ports, word 3 of a cell under a straddling group, a check bit, a frame on the other port left alone), ``test_ecc.test_ecc_registers`` (misses on a cell past the frame and on a frame that is not eCPRI, refusals, withdrawal), ``test_bby_rx_parse.test_inject_flips``, ``test_inject_missed``, ``test_inject_next_frame`` and ``test_inject_line_rate``
    * - 20
      - After an underrun on a stream with spare engine cycles, the FIFO refill crosses the clocks in 2 or 3 radio cycles depending on phase, so identical traffic gives last-guard counts that differ by one.
      - Test flakiness
      - The specification gives exact counts only where the inputs are already in the FIFO, and bounds that allow one more strobe for every refill otherwise.
-     - ``test_alignment.test_early_pulse_spare_engine`` (exact count, no zero), ``test_bby_align_src.test_early_pulse_exact`` and ``test_early_pulse_exact_eight_streams``, and the model's bound checks in ``test_alignment``
+     - ``test_alignment.test_early_pulse_spare_engine`` (exact count, no zero), ``test_bby_align_src.test_early_pulse_exact`` and ``test_early_pulse_exact_eight_streams``, and the model's bound checks in ``test_alignment``, which take the underrun span one strobe longer for every refill
    * - 21
      - A stream stops while the read of a doubly flipped cell is in flight, and whether the word is counted, logged and raises the interrupt depends on timing that the model does not have.
      - Test flakiness
      - The memory counters count every decoded word, the specification states which reads a stop can cut short, and tests compare exactly where no stop meets a read in flight.
-     - Not built (SECDED on the payload buffer is later work)
+     - ``test_ecc.test_ecc_stop`` (a stop meets the read of a doubly flipped word, totals of finished messages exact, the rest within the allowed range), ``test_ecc.test_ecc_packings`` (exact counts with no stop)

@@ -8,25 +8,8 @@ built, one line and a reason each. The failing tests are also named in
 Failing tests
 -------------
 
-.. list-table::
-   :header-rows: 1
-   :widths: 35 65
-
-   * - Test
-     - Reason
-   * - ``test_alignment.test_underrun_eight_streams_3_2`` and
-       ``test_alignment.test_underrun_four_streams_4_1``
-     - Both make every stream underrun on a full engine by stopping the
-       packet clock for 90 or 400 radio cycles and more. The specification
-       requires a packet clock that runs without pause and faster than the
-       radio clock, because the counts of radio-side events cross one step
-       per packet cycle, and the crossing's assertion fires, so the simulator
-       exits in error. Their sample checks pass (recovery within the bound,
-       then bit-exact). No traffic at the ports makes a FIFO run dry while
-       both clocks run, so the underrun of one stream at full load is tested
-       in the aligner's bench with the real resampler
-       (``test_bby_align_src.test_underrun_full_engine_3_2_short`` and its
-       siblings).
+No test of ``make test`` fails at this release, so ``dv/known_failures.txt``
+lists none.
 
 Targets and sign-off
 --------------------
@@ -124,13 +107,39 @@ Verification gaps
        that a radio reset drops.
 
    * - Aligner recovery at the ports
-     - The exact early-pulse case needs the inputs to be in the FIFO already
-       and the underrun bounds count from cycles of the FIFO's read side,
-       neither of which is seen at the ports. The top-level tests assume the
-       first for a pulse a few samples early in steady state and take the
-       FIFO as refilled 64 cycles after the packet clock restarts. No traffic
-       at the ports makes one stream underrun alone, so that case is tested
-       only in the aligner's bench with the real resampler.
+     - No traffic at the ports makes one stream's FIFO run dry while both
+       clocks run, so the top-level underrun tests hold stream 3's writes
+       into its sample FIFO from the testbench (a force on unpack's view of
+       that FIFO's room) for about 90 and 400 radio cycles after its first
+       zero. The underrun bound counts from cycles of the FIFO's read side,
+       which the ports do not show, so the tests take the start of the hold
+       as a and the release plus 64 cycles as b. The exact early-pulse case
+       needs the inputs to be in the FIFO already, which the top-level tests
+       assume for a pulse a few samples early in steady state.
+   * - Short underrun on a spare engine at the ports
+     - ``test_alignment.test_short_underrun_spare_engine`` searches for the
+       shortest hold of stream 0 that gives a last-guard zero with two 3/2
+       streams and requires fewer than L zeros. It also passed on the RTL
+       before short skips were limited, because no skip past the debt came
+       up at the ports. The rule is shown to matter by
+       ``test_bby_align_src.test_short_debt_spare_engine``, which fails with
+       the old rule on a copy of the RTL.
+   * - Payload code proof
+     - The proof of the code (``formal/ecc``) takes flips of data bits on the
+       all-zero word only, and flips of check bits and clean words with free
+       data. With free data under a flipped data bit no solver finished
+       within 10 minutes. The step to every word rests on the decoder being
+       XOR-linear in the data, which is argued in ``doc/formal.rst`` and not
+       proved. The decoder's unit test checks all 137 single flips of eight
+       random words and 4,000 random double flips.
+   * - Payload protection at the ports
+     - The top-level tests check ECC_LOG's row and bank group only as not
+       reserved, because the cell a message gets is not seen at the ports
+       (the cell manager's bench checks them exactly). The log's window
+       around a clearing write, the 1 to 3 cycles after an arming write in
+       which a frame may or may not take the injection, and an ECC_ZEROED
+       count that waits for the next run of its stream are not tested at
+       the top level.
    * - Coverage of the new top-level lines
      - The five ``test_alignment`` lines are skipped by the coverage flow,
        each with its reason, and ``--all-top`` was not run again to confirm
@@ -171,24 +180,6 @@ Design weaknesses
        in units they had not touched (the parser's packing register, the
        chain return arbiter and unpack's step limit), each mended in the RTL
        (see the synthesis notes in ``syn/README.rst``).
-   * - Skips on a lightly loaded engine
-     - The resampler takes a skip for a block that has waited for the engine
-       since the stream's last grant, and a round-robin collision counts as
-       such a wait. A stream that owes less than a block on an engine with
-       spare cycles (two streams at 3/2 from 122.88 Msps, for example) can
-       therefore take a skip when its ready block meets another stream's
-       request in the same cycle, and the skipped outputs beyond the debt go
-       out as counted last-guard zeros. The specification states the rule as
-       built, but the plan's aim that no skip goes past the debt on a spare
-       engine holds only where no such collision meets a stream that owes.
-       Counting only refusals by a busy engine would close it.
-   * - Mark sent after a jump
-     - At a frame's first strobe the aligner can send a mark found by the
-       search of the previous cycle and drop the entries before it. The flag
-       that keeps that search result from being used again is not set by
-       the jump itself. Two first strobes of one stream never come on
-       adjacent cycles, because the cadence cancels a pulse's countdown when
-       a new pulse arrives, so the case cannot arise as built.
    * - Shared FIFO storage
      - ``bby_fifo`` does not reset its storage, so a queue's head output is
        unknown in four-state simulation until the first push, also where
@@ -198,18 +189,29 @@ Design weaknesses
      - ``decision_o`` and ``response_stream_o`` of ``bby_playout_result``
        feed only the checks in ``bby_playout``, so synthesis leaves them
        without a load.
-   * - Link port order in the cell manager bench
-     - A pop or splice that passed a queued link write is caught only by the
-       assertion ``a_writes_first``. A directed test of a dropped chain
-       returned while its head's link write is queued, run on a copy with
-       both protections removed, still passed, because the hazard lasts about
-       four cycles and the bench's next pop comes later, so that test was
-       not kept.
+   * - Short skips while one stream runs dry
+     - A short skip is taken only after eight cycles in a row with a grant.
+       In the aligner bench's full-load underrun tests the new rule moved
+       the skip counts by one and the last-guard zeros of the 400-cycle case
+       from 204 to 210, all within the bounds of the specification. The
+       likely cause, not shown, is that the dry stream's own slots stay idle,
+       so the engine does not count as full while it waits for input.
+   * - Link and descriptor RAMs
+     - Only the payload banks carry the SECDED code. A flip in the link RAM
+       or the descriptor RAM is not detected, as the specification states.
+   * - Data of an uncorrectable word
+     - The cell manager passes the stored data of an uncorrectable word on
+       with its poison mark, and unpack replaces every sample the mark
+       touches by zero. The specification does not state the data, and no
+       test checks it.
+   * - Injection outcome
+     - INJECTED is set when the flipped write leaves the parser's encode
+       stage for the cell manager, not when it is stored. A packet reset
+       between the two would lose the write with the rest of the buffer.
 
 Not built
 ---------
 
 The uplink path, a single 100GbE port, hitless switching of ratio and
-coefficients, sub-sample timing advance, reassembly of fragmented messages
-and SECDED on the payload buffer are later work and are not part of this
-release.
+coefficients, sub-sample timing advance and reassembly of fragmented
+messages are later work and are not part of this release.

@@ -7,11 +7,11 @@ classes every arrival against its receive window, zero-fills what is missing,
 and resamples each stream with a rational L/M polyphase filter into the
 up-converter, every sample on its own radio cycle.
 
-This is release 1.0 with its corrections: a grant notice from the resampler
-to the aligner for recovery after an early pulse or an underrun, one shared
-round-robin arbiter and one shared FIFO module, and more timing margin. The
-ID register still reads 0x42424A10 (BBJ and 1.0), because the release number
-moves with the next feature.
+This is release 1.1. It adds a SECDED code on the payload buffer to release
+1.0 and its corrections (a grant notice from the resampler to the aligner for
+recovery after an early pulse or an underrun, one shared round-robin arbiter
+and one shared FIFO module, more timing margin), and takes a short skip only
+on a full engine. The ID register reads 0x42424A11 (BBJ and 1.1).
 
 ```
  MAC0 AXIS ─► rx_parse ─┐                         ┌─► cellmgr (8 banks, link RAM, free lists)
@@ -31,6 +31,11 @@ moves with the next feature.
 - 16-bit, 9-bit and 12-bit block floating point payload.
 - 512 KB shared buffer of 8,192 cells in eight single-port banks, with two
   linked free lists and a chain return of any length in one link write.
+- A Hsiao SECDED code of 9 check bits on every 128-bit bank word, in the
+  macros' spare columns. Single-bit errors are corrected and counted, and
+  every sample that an uncorrectable word touches is sent as zero and
+  counted per stream, with an error log, two interrupt causes and an error
+  injection register for firmware self-test.
 - Per-stream arrival classes (on time, early, late, duplicate, outside,
   disabled, misplaced), a 64-message reorder window with modular sequence
   arithmetic, and playout by time with zero runs and whole discard of a
@@ -46,7 +51,8 @@ moves with the next feature.
   saturation, a per-stream delay drop and timing advance, alignment to the
   frame pulse with last-guard zeros, and recovery after an early pulse or an
   underrun that counts the resampler's granted outputs, with no last-guard
-  zero at all where the new frame is already buffered.
+  zero at all where the new frame is already buffered, and no skip past the
+  debt on an engine with idle cycles.
 - APB4 registers with refused writes answered by PSLVERR, 48-bit counters
   for every arrival class and event, and a level interrupt.
 
