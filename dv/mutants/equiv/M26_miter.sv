@@ -17,7 +17,8 @@ module rx_parse_pack_miter
     input cell_t                                alloc_cell_i,
     input logic                                 cell_wr_ready_i,
     input logic                                 drop_ready_i,
-    input logic                                 desc_ready_i
+    input logic                                 desc_ready_i,
+    input ecc_inject_t                          inject_i
 );
   bby_rx_parse u_gold (
       .clk_i,
@@ -44,7 +45,11 @@ module rx_parse_pack_miter
       .desc_o         (),
       .desc_ready_i,
       .outcome_valid_o(),
-      .outcome_o      ()
+      .outcome_o      (),
+      .inject_i,
+      .inject_taken_o (),
+      .inject_done_o  (),
+      .inject_missed_o()
   );
 
   // Faulty pack on the same token stream and header verdict
@@ -84,7 +89,10 @@ module rx_parse_pack_miter
       .alloc_cell_i,
       .alloc_ready_o     (),
       .write_valid_o     (),
-      .write_o           (),
+      .write_cell_o      (),
+      .write_has_next_o  (),
+      .write_next_o      (),
+      .write_data_o      (),
       .end_valid_o       (gate_end_valid),
       .end_outcome_o     (gate_end_outcome),
       .end_desc_o        (),
