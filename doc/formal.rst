@@ -78,17 +78,17 @@ harnesses.
      - 36 s
      - 16 cycles
      - 9 s
-   * - ``bby_csr_counters``: all 110 counters at 48 bits, one tracked
+   * - ``bby_csr_counters``: all 120 counters at 48 bits, one tracked
      - k-induction of depth 4 (bitwuzla), unbounded
-     - 37 s
+     - 69 s
      - 16 cycles
-     - 6 s
+     - 34 s
    * - ``bby_ecc_encode`` and ``bby_ecc_decode``: full 137-bit code word
-     - k-induction of depth 5 (bitwuzla), unbounded, data-bit flips on the
-       zero word only (see Code words)
-     - 25 s
+     - k-induction of depth 5 (bitwuzla), unbounded, given the syndrome
+       relation that abc pdr proves in the linear task (see Code words)
+     - 15 s and 6 s
      - 6 cycles
-     - 11 s
+     - 15 s
 
 Free lists
 ~~~~~~~~~~
@@ -180,14 +180,22 @@ Reorder
 Counters
 ~~~~~~~~
 
-The harness wraps ``bby_csr_counters`` and tracks one counter, a stream or
-port counter that the solver picks. A plain 48-bit reference adds that
-counter's events, decoded from the inputs in the harness, one cycle late like
-the event register. The proof starts from any reachable state, so the
-reference can sit just below 2^24 or 2^48 and both the carry into the upper
-half and the wrap of the whole counter are covered without counting there.
-The register block holds a counter's select from two cycles before a latch
-on, and the harness assumes the same.
+The harness wraps ``bby_csr_counters`` and tracks one counter that the solver
+picks. It can be any of the 13 counters of a stream, any of the 7 of a port,
+or one of the two word counters (CORRECTED and UNCORRECTABLE). A plain 48-bit
+reference adds that counter's events, decoded from the inputs in the harness,
+one cycle late like the event register. It adds one per event, the run length
+for a zero run, the sample count for ECC_ZEROED and the word count for a word
+counter. The word and sample counts are free over their whole port width (0
+to 7), which includes the 0 to 4 words and 1 to 4 samples the unit is given.
+A word counter is selected by ``read_global_i`` and bit 0 of the index, so
+the harness leaves the port and group bits of its select free.
+
+The proof starts from any reachable state, so the reference can sit just
+below 2^24 or 2^48 and both the carry into the upper half and the wrap of the
+whole counter are covered without counting there. The register block holds a
+counter's select from two cycles before a latch on, and the harness assumes
+the same.
 
 .. list-table::
    :header-rows: 1
@@ -220,16 +228,31 @@ The harness (``formal/ecc``) feeds a free 128-bit word through
 free positions (``flips_i``, ``bit_a_i``, ``bit_b_i``) and passes the result
 to ``bby_ecc_decode``. It carries the word and its flip count alongside the
 two decoder stages and checks each result against them when it comes out.
-Both modules and the check matrix are used at full size, and the proof is
-unbounded (k-induction of depth 5, bitwuzla, 25 s). The cover task reaches a
-clean word, a corrected data bit, a corrected check bit, an uncorrectable word
-and back-to-back words within 6 cycles (11 s).
+Both modules and the check matrix are used at full size, and the data is free
+in every case.
+
+The proof is split into two tasks. In one run, the solver has to cancel two
+53-input XOR trees over the same data bits under a flip at a free position,
+and neither bitwuzla (10 minutes) nor abc pdr (5 minutes) finished. The linear
+task (``bby_ecc_linear_formal``, abc pdr) proves that a code word of any data
+with any 137-bit flip mask has the same first-stage syndrome as the mask
+alone, which a second copy of the decoder computes. The main harness feeds
+such a second copy with its own flips and assumes the relation
+(``linear_right``), so the syndrome no longer depends on the data. Bitwuzla
+then proves the properties below by k-induction of depth 5. Note that the
+relation is proved for every word and every mask, so assuming it removes no
+trace, but the prove task is only complete together with the linear task. The
+cover task reaches a clean word, a corrected data bit, a corrected check bit,
+an uncorrectable word and back-to-back words within 6 cycles.
 
 .. list-table::
    :header-rows: 1
 
    * - Label
      - Property
+   * - ``p_linear``
+     - Linear task: any data with any flips has the syndrome of the flips
+       alone
    * - ``p_latency``
      - ``valid_o`` follows ``valid_i`` by exactly two cycles
    * - ``p_clean``
@@ -242,17 +265,10 @@ and back-to-back words within 6 cycles (11 s).
      - A word with two distinct bits inverted raises ``uncorrectable_o`` and
        never ``corrected_o``, so no double error is miscorrected
 
-Note that a flip of a data bit is proved on the all-zero word only, while
-clean words and flips of check bits are proved with free data. With free data
-under a flip at a free position, the solver has to cancel two 53-input XOR
-trees over the same data bits. Bitwuzla had not finished after 10 minutes,
-and yices, boolector, z3 and abc pdr made no visible progress in shorter
-runs. Because both decoder stages are XOR-linear in the data (the syndrome is
-an XOR of code bits, and the output is the stored data XOR a function of the
-syndrome), the result for the zero word carries over to every word. The simulation run (``test_ecc_formal``) drives free data
-with random flips at every position, and the unit test of the decoder checks
-all 137 single flips of several words against its own encoder built from the
-column table in the specification.
+The simulation run (``test_ecc_formal``) drives free data with random flips
+at every position and checks the syndrome relation as an assertion. The unit
+test of the decoder checks all 137 single flips of several words against its
+own encoder built from the column table in the specification.
 
 What the proofs leave out
 -------------------------
@@ -274,7 +290,9 @@ What the proofs leave out
 * Counters: the APB access itself is not in the proof. The register block
   passes the select and the latch request, and its unit test checks the words
   on the bus. Counters other than the tracked one are checked only through
-  the free choice of the tracked one.
+  the free choice of the tracked one. The cover task reads the word counters
+  and ECC_ZEROED only at small values, and their carry into the upper half
+  is left to the proof.
 
 Simulation of the harnesses
 ---------------------------
@@ -298,5 +316,6 @@ Simulation of the harnesses
        lower half of a sample counter carries every few events, and selects
        held for one to four cycles with latches among them. One run tracks a
        sample counter, whose high word moves several times while latched,
-       and one a random counter. The wrap at 2^48 is not reached in
-       simulation, which would take 2^24 of the longest zero runs
+       one a random counter, one a word counter and one ECC_ZEROED. The wrap
+       at 2^48 is not reached in simulation, which would take 2^24 of the
+       longest zero runs

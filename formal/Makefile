@@ -8,6 +8,7 @@ SEED ?= 1
 PROOFS := cellmgr_free cdc_fifo reorder csr_counter ecc
 TASKS := prove cover
 RUNS := $(foreach proof,$(PROOFS),$(foreach task,$(TASKS),$(proof)_$(task)))
+RUNS += ecc_linear
 
 .PHONY: formal sim clean $(RUNS)
 

@@ -8,12 +8,13 @@
 module bby_csr_counters_formal
   import bby_pkg::*;
 #(
-    parameter int unsigned STREAM_COUNTERS = 12,
+    parameter int unsigned STREAM_COUNTERS = 13,
     parameter int unsigned INDEX_SEL_W = 4,
     parameter int unsigned WORD_W = 32
 ) (
     input  logic                                  clk_i,
     input  logic                                  rst_ni,
+    input  logic                                  tracked_global_i,
     input  logic                                  tracked_port_i,
     input  logic           [        STREAM_W-1:0] tracked_group_i,
     input  logic           [     INDEX_SEL_W-1:0] tracked_index_i,
@@ -28,6 +29,12 @@ module bby_csr_counters_formal
     input  radio_event_t   [     NUM_STREAMS-1:0] radio_event_i,
     input  logic           [       NUM_PORTS-1:0] rx_outcome_valid_i,
     input  rx_outcome_e    [       NUM_PORTS-1:0] rx_outcome_i,
+    input  logic           [     ECC_COUNT_W-1:0] ecc_corrected_i,
+    input  logic           [     ECC_COUNT_W-1:0] ecc_uncorrectable_i,
+    input  logic                                  ecc_zeroed_valid_i,
+    input  stream_t                               ecc_zeroed_stream_i,
+    input  logic           [            LANE_W:0] ecc_zeroed_count_i,
+    input  logic                                  read_global_i,
     input  logic                                  read_port_i,
     input  logic           [        STREAM_W-1:0] read_group_i,
     input  logic           [     INDEX_SEL_W-1:0] read_index_i,
@@ -37,12 +44,15 @@ module bby_csr_counters_formal
 );
 
   localparam int unsigned HALF_W = COUNTER_W / 2;
-  localparam int unsigned TAG_W = 1 + STREAM_W + INDEX_SEL_W;
+  localparam int unsigned TAG_W = 2 + STREAM_W + INDEX_SEL_W;
   localparam int unsigned COUNT_ZERO = ARRIVAL_CLASSES;
   localparam int unsigned COUNT_DISCARD = ARRIVAL_CLASSES + 1;
   localparam int unsigned COUNT_LAST_GUARD = ARRIVAL_CLASSES + 2;
   localparam int unsigned COUNT_SATURATED = ARRIVAL_CLASSES + 3;
   localparam int unsigned COUNT_ALIGN_ERROR = ARRIVAL_CLASSES + 4;
+  localparam int unsigned COUNT_ECC_ZEROED = ARRIVAL_CLASSES + 5;
+  localparam int unsigned GLOBAL_COUNTERS = 2;
+  localparam int unsigned COUNT_CORRECTED = 0;
 
   typedef logic [COUNTER_W-1:0] value_t;
 
@@ -51,28 +61,35 @@ module bby_csr_counters_formal
       .INDEX_SEL_W    (INDEX_SEL_W),
       .WORD_W         (WORD_W)
   ) u_counters (
-      .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
-      .class_valid_i     (class_valid_i),
-      .class_stream_i    (class_stream_i),
-      .class_i           (class_i),
-      .zero_valid_i      (zero_valid_i),
-      .zero_stream_i     (zero_stream_i),
-      .zero_count_i      (zero_count_i),
-      .discard_valid_i   (discard_valid_i),
-      .discard_stream_i  (discard_stream_i),
-      .radio_event_i     (radio_event_i),
-      .rx_outcome_valid_i(rx_outcome_valid_i),
-      .rx_outcome_i      (rx_outcome_i),
-      .read_port_i       (read_port_i),
-      .read_group_i      (read_group_i),
-      .read_index_i      (read_index_i),
-      .read_latch_i      (read_latch_i),
-      .read_low_o        (read_low_o),
-      .read_high_o       (read_high_o)
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .class_valid_i      (class_valid_i),
+      .class_stream_i     (class_stream_i),
+      .class_i            (class_i),
+      .zero_valid_i       (zero_valid_i),
+      .zero_stream_i      (zero_stream_i),
+      .zero_count_i       (zero_count_i),
+      .discard_valid_i    (discard_valid_i),
+      .discard_stream_i   (discard_stream_i),
+      .radio_event_i      (radio_event_i),
+      .rx_outcome_valid_i (rx_outcome_valid_i),
+      .rx_outcome_i       (rx_outcome_i),
+      .ecc_corrected_i    (ecc_corrected_i),
+      .ecc_uncorrectable_i(ecc_uncorrectable_i),
+      .ecc_zeroed_valid_i (ecc_zeroed_valid_i),
+      .ecc_zeroed_stream_i(ecc_zeroed_stream_i),
+      .ecc_zeroed_count_i (ecc_zeroed_count_i),
+      .read_global_i      (read_global_i),
+      .read_port_i        (read_port_i),
+      .read_group_i       (read_group_i),
+      .read_index_i       (read_index_i),
+      .read_latch_i       (read_latch_i),
+      .read_low_o         (read_low_o),
+      .read_high_o        (read_high_o)
   );
 
   // Tracked counter, fixed from reset on
+  logic tracked_global;
   logic tracked_port;
   stream_t tracked_group;
   logic [INDEX_SEL_W-1:0] tracked_index;
@@ -81,15 +98,17 @@ module bby_csr_counters_formal
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      tracked_port  <= tracked_port_i;
-      tracked_group <= tracked_group_i;
-      tracked_index <= tracked_index_i;
+      tracked_global <= tracked_global_i;
+      tracked_port   <= tracked_port_i;
+      tracked_group  <= tracked_group_i;
+      tracked_index  <= tracked_index_i;
     end
   end
 
-  assign tracked_tag = {tracked_port, tracked_group, tracked_index};
-  assign tracked_right = tracked_port ?
-      (int'(tracked_group) < NUM_PORTS && int'(tracked_index) < RX_OUTCOMES) :
+  // The unit ignores the port and group bits of a global select, so they stay free here
+  assign tracked_tag = {tracked_global, tracked_port, tracked_group, tracked_index};
+  assign tracked_right = tracked_global ? int'(tracked_index) < GLOBAL_COUNTERS :
+      tracked_port ? (int'(tracked_group) < NUM_PORTS && int'(tracked_index) < RX_OUTCOMES) :
       int'(tracked_index) < STREAM_COUNTERS;
 
   // Events of the tracked counter, decoded from the inputs
@@ -97,7 +116,10 @@ module bby_csr_counters_formal
 
   always_comb begin
     amount = '0;
-    if (tracked_port) begin
+    if (tracked_global) begin
+      amount = INDEX_W'(int'(tracked_index) == COUNT_CORRECTED ? ecc_corrected_i :
+          ecc_uncorrectable_i);
+    end else if (tracked_port) begin
       if (rx_outcome_valid_i[tracked_group[PORT_W-1:0]]
           && int'(rx_outcome_i[tracked_group[PORT_W-1:0]]) == int'(tracked_index)) begin
         amount = INDEX_W'(1);
@@ -118,6 +140,11 @@ module bby_csr_counters_formal
         COUNT_LAST_GUARD: amount = INDEX_W'(radio_event_i[tracked_group].last_guard);
         COUNT_SATURATED: amount = INDEX_W'(radio_event_i[tracked_group].saturated);
         COUNT_ALIGN_ERROR: amount = INDEX_W'(radio_event_i[tracked_group].align_error);
+        COUNT_ECC_ZEROED: begin
+          if (ecc_zeroed_valid_i && ecc_zeroed_stream_i == tracked_group) begin
+            amount = INDEX_W'(ecc_zeroed_count_i);
+          end
+        end
         default: amount = '0;
       endcase
     end
@@ -130,7 +157,7 @@ module bby_csr_counters_formal
   logic [TAG_W-1:0] read_tag;
   logic [1:0][TAG_W-1:0] read_tag_past_q;
 
-  assign read_tag = {read_port_i, read_group_i, read_index_i};
+  assign read_tag = {read_global_i, read_port_i, read_group_i, read_index_i};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -168,7 +195,11 @@ module bby_csr_counters_formal
   logic [HALF_W-1:0] tracked_low;
 
   always_comb begin
-    if (tracked_port) begin
+    if (tracked_global) begin
+      tracked_carry = u_counters.global_count[tracked_index[0]].carry;
+      tracked_high  = u_counters.global_count[tracked_index[0]].high;
+      tracked_low   = u_counters.global_count[tracked_index[0]].low;
+    end else if (tracked_port) begin
       tracked_carry = u_counters.port_count[tracked_group[PORT_W-1:0]][tracked_index].carry;
       tracked_high  = u_counters.port_count[tracked_group[PORT_W-1:0]][tracked_index].high;
       tracked_low   = u_counters.port_count[tracked_group[PORT_W-1:0]][tracked_index].low;
@@ -247,6 +278,13 @@ module bby_csr_counters_formal
       c_latch_returned :
       cover (latched_q && read_tag == tracked_tag && reference_past_q[1] != latched_value_q
              && latched_value_q[HALF_W-1:0] > reference_past_q[1][HALF_W-1:0]);
+      c_global_read : cover (tracked_global && read_tracked && read_low_o > WORD_W'(CELL_WORDS));
+      c_global_latch_returned :
+      cover (tracked_global && latched_q && read_tag == tracked_tag
+             && reference_past_q[1] != latched_value_q);
+      c_zeroed_read :
+      cover (!tracked_global && !tracked_port && int'(tracked_index) == COUNT_ECC_ZEROED
+             && read_tracked && read_low_o > WORD_W'(LANES));
     end
   end
 `else

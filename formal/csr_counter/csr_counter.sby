@@ -1,7 +1,7 @@
-# Counters at full width (48 bits, every stream and port counter), one tracked counter
+# Counters at full width (48 bits, every stream, port and global counter), one tracked counter
 # prove: k-induction of depth 4, unbounded
-# cover: a read while the tracked counter's carry is pending, and the latch
-# returned after the low half has wrapped, depth 16
+# cover: a read while the tracked counter's carry is pending, the latch returned after the
+# low half has wrapped, reads of a global and an ECC_ZEROED counter, depth 16
 
 [tasks]
 prove

@@ -54,6 +54,28 @@ module bby_ecc_formal
       .syndrome_o     (syndrome_o)
   );
 
+  // The flips on their own, for the syndrome relation below
+  logic mask_valid;
+  logic [BANK_DATA_W-1:0] mask_data;
+  logic mask_corrected;
+  logic mask_uncorrectable;
+  logic [CHECK_W-1:0] mask_syndrome;
+  logic linear_right;
+
+  bby_ecc_decode u_decode_mask (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .valid_i        (valid_i),
+      .code_i         (flip_mask),
+      .valid_o        (mask_valid),
+      .data_o         (mask_data),
+      .corrected_o    (mask_corrected),
+      .uncorrectable_o(mask_uncorrectable),
+      .syndrome_o     (mask_syndrome)
+  );
+
+  assign linear_right = u_decode.syndrome_d == u_decode_mask.syndrome_d;
+
   // Inputs carried beside the pipeline
   logic [STAGES-1:0] valid_past_q;
   logic [STAGES-1:0][BANK_DATA_W-1:0] data_past_q;
@@ -108,16 +130,16 @@ module bby_ecc_formal
     started_q <= 1'b1;
   end
 
-  // A data-bit flip is proved on a zero word only. With free data under a
-  // symbolic flip, the solvers cannot cancel the encoder and decoder XOR trees
-  // in useful time. Both stages are XOR-linear in the data, so the zero word
-  // stands for every word, and the simulation run flips free data.
+  // The syndrome of the flipped word is assumed equal to that of the flips
+  // alone. Bitwuzla cannot cancel the encoder and decoder XOR trees under a
+  // flip at a free position, while abc pdr proves this relation for any data
+  // and any mask in the linear task, so we prove it there and assume it here.
   always_comb begin
     if (!started_q) begin
       assume (!rst_ni);
     end
     assume (flips_legal);
-    assume (flip_mask[BANK_DATA_W-1:0] == '0 || data_i == '0);
+    assume (linear_right);
   end
 
   // Reachability
@@ -143,6 +165,9 @@ module bby_ecc_formal
   assume property (@(posedge clk_i) disable iff (!rst_ni) flips_legal);
 
   // Properties
+  p_linear_sva :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) linear_right);
+
   p_latency_sva :
   assert property (@(posedge clk_i) disable iff (!rst_ni) valid_o == valid_past_q[STAGES-1]);
 

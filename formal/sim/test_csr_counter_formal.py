@@ -7,9 +7,13 @@ from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, with_timeout
 
 STREAMS = 8
 PORTS = 2
-STREAM_COUNTERS = 12
+STREAM_COUNTERS = 13
 OUTCOMES = 7
+GLOBAL_COUNTERS = 2
 COUNT_ZERO = 7
+COUNT_ECC_ZEROED = 12
+CELL_WORDS = 4
+LANES = 4
 INDEX_MAX = (1 << 24) - 1
 
 
@@ -21,7 +25,7 @@ class CounterBench:
         self.large_zero_chance = 0.5
         self.zero_stream = None
         self.tracked = None
-        self.select = (0, 0, 0)
+        self.select = (0, 0, 0, 0)
         self.held = 0
         self.tracked_reads = 0
         self.latched_reads = 0
@@ -29,17 +33,23 @@ class CounterBench:
         self.moved_latch_reads = 0
 
     def random_counter(self):
-        if self.rng.random() < 0.8:
-            return (0, self.rng.randrange(STREAMS), self.rng.randrange(STREAM_COUNTERS))
-        return (1, self.rng.randrange(PORTS), self.rng.randrange(OUTCOMES))
+        choice = self.rng.random()
+        if choice < 0.7:
+            return (0, 0, self.rng.randrange(STREAMS), self.rng.randrange(STREAM_COUNTERS))
+        if choice < 0.85:
+            return (0, 1, self.rng.randrange(PORTS), self.rng.randrange(OUTCOMES))
+        # The register block sets the port bit on a global select, but the unit ignores it
+        return (1, self.rng.getrandbits(1), self.rng.randrange(STREAMS),
+                self.rng.randrange(GLOBAL_COUNTERS))
 
     async def start(self, tracked):
         dut = self.dut
         self.tracked = tracked
         dut.rst_ni.value = 0
-        dut.tracked_port_i.value = tracked[0]
-        dut.tracked_group_i.value = tracked[1]
-        dut.tracked_index_i.value = tracked[2]
+        dut.tracked_global_i.value = tracked[0]
+        dut.tracked_port_i.value = tracked[1]
+        dut.tracked_group_i.value = tracked[2]
+        dut.tracked_index_i.value = tracked[3]
         self.drive_events(quiet=True)
         self.drive_read(False)
         cocotb.start_soon(Clock(dut.clk_i, 1666, unit="ps").start())
@@ -67,9 +77,24 @@ class CounterBench:
         dut.rx_outcome_valid_i.value = rng.getrandbits(2) if rng.random() < chance else 0
         dut.rx_outcome_i.value = rng.randrange(OUTCOMES) | rng.randrange(OUTCOMES) << 3
 
+        # Word counts keep to the four words of a cell between them
+        if rng.random() < chance:
+            corrected = rng.randint(0, CELL_WORDS)
+            uncorrectable = rng.randint(0, CELL_WORDS - corrected)
+            if rng.random() < 0.5:
+                corrected, uncorrectable = uncorrectable, corrected
+        else:
+            corrected = uncorrectable = 0
+        dut.ecc_corrected_i.value = corrected
+        dut.ecc_uncorrectable_i.value = uncorrectable
+        dut.ecc_zeroed_valid_i.value = int(rng.random() < chance)
+        dut.ecc_zeroed_stream_i.value = rng.randrange(STREAMS)
+        dut.ecc_zeroed_count_i.value = rng.randint(1, LANES)
+
     def drive_read(self, latch):
         dut = self.dut
-        port, group, index = self.select
+        global_select, port, group, index = self.select
+        dut.read_global_i.value = global_select
         dut.read_port_i.value = port
         dut.read_group_i.value = group
         dut.read_index_i.value = index
@@ -105,9 +130,9 @@ async def random_counts(dut):
     """A sample counter whose lower half carries every few events and whose high word moves."""
     seed = int(cocotb.RANDOM_SEED)
     rng = random.Random(seed)
-    tracked = (0, rng.randrange(STREAMS), COUNT_ZERO)
+    tracked = (0, 0, rng.randrange(STREAMS), COUNT_ZERO)
     bench = CounterBench(dut, seed)
-    bench.zero_stream = tracked[1]
+    bench.zero_stream = tracked[2]
     await bench.start(tracked)
     bench.event_chance = 0.9
     await with_timeout(bench.run(6000), 10, "ms")
@@ -122,7 +147,7 @@ async def random_counts(dut):
 
 @cocotb.test()
 async def random_event_counter(dut):
-    """A counter of single events, tracked through reads and latches of any counter."""
+    """A random counter, tracked through reads and latches of any counter."""
     seed = int(cocotb.RANDOM_SEED) + 1
     bench = CounterBench(dut, seed)
     await bench.start(bench.random_counter())
@@ -131,3 +156,35 @@ async def random_event_counter(dut):
                   bench.latched_reads)
     assert bench.tracked_reads > 300
     assert bench.latched_reads > 100
+
+
+@cocotb.test()
+async def random_word_counter(dut):
+    """CORRECTED or UNCORRECTABLE, adding up to four words a cycle."""
+    seed = int(cocotb.RANDOM_SEED) + 2
+    rng = random.Random(seed)
+    bench = CounterBench(dut, seed)
+    await bench.start((1, rng.getrandbits(1), rng.randrange(STREAMS), rng.randrange(GLOBAL_COUNTERS)))
+    await with_timeout(bench.run(3000), 10, "ms")
+    total = int(dut.reference_q.value)
+    dut._log.info("tracked %s: %d reads, %d latched, count %d", bench.tracked, bench.tracked_reads,
+                  bench.latched_reads, total)
+    assert bench.tracked_reads > 300
+    assert bench.latched_reads > 100
+    assert total > 1500
+
+
+@cocotb.test()
+async def random_zeroed_counter(dut):
+    """ECC_ZEROED of one stream, adding one to four samples an event."""
+    seed = int(cocotb.RANDOM_SEED) + 3
+    rng = random.Random(seed)
+    bench = CounterBench(dut, seed)
+    await bench.start((0, 0, rng.randrange(STREAMS), COUNT_ECC_ZEROED))
+    await with_timeout(bench.run(3000), 10, "ms")
+    total = int(dut.reference_q.value)
+    dut._log.info("tracked %s: %d reads, %d latched, count %d", bench.tracked, bench.tracked_reads,
+                  bench.latched_reads, total)
+    assert bench.tracked_reads > 300
+    assert bench.latched_reads > 100
+    assert total > 200
