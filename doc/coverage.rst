@@ -115,7 +115,10 @@ A line is named by its test module and test cases, followed by any
 Only ``test_block_rate_limit`` (about 10 s) is measured. Its messages hold
 more samples than one zero run, so it reaches the clip of the remaining count
 in the playout gate (``bby_playout_gate.sv``), which the playout unit bench
-never does, and it keeps ``bby_top.sv`` compiled. The other top-level lines
+never does. It also reaches the clear of the residual count of the stream
+ahead in ``bby_unpack_merge.sv``, which the unpack unit bench misses, and it
+keeps ``bby_top.sv`` compiled, where the loop that offers an injection to the
+named port only is counted. The other top-level lines
 are skipped here, and ``make test`` still runs every one of them in the
 simulator. A top-level line that the file does not name stops the flow, and
 so does an entry that names no line or a line named twice, so a new test is
@@ -181,6 +184,14 @@ are left out of both the hit count and the total.
    * - ``bby_csr_enable_check.sv``
      - ``coprime_table``
      - Constant function behind ``COPRIME``, elaboration only.
+   * - ``bby_align_credit.sv``
+     - ``due_table``
+     - Constant function behind ``DUE_TABLE``, the strobes due within the
+       grant latency, elaboration only.
+   * - ``bby_csr.sv``
+     - ``default`` arm of the global register read
+     - The word index has 4 bits, and since ``ECC_STATUS`` took index 15
+       every one of its 16 values has an arm of its own.
    * - ``bby_playout.sv``
      - ``default`` arm of the stream state case
      - The 3-bit state holds five legal values and no transition writes
@@ -204,6 +215,13 @@ Simulator options
    No line uses it at present, because ``--random-init MODULE`` asks for random
    state without naming a tool.
 
+Forces from the testbench
+   The top-level underrun tests of ``test_alignment`` hold a stream's FIFO
+   writes by forcing ``u_unpack.fifo_free_i`` to 0 through cocotb. The
+   Verilator model keeps the driven value, and the test stops at its own
+   check that the force had no effect. Marking that port forceable in the
+   coverage build would be needed before these lines can be measured.
+
 Functions that return from a branch
    Verilator 5.052 counts no ``if`` or ``case`` arm whose body is a
    ``return`` inside a function, even when the tests reach it. Three
@@ -217,11 +235,12 @@ Functions that return from a branch
 Measured figures
 ----------------
 
-The figures below come from ``make coverage`` in the CI run of the RTL after
-the corrections to release 1.0, on a clean clone held to two cores, every
-model built from scratch: 22 unit runs and the one measured top-level run on
-15 models. Every run passes under Verilator, and all 55 cover points are
-hit.
+The figures below come from ``make coverage`` with four jobs on the RTL of
+release 1.1, which adds payload protection and takes short skips only on a
+full engine: 24 unit runs and the one measured top-level run on 16 models.
+Every run passes under Verilator, and all 72 cover points are hit. With every
+model built from scratch the flow took about 17 minutes on a shared machine,
+of which the coverage model of ``bby_top`` took 11 minutes to build.
 
 .. list-table::
    :header-rows: 1
@@ -233,7 +252,7 @@ hit.
      - Branches
    * - ``bby_align``
      - 2
-     - 539/539 (100.0%)
+     - 546/546 (100.0%)
      - 173/175 (98.9%)
    * - ``bby_cdc``
      - 1
@@ -241,12 +260,16 @@ hit.
      - 48/48 (100.0%)
    * - ``bby_cellmgr``
      - 2
-     - 265/265 (100.0%)
-     - 86/86 (100.0%)
+     - 290/290 (100.0%)
+     - 90/90 (100.0%)
    * - ``bby_csr``
      - 2
-     - 595/605 (98.3%)
-     - 199/207 (96.1%)
+     - 682/694 (98.3%)
+     - 228/237 (96.2%)
+   * - ``bby_ecc``
+     - 2
+     - 26/26 (100.0%)
+     - 4/4 (100.0%)
    * - ``bby_playout``
      - 2
      - 290/292 (99.3%)
@@ -261,35 +284,44 @@ hit.
      - 75/75 (100.0%)
    * - ``bby_rx_parse``
      - 2
-     - 373/373 (100.0%)
-     - 162/163 (99.4%)
+     - 435/435 (100.0%)
+     - 182/183 (99.5%)
    * - ``bby_src``
      - 2
-     - 372/373 (99.7%)
+     - 376/377 (99.7%)
      - 76/77 (98.7%)
    * - ``bby_unpack``
      - 2
-     - 415/419 (99.0%)
-     - 144/148 (97.3%)
+     - 478/483 (99.0%)
+     - 155/160 (96.9%)
    * - ``bby_window``
      - 2
      - 184/184 (100.0%)
      - 59/59 (100.0%)
    * - All runs
-     - 23
-     - 3539/3558 (99.5%)
-     - 1200/1219 (98.4%)
+     - 25
+     - 3821/3842 (99.5%)
+     - 1269/1289 (98.4%)
 
-The total counts every RTL file over all 23 runs, the top-level run
-(``test_block_rate_limit``) included. ``bby_top.sv`` holds only instances and
-has no coverage point.
+The total counts every RTL file over all 25 runs, the top-level run
+(``test_block_rate_limit``) included. ``bby_top.sv`` has four counted lines,
+the loop that offers an injection to its port. The ``bby_ecc`` row holds the
+decoder alone, because the encoder is compiled by the cellmgr and rx_parse
+runs and not by the decoder's own. Every file of payload protection is covered
+in full: ``bby_ecc_encode.sv``, ``bby_ecc_decode.sv``,
+``bby_rx_parse_inject.sv``, ``bby_csr_ecc.sv`` and ``bby_unpack_carry.sv``.
 
 We ran the check of the skipped lines once at release 1.0
 (``run_coverage.py --all-top`` with two jobs, 45 minutes for 46 runs). Every
 run passed, and none of the 23 lines skipped then reached a line, branch or
-cover point that the measured runs missed. It was not run again after the
-corrections to release 1.0, so it does not cover the five ``test_alignment``
-lines or the changed RTL.
+cover point that the measured runs missed. It has not been run in full
+since. At release 1.1 we ran four skipped lines alone on the same coverage
+model instead. Both ``test_ecc`` lines pass and reach nothing that the
+measured runs miss, so they are skipped. ``test_underrun_eight_streams_3_2``
+and ``test_short_underrun_spare_engine`` fail there before their underruns
+(Differences from the simulator runs), so the three ``test_alignment`` lines that hold a stream's FIFO
+writes are skipped without that check, and ``--all-top`` reports them as
+failed.
 
 Files short of the target
 -------------------------

@@ -8,12 +8,13 @@ to reach are tied to a cover point, a ``cover property`` written with the
 ``BBY_COVER`` macro of ``rtl/bby_assert.svh`` in the RTL module that sees the
 case. ``make coverage`` counts the cover points of the unit runs and the
 top-level runs it measures, fails when one is never hit, and reports line and
-branch coverage too (Coverage, section Measured figures). All 53 cover points
+branch coverage too (Coverage, section Measured figures). All 72 cover points
 below are hit at this release.
 
 A cover point is named ``c_<what>`` and is given below with its module. The
 tests named are the ones written to reach the case. Random tests often hit the
-same point and are only listed where they are the main source.
+same point and are only listed where they are the main source. Numbers in
+parentheses are rows of the design review.
 
 Normal operation
 ----------------
@@ -124,10 +125,102 @@ Normal operation
        queueing against the receive window it widens, no discard, every
        counter and the output bit-exact, and logs the peak occupancy
 
+Payload protection
+------------------
+
+Every 16-byte word of a cell is stored with nine check bits, decoded when
+unpack reads the cell, and the samples of a word that cannot be corrected are
+sent as zero (Specification, Payload buffer protection). We check the code on
+its own first, then each unit on its side of the buffer, and then the path
+from a flip injected at a port to the samples, counters and registers.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 30 42
+
+   * - Feature or risk
+     - Cover points
+     - Tests
+   * - The code: clean words as written, every single flip of the 137 bits
+       corrected, every double flip flagged and never corrected, two cycles
+       from code word to result
+     - None, the decoder has no case of its own to cover
+     - ``test_bby_ecc.single_flips``, ``double_flips``, ``clean_words``,
+       ``latency`` and ``random_stream`` check ``bby_ecc_decode`` against an
+       encoder that the testbench builds from the column table of the
+       specification. The proof ``formal/ecc`` (``make formal``) holds
+       ``p_latency``, ``p_clean``, ``p_single`` and ``p_double`` for free data
+       at full size, resting on ``p_linear`` of its linear task, which proves
+       that the syndrome of a flipped word is that of the flips alone (Formal
+       proofs). ``test_ecc_formal`` runs the harness in simulation on random
+       data with flips at every position.
+   * - Cell reads: each word decoded on its own, corrected and uncorrectable
+       words counted, the lowest uncorrectable word of a read logged, and
+       only the bad word poisoned
+     - None named
+     - ``test_bby_cellmgr.ecc_single_flips`` (every check bit and a spread
+       of data bits, up to four words of a cell),
+       ``test_bby_cellmgr.ecc_double_flips`` (data and data, data and check,
+       check and check, in every word position) and
+       ``test_bby_cellmgr.ecc_several_bad_words`` (random clean, corrected and
+       uncorrectable words in every cell). The bench flips stored bits in the
+       bank RAM and checks each read against the model's code table.
+   * - Injection at the parser: the flip lands in the named cell, word and
+       bits of the next frame on the named port, in a check bit too, and a
+       frame that ends before that cell reports a miss
+     - ``bby_rx_parse_inject``: ``c_inject_done``, ``c_inject_missed``,
+       ``c_inject_double``, ``c_inject_check_bit``, ``c_inject_at_end``,
+       ``c_inject_later_cell``
+     - ``test_bby_rx_parse.test_inject_flips``,
+       ``test_bby_rx_parse.test_inject_missed``,
+       ``test_bby_rx_parse.test_inject_next_frame`` (an arm during a frame
+       binds the next one only) and
+       ``test_bby_rx_parse.test_inject_line_rate`` (arms back to back on
+       frames at line rate, accepted and dropped)
+   * - Zeroing in unpack: a poisoned word zeroes every sample with a bit in
+       it, a poisoned shift byte zeroes its whole group, padding zeroes
+       nothing, and ECC_ZEROED counts per stream
+     - ``bby_unpack``: ``c_zeroed_word``, ``c_poison_in_carry``,
+       ``c_poison_behind_carry``
+     - ``test_bby_unpack.poison_plain``, ``poison_bfp9`` and
+       ``poison_bfp12`` (groups that straddle two words or two cells, poison
+       in either), ``poison_between_zero_runs`` (no zero run is counted and no
+       lane slips), ``poison_random`` and ``poison_with_stops`` (nothing of a
+       stop is counted)
+   * - Protection registers: ECC_LOG keeps the first uncorrectable word and
+       takes a word that meets the clearing write, ECC_INJECT refusals and
+       withdrawal, and a take or an outcome that meets a register write
+     - ``bby_csr_ecc``: ``c_withdraw_meets_take``,
+       ``c_take_after_withdraw``, ``c_finish_meets_write``,
+       ``c_log_meets_clear``
+     - ``test_bby_csr.test_ecc_reset_values``,
+       ``test_bby_csr.test_ecc_inject_refusals`` (every refusal at its edges,
+       then random words against the model),
+       ``test_bby_csr.test_ecc_inject_sequences``,
+       ``test_bby_csr.test_ecc_log`` and ``test_bby_csr.test_ecc_counters``
+       (0 to 4 words a cycle and the low-word latch). The counter proof
+       (``formal/csr_counter``) tracks CORRECTED, UNCORRECTABLE and
+       ECC_ZEROED too, with their carry and wrap at full width.
+   * - Flips in every packing on both ports, through the whole block (19)
+     - None at the top level
+     - ``test_ecc.test_ecc_packings``: single and double flips into 16-bit,
+       BFP9 and BFP12 messages on both ports, word 3 of a cell under a
+       straddling group, a check bit, and a frame on the other port left
+       alone. Output, counters, ECC_LOG and both interrupt causes match the
+       model exactly.
+   * - ECC_INJECT and ECC_LOG at the top level: refusals, a withdrawal, and
+       misses on a cell past the frame and on a frame that is not eCPRI (19)
+     - None at the top level
+     - ``test_ecc.test_ecc_registers``. A frame that the parser drops may end
+       either way, and the test accepts both outcomes.
+   * - A stop that meets the read of a doubly flipped word (21)
+     - None at the top level
+     - ``test_ecc.test_ecc_stop``: the totals of the messages that finished
+       are exact, and the counts that the stop can cut short lie within the
+       range that the specification allows.
+
 Corner cases and review findings
 --------------------------------
-
-Numbers in parentheses are rows of the design review.
 
 .. list-table::
    :header-rows: 1
@@ -183,6 +276,18 @@ Numbers in parentheses are rows of the design review.
        ports and checks the read bound.
        ``test_bby_rx_parse.test_line_rate_accept_and_drop`` runs the parser
        against the slowest neighbours allowed.
+   * - A dropped chain returned while the link writes of its cells are still
+       queued, with a splice and a pop close behind, near exhaustion (18)
+     - None named
+     - ``test_bby_cellmgr.dropped_chain_with_queued_link``: every cell but
+       the eight prefetched is held, both ports write back to back and a read
+       stream takes every other turn at the link port. Port 0's parser drops
+       a two-cell chain whose tail link write is still queued, port 1 returns
+       a cell within four cycles, which is spliced onto that tail, and in half
+       of the 16 attempts the bench takes an allocation so that the refill
+       pops the new head. Both links a pop or splice could overtake point to
+       held cells, so a stale link hands out a held cell, and the bench
+       checks that every cell is handed out exactly once.
    * - A BFP group that straddles two cells
      - ``bby_unpack``: ``c_group_straddles_cell``
      - ``test_bby_unpack.bfp_straddling``
@@ -207,6 +312,22 @@ Numbers in parentheses are rows of the design review.
      - ``test_bby_align.test_early_and_late_pulse``,
        ``test_bby_align.test_last_guard_full_load``,
        ``test_bby_align_src.test_early_pulse_full_engine``
+   * - Short skips, taken only on a full engine, and skip requests for less
+       than a block of debt
+     - ``bby_src``: ``c_short_skip``, ``c_short_skip_held``;
+       ``bby_align_credit``: ``c_short_skip_request``,
+       ``c_whole_skip_request``, ``c_skip_for_small_debt``,
+       ``c_notice_covers_debt``
+     - ``test_bby_src.test_short_skip``: four streams in step leave half of
+       the engine idle and no short skip is taken, with at least 20 waited
+       blocks granted under a short request, and then eight streams fill the
+       engine and short skips are taken.
+       ``test_bby_align_src.test_short_debt_spare_engine``: stream 0 of two
+       3/2 streams runs dry and owes 1 to L - 1 samples, and exactly that
+       many last-guard zeros are sent. The four request points of
+       ``bby_align_credit`` are hit by both aligner benches
+       (``test_bby_align`` and ``test_bby_align_src``), and short skips with
+       the real resampler by ``test_bby_align_src``.
    * - A flush that finds its mark in a cycle with a write (taken a cycle
        later), or with a skip in the same cycle, and a skip past the debt
      - ``bby_align_stream``: ``c_found_mark_held``,
@@ -244,6 +365,9 @@ Numbers in parentheses are rows of the design review.
        outputs (B is 14). Every strobe is bit-exact with no last-guard zero,
        through both pulses and the two frames after, the last-guard counter
        reads 0 and the alignment-error counter 2.
+       ``test_bby_align_src.test_early_pulse_exact`` and
+       ``test_early_pulse_exact_eight_streams`` check the exact case at the
+       aligner, the second at 90% engine load.
    * - An early pulse at full engine load (17)
      - ``bby_align_cadence``: ``c_early_pulse``; ``bby_src``: ``c_skip``
      - ``test_alignment.test_early_pulse_eight_streams_3_2`` and
@@ -256,18 +380,26 @@ Numbers in parentheses are rows of the design review.
        (17, 20)
      - ``bby_align_stream``: ``c_last_guard_zero``; ``bby_src``: ``c_skip``
      - ``test_alignment.test_underrun_eight_streams_3_2`` and
-       ``test_alignment.test_underrun_four_streams_4_1`` stop the packet clock,
-       which drains every stream, and start it again 90 or 400 cycles after
-       stream 3 strobes its first zero. Zeros are accepted from the stop to E
-       plus one strobe, taking the FIFO as refilled 64 cycles after the
-       restart, and every stream is bit-exact after that to the end of the two
-       frames after. The last-guard counter is not compared, because the event
-       crossing needs a running packet clock. Both tests stop the packet
-       clock, which the specification does not allow, and are listed as
-       known failures, because no traffic at the ports makes a FIFO run dry.
-       The underrun of one stream alone is tested in
+       ``test_alignment.test_underrun_four_streams_4_1``. No traffic at the
+       ports can empty a FIFO, so the testbench shows unpack no free words in
+       stream 3's sample FIFO from the start of the hold until stream 3
+       strobes its first zero and for 90 (then 400) radio cycles more, with
+       both clocks running. Zeros are accepted on stream 3's strobes from the
+       hold to E plus one strobe, taking the FIFO as refilled within 64 radio
+       cycles of the release. Every other strobe of every stream is bit-exact to the
+       end of the two frames after, and each last-guard counter equals the
+       zeros seen. The underrun of one stream alone is also tested in
        ``test_bby_align_src.test_underrun_full_engine_3_2_short`` and its
        siblings, where the bench withholds the stream's inputs.
+   * - An underrun of less than one block on an engine with idle cycles,
+       where a whole-block skip would send L zeros (17)
+     - ``bby_align_stream``: ``c_last_guard_zero``
+     - ``test_alignment.test_short_underrun_spare_engine``: two 3/2 streams
+       whose blocks meet at the engine, and stream 0's FIFO writes are held
+       from the same phase of the block period with spans searched for the
+       shortest that gives a zero. Stream 0 then owes 1 to L - 1 samples and
+       must send exactly as many zeros as it owes, and every other strobe of
+       both streams is bit-exact.
    * - Withheld messages, with zero runs decided close to the cycle the
        resampler needs them
      - ``bby_playout_result``: ``c_zero_run``
