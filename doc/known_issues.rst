@@ -124,14 +124,6 @@ Verification gaps
        up at the ports. The rule is shown to matter by
        ``test_bby_align_src.test_short_debt_spare_engine``, which fails with
        the old rule on a copy of the RTL.
-   * - Payload code proof
-     - The proof of the code (``formal/ecc``) takes flips of data bits on the
-       all-zero word only, and flips of check bits and clean words with free
-       data. With free data under a flipped data bit no solver finished
-       within 10 minutes. The step to every word rests on the decoder being
-       XOR-linear in the data, which is argued in ``doc/formal.rst`` and not
-       proved. The decoder's unit test checks all 137 single flips of eight
-       random words and 4,000 random double flips.
    * - Payload protection at the ports
      - The top-level tests check ECC_LOG's row and bank group only as not
        reserved, because the cell a message gets is not seen at the ports
@@ -141,9 +133,12 @@ Verification gaps
        count that waits for the next run of its stream are not tested at
        the top level.
    * - Coverage of the new top-level lines
-     - The five ``test_alignment`` lines are skipped by the coverage flow,
+     - The coverage flow skips the ``test_alignment`` and ``test_ecc`` lines,
        each with its reason, and ``--all-top`` was not run again to confirm
-       that they add no line, branch or cover point.
+       that together they add no line, branch or cover point (the two
+       ``test_ecc`` lines were checked alone). Under Verilator the force on
+       unpack's view of a FIFO's room has no effect, so the three top-level
+       underrun tests fail there before any underrun and were not measured.
 
 Design weaknesses
 -----------------
