@@ -21,18 +21,24 @@ Targets and sign-off
    * - Item
      - State and reason
    * - Full-size synthesis (``make synth``)
-     - The whole design synthesizes to 547,894 cells and 314,452 um2 with
-       macros and meets both clocks at the slow corner, with +91.1 ps on
-       ``clk_pkt`` (``u_window``, ``inside_q``) and +49.7 ps on
-       ``clk_radio`` (``u_align``, ``debt_q``). A change elsewhere can take
-       that margin away (see Synthesis spread below).
+     - The whole design synthesizes to 563,332 cells and 317,116 um2 with
+       macros and meets both clocks at the slow corner, with +49.5 ps on
+       ``clk_pkt`` (second parser, ``cell_data_q``) and +0.8 ps on
+       ``clk_radio`` (``u_align``, ``found_pay_q``). The aligner did not
+       change for this release and had +68.1 ps in a synthesis of almost
+       the same RTL, so a change elsewhere can take that margin away (see
+       Synthesis spread below).
    * - Layout (``make pnr``)
      - Every unit routes with no unrouted net and no router DRC violation,
        meets setup and hold at the slow and fast corners (worst slow-corner
-       setup +41.3 ps and worst fast-corner hold +6.9 ps, both in
-       ``bby_cellmgr``), and is proved equal to its RTL. Paths between units
-       are checked by layout only against the port budgets, and by full-size
-       synthesis. Only the first parser instance is laid out.
+       setup +143.1 ps and worst fast-corner hold +9.3 ps, both in
+       ``bby_cellmgr``), and is proved equal to its RTL in 31 checks. Paths
+       between units are checked by layout only against the port budgets,
+       and by full-size synthesis. Only the first parser instance is laid
+       out. ``bby_csr`` and ``bby_src`` were laid out again alone after the
+       rule that keeps drivers of unread submodule ports was widened, and
+       the other nine units come from the full run before it, which does
+       not apply that rule to them.
    * - CI time
      - ``.ci/run`` on a clean clone held to two cores passed in 62 minutes
        for the corrected RTL, against an aim of one hour. The other six

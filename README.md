@@ -91,7 +91,7 @@ simulation ran on the other six, which is over the hour that CI aims at
 
 ## Measured results
 
-Each figure was measured on the RTL of release 1.0 with its corrections by
+Each figure was measured on the RTL of release 1.1 by
 the make target beside it. A target that was not met says so.
 
 | Target | Required | Measured | Make target |
@@ -101,17 +101,17 @@ the make target beside it. A target that was not met says so.
 | Error power, py3gpp 100 MHz NR downlink at 12 dB backoff, 16-bit packing | at least 80 dB below the signal | 85.9 dB below | `make test` (`test_nr_waveform`) |
 | First sample of every frame against the model's radio cycle | zero deviation through loss, reorder and bring-up | 0 cycles | `make test` (`test_bring_up`, `test_streams`, `test_scenarios`, `test_alignment`) |
 | Both ports at 25GbE line rate, 1,500-byte frames, eight uncompressed 122.88 Msps streams, arrivals jittered uniformly across 75 us | no on-time message discarded | 75.38 us of jitter, none discarded, 0.644 beats per cycle per port | `make test` (`test_perf`) |
-| Peak buffer occupancy at that point | reported | 4,398 of 8,192 cells (275 KB) | `make test` (`test_perf`) |
-| Line and branch coverage of the RTL | 90% of lines and of branches, every exclusion with a reason | 99.5% of lines (3,539 of 3,558), 98.4% of branches (1,200 of 1,219), 6 exclusions, each with a reason | `make coverage` |
-| Cover points of the test plan | every one hit | 55 of 55 | `make coverage` |
+| Peak buffer occupancy at that point | reported | 4,400 of 8,192 cells (275 KB) | `make test` (`test_perf`) |
+| Line and branch coverage of the RTL | 90% of lines and of branches, every exclusion with a reason | 99.5% of lines (3,821 of 3,842), 98.4% of branches (1,269 of 1,289), 7 exclusions, each with a reason | `make coverage` |
+| Cover points of the test plan | every one hit | 72 of 72 | `make coverage` |
 | Deliberate one-line faults | 30, each killed or proved equivalent, at most two waived | 27 killed, 2 proved equivalent, 1 waived (M14) | `make mutants` |
-| Formal proofs (free lists, sample FIFO, reorder, 48-bit counters) | proved | all four proved, unbounded (k-induction and PDR), and every cover task reached | `make formal` |
+| Formal proofs (free lists, sample FIFO, reorder, 48-bit counters, payload code) | proved | all five proved, unbounded (k-induction and PDR), and every cover task reached | `make formal` |
 | Layout unit by unit: routing | every net routed, no router DRC violation | all 11 units, no unrouted net and no DRC violation | `make pnr` |
-| Layout unit by unit: timing at the slow and fast corners | no negative setup or hold slack | all 11 units; worst setup +41.3 ps (`bby_cellmgr`, slow corner), worst hold +6.9 ps (`bby_cellmgr`, fast corner) | `make pnr` |
-| Each routed netlist against its RTL | proved equal | all 11 units, 30 of 30 checks (`bby_src` and `bby_csr` one submodule at a time) | `make pnr` |
+| Layout unit by unit: timing at the slow and fast corners | no negative setup or hold slack | all 11 units; worst setup +143.1 ps (`bby_cellmgr`, slow corner), worst hold +9.3 ps (`bby_cellmgr`, fast corner) | `make pnr` |
+| Each routed netlist against its RTL | proved equal | all 11 units, 31 of 31 checks (`bby_src` and `bby_csr` one submodule at a time) | `make pnr` |
 | Synthesized netlist, one top-level test | passes | not completed on the corrected RTL: one run beside layout and CI went over its 90-minute budget, a second had run 55 minutes when the work stopped (release 1.0 passed in 53 minutes) | `make gate-test` |
 | Synthesized netlist from X | every control output known after reset | every control output known | `make reset-check` |
-| Full-size synthesis at the slow corner | timed at 600 and 491.52 MHz | 547,894 cells; worst slack +91.1 ps (packet) and +49.7 ps (radio), no failing endpoint | `make synth` |
+| Full-size synthesis at the slow corner | timed at 600 and 491.52 MHz | 563,332 cells; worst slack +49.5 ps (packet) and +0.8 ps (radio), no failing endpoint | `make synth` |
 
 The design is laid out unit by unit from one configuration and one SDC,
 because it is far over 40,000 cells. Synthesis and layout details are in
