@@ -40,15 +40,15 @@ Targets and sign-off
        the other nine units come from the full run before it, which does
        not apply that rule to them.
    * - CI time
-     - ``.ci/run`` on a clean clone held to two cores passed in 62 minutes
-       for the corrected RTL, against an aim of one hour. The other six
-       cores ran layout and a gate-level simulation at the time, and no run
-       on a quiet machine was made. Release 1.0 took 31 minutes. The five
-       ``test_alignment`` lines add about 15 minutes of simulation, and the
-       longer aligner bench adds to the test, coverage and mutant steps. A
-       shorter frame period in ``test_alignment`` put an arrival of the test's
-       own schedule into the guard band of its window check, so it was not
-       kept.
+     - ``.ci/run`` on a clean clone held to two cores passed in 56.5 minutes
+       for release 1.1, inside the aim of one hour but with little to spare.
+       Two gate-level simulations ran on the other cores at the time, and no
+       run on a quiet machine was made. Release 1.0 took 31 minutes. The
+       ``test_alignment`` lines and the aligner bench are the longest parts
+       of the test, coverage and mutant steps. The mutant step runs every
+       unit's tests once on the unchanged tree before its rows, which
+       ``make test`` has just done on the same tree, so that baseline is the
+       first place to save time when CI grows.
    * - Gate-level top-level test
      - The gate-level test (``make gate-test``, ``test_bring_up`` at a frame
        period of 1,344 radio cycles) was not completed on the corrected RTL.

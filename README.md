@@ -84,10 +84,8 @@ Outside CI, `make model` runs the protocol models, `make synth` and
 tools behind each target and their versions are listed in `tools/README.rst`.
 Python packages are pinned in `dv/requirements.txt`, and `.ci/run` installs
 them and the eCPRI dissector. On a clean clone held to two cores, `.ci/run`
-took 31 minutes for release 1.0 on a quiet machine. After the corrections it
-passed in 62 minutes, held to two cores while layout and a gate-level
-simulation ran on the other six, which is over the hour that CI aims at
-(see `doc/known_issues.rst`).
+passed in 56.5 minutes for release 1.1, while gate-level simulations ran on
+the other cores (release 1.0 took 31 minutes on a quiet machine).
 
 ## Measured results
 
@@ -104,7 +102,7 @@ the make target beside it. A target that was not met says so.
 | Peak buffer occupancy at that point | reported | 4,400 of 8,192 cells (275 KB) | `make test` (`test_perf`) |
 | Line and branch coverage of the RTL | 90% of lines and of branches, every exclusion with a reason | 99.5% of lines (3,821 of 3,842), 98.4% of branches (1,269 of 1,289), 7 exclusions, each with a reason | `make coverage` |
 | Cover points of the test plan | every one hit | 72 of 72 | `make coverage` |
-| Deliberate one-line faults | 30, each killed or proved equivalent, at most two waived | 27 killed, 2 proved equivalent, 1 waived (M14) | `make mutants` |
+| Deliberate one-line faults | 30, each killed or proved equivalent, at most two waived | 34 rows (30, and four more on the new files of payload protection): 31 killed, 2 proved equivalent, 1 waived (M14) | `make mutants` |
 | Formal proofs (free lists, sample FIFO, reorder, 48-bit counters, payload code) | proved | all five proved, unbounded (k-induction and PDR), and every cover task reached | `make formal` |
 | Layout unit by unit: routing | every net routed, no router DRC violation | all 11 units, no unrouted net and no DRC violation | `make pnr` |
 | Layout unit by unit: timing at the slow and fast corners | no negative setup or hold slack | all 11 units; worst setup +143.1 ps (`bby_cellmgr`, slow corner), worst hold +9.3 ps (`bby_cellmgr`, fast corner) | `make pnr` |
