@@ -51,14 +51,11 @@ Targets and sign-off
        first place to save time when CI grows.
    * - Gate-level top-level test
      - The gate-level test (``make gate-test``, ``test_bring_up`` at a frame
-       period of 1,344 radio cycles) was not completed on the RTL of release
-       1.1. A first run with two threads, beside layout and CI, went over
-       its budget of 90 minutes. A second run with four threads had reached
-       15.5 us of the 21.1 us of simulated time after 61 minutes, with no
-       check failed so far, when the work stopped. The netlist of release
-       1.0 passed in 53 minutes. The full 13,440-cycle frame of ``make
-       test`` was not run on the netlist. Only the synthesized netlist is
-       simulated, not the routed netlists.
+       period of 1,344 radio cycles) passed on the netlist of release 1.1 in
+       81 minutes with four threads. A first run with two threads, beside
+       layout and CI, had gone over its budget of 90 minutes. The full
+       13,440-cycle frame of ``make test`` was not run on the netlist. Only
+       the synthesized netlist is simulated, not the routed netlists.
 
 Verification gaps
 -----------------

@@ -107,7 +107,7 @@ the make target beside it. A target that was not met says so.
 | Layout unit by unit: routing | every net routed, no router DRC violation | all 11 units, no unrouted net and no DRC violation | `make pnr` |
 | Layout unit by unit: timing at the slow and fast corners | no negative setup or hold slack | all 11 units; worst setup +143.1 ps (`bby_cellmgr`, slow corner), worst hold +9.3 ps (`bby_cellmgr`, fast corner) | `make pnr` |
 | Each routed netlist against its RTL | proved equal | all 11 units, 31 of 31 checks (`bby_src` and `bby_csr` one submodule at a time) | `make pnr` |
-| Synthesized netlist, one top-level test | passes | not completed on the RTL of release 1.1: one run went over its 90-minute budget beside layout and CI, a second had reached 15.5 of 21.1 us simulated after 61 minutes when the work stopped (release 1.0 passed in 53 minutes) | `make gate-test` |
+| Synthesized netlist, one top-level test | passes | passes (`test_bring_up` at a 1,344-cycle frame, 81 minutes; a first run beside layout and CI went over its 90-minute budget) | `make gate-test` |
 | Synthesized netlist from X | every control output known after reset | every control output known | `make reset-check` |
 | Full-size synthesis at the slow corner | timed at 600 and 491.52 MHz | 563,332 cells; worst slack +49.5 ps (packet) and +0.8 ps (radio), no failing endpoint | `make synth` |
 
