@@ -322,7 +322,8 @@ time, as a signed number.
 A lead exactly equal to the early limit or to the late limit is on time. Only
 on-time messages keep their cells. Time is judged before sequence, so the
 class of a message never depends on how far playout has got. N_in is taken
-from the frame period of the latest epoch.
+from the frame period of the latest epoch and the rate of the message's own
+frame, which differs from CFG only around a switch (see Hitless switching).
 
 Sequence window
 ~~~~~~~~~~~~~~~
@@ -703,7 +704,8 @@ high, with D_align = 64. Output sample k of the frame follows on the cycle
 for k from 0 to N_out - 1, where N_out = N_in x L / M. Output sample k of frame
 f is y[(f - arm) x N_out + k + K], where K is the stream's delay drop. The
 valid strobe is low on every other cycle, before the arm frame and after
-N_out samples until the next frame's first strobe.
+N_out samples until the next frame's first strobe. Across a switch each frame
+uses the configuration of its own frame, as given under Hitless switching.
 
 The stream plays zeros until its first on-time message: positions that no
 message filled enter the resampler as zero samples.
@@ -821,7 +823,8 @@ counted.
 
 The sum of the block rates of all running streams, (491.52 MHz / cps) / M per
 stream, must not exceed 491.52 MHz, and no stream may produce more than one
-output per radio cycle (L <= M x cps).
+output per radio cycle (L <= M x cps). A stream with an armed switch counts
+at its largest rate (see Engine budget).
 
 Stream control
 --------------
@@ -833,7 +836,9 @@ configuration and is refused with PSLVERR when any of these holds:
 * Rate or packing is not one of the listed codes.
 * The coefficient set has a tap count outside 1 to 48.
 * L > M x cps (more than one output per radio cycle).
-* The block rates of all running streams plus this one exceed 491.52 MHz.
+* The block rates of all running streams plus this one exceed 491.52 MHz,
+  where a stream with an armed switch counts at its largest rate (see Engine
+  budget).
 * P is not a multiple of cps x M.
 * The late limit is below LATE_MIN = 2,048 cycles, or the early limit is not above the late limit.
 * The late limit is below LATE_MIN + K x M x cps / L, so the delay drop K would
@@ -853,6 +858,178 @@ microseconds. Configuration writes and a new enable are refused until then.
 If the radio side receives the enable after the arm frame's pulse has passed,
 the stream never starts. The arm-missed status bit and interrupt are set, and
 the stream is stopped as if ENABLE had been cleared.
+
+A stop also cancels an armed switch (see Hitless switching).
+
+Hitless switching
+-----------------
+
+A running stream can change its rate, L, M, coefficient set and gain at a
+frame boundary that firmware names, without a stop, a new arm or a gap in its
+strobes. The other streams are not affected. Packing, K, TA, the early and
+late limits and the eAxC ID are not switched. Changing any of those still
+takes a stop and a new enable. K is kept across a switch, so a coefficient set
+meant for switching should have the same delay in output samples as the set
+it replaces. Firmware pads it with leading zero taps where needed.
+
+Firmware writes the new values into PENDING_CFG and PENDING_GAIN, then writes
+SWITCH with the switch frame S and ARM set. The arm is checked and either
+refused with PSLVERR or accepted, and from then on frame S and every later
+frame of the stream use the pending values. When the switch is taken, the
+pending values are copied into CFG and GAIN, SWITCH.ARM falls and
+STATUS.SWITCH_DONE and the SWITCH_DONE interrupt status are set. One switch per
+stream can be armed at a time. The next one can be armed once the first has
+been taken, for any frame that the checks allow.
+
+Arm checks
+~~~~~~~~~~
+
+The write of SWITCH with ARM set is refused when any of these holds. The
+checks use the stream's kept fields (packing, K, limits, TA) with the pending
+rate, L, M and coefficient set, and d(x) stands for the frame distance
+(x - FRAME_NOW) mod 2^16 taken as a signed 16-bit number.
+
+* The stream is not running (not enabled, or stopping), or a switch is
+  already armed.
+* L or M is 0 or above 8, or they are not coprime, or the rate code is not
+  one of the listed codes, or the pending coefficient set has a tap count
+  outside 1 to 48.
+* L > M x cps, or P is not a multiple of cps x M.
+* L x (late limit - LATE_MIN) < K x M x cps.
+* d(S) is not between 2 and 32,767.
+* The stream's arm frame has not started yet (FRAME_NOW has not been equal to
+  ARM_FRAME since the enable) and d(S) <= d(ARM_FRAME).
+* The receive window of sample 0 of frame S has opened, that is
+  T >= epoch(FRAME_NOW) + d(S) x P + TA - early limit, where T is the packet
+  side's view of radio time when the write is checked and epoch(FRAME_NOW)
+  is the epoch of the latest pulse seen by the packet side.
+* The engine budget below would be exceeded.
+
+The arm write may take up to eight cycles (``pready_o`` low) while these are
+computed. A test keeps the arm at least 64 radio cycles away from the window
+boundary. Because the window of frame S has not opened at the arm, every
+message of frame S or later that was classified before the arm was early
+under either rate, or misplaced.
+
+Engine budget
+~~~~~~~~~~~~~
+
+Across a switch a stream needs up to three block rates: the old one, the new
+one, and the rate of the K output samples at the end of frame S - 1 that come
+from new blocks at the old strobe spacing. In blocks per radio cycle these are
+
+    r_old = 1 / (M_old x cps_old)
+    r_new = 1 / (M_new x cps_new)
+    r_junction = L_old / (M_old x cps_old x L_new)
+
+A running stream with an armed switch counts at max(r_old, r_new,
+r_junction) in every budget check, and any other running stream at its own
+block rate. The arm is refused when the sum over all running streams, with the
+arming stream at its largest rate, exceeds one block per radio cycle
+(491.52 MHz). An enable is refused when the sum over the running streams,
+counted the same way, plus the new stream's block rate exceeds it. For
+example, a coefficient-only switch, or a switch from 3/2 at 122.88 Msps to 3/1
+at 61.44 Msps, keeps all three rates at 1/8 and is allowed on a full engine.
+A switch from 4/1 at 30.72 Msps to 3/2 at 122.88 Msps counts at 1/8.
+
+Write protection
+~~~~~~~~~~~~~~~~
+
+While a switch is armed, writes to the stream's PENDING_CFG and PENDING_GAIN
+are refused, and the coefficient set named by PENDING_CFG is protected like a
+set in use: writes to its taps and its tap count are refused. SWITCH itself
+is refused while armed. A write of SWITCH with ARM clear is always refused,
+because firmware cannot withdraw an armed switch. PENDING_CFG and
+PENDING_GAIN can be written at any other time, also while the stream is
+stopped.
+
+Packet side across the switch
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+From the arm on, the rate of each message is taken from its own frame f. Air
+time, N_in(f) = P / cps(f) and the misplaced check all use it. For a running
+stream:
+
+1. If a switch is armed and d(f) >= d(S), the pending rate.
+2. Otherwise, if a kept boundary B satisfies d(f) < d(B), the rate in force
+   before the earliest such boundary.
+3. Otherwise the rate in CFG.
+
+The stream keeps the last two boundaries of its taken switches, each with the
+rate in force before it, so a late message of frame S - 1 is still judged by
+its own rate after a second switch. A message older than both is judged by the
+rate before the older one. A boundary is kept from the cycle in which its
+switch is taken and dropped once (FRAME_NOW - B) mod 2^16 lies between 16,384
+and 32,767, so a current frame is never compared with a boundary across the
+wrap of the frame number. A third switch drops the oldest boundary, and a
+stop drops both.
+
+Playout fills every frame f from the arm on with N_in(f) positions and gates
+them with the air time of that frame's rate. The position of sample 0 of
+frame S carries a switch flag beside the frame tag, whether a message or a
+zero run fills it. The flag travels with the sample through the sample FIFO
+to the resampler, so a switch happens even if every message of frame S is
+lost. Reorder is not changed.
+
+Radio side across the switch
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every frame starts on a resampler block under both configurations, so the last
+block of the old configuration ends on the sample before the flag. The block
+whose first input carries the flag, granted or skipped, and every later block
+use the new L, M, coefficient set and gain. The input history is kept, so the
+first new blocks read old inputs. Let y1 be the old configuration's output
+sequence up to the block before the flag, and y2 the outputs of the new blocks
+from the flag on:
+
+    y2[m] = u[m + L_new x j' / M_new],   u = upfirdn(h'_new, x', L_new, M_new)
+
+where x' is x preceded by z zeros, z = (-j) mod M_new, j is the index of the
+flagged sample in x and j' = j + z, and h'_new is the new set preceded by the
+new configuration's D zeros. Each output is an exact sum of 16 x 18-bit
+products as before.
+
+The output positions run on without a break. The last K output samples of
+frame S - 1 are y2[0] to y2[K - 1], and output sample k of frame S is
+y2[K + k]. Gain, rounding and saturation follow the configuration of the
+block that computed the sample, so y2[0] to y2[K - 1] already take the new
+gain. Every frame f emits N_out(f) = N_in(f) x L(f) / M(f) samples with the
+configuration of its own frame, and the cadence of frame f uses that
+configuration:
+
+    pulse(f) + TA + D_align + ceil(k x M(f) x cps(f) / L(f))
+
+So the spacing changes at the first strobe of frame S, not at its pulse, and
+the last strobes of frame S - 1 after the pulse of frame S keep the old
+spacing. With several switches the outputs chain the same way, and output
+sample k of frame f is z[n(f) + k + K], where z is y1 followed by y2 (and so
+on) and n(f) is the sum of N_out over the frames from the arm frame up to
+f - 1.
+
+The radio side takes the switch at the first strobe of frame S, or when the
+flagged block is granted or skipped if that comes later. SWITCH_DONE is set,
+CFG, GAIN and SWITCH.ARM change and the kept boundary is added on the packet
+side within 64 radio cycles after that.
+
+Around the switch, skips and last-guard zeros work per block. The skip
+request's count of strobes due within 16 cycles uses the spacing of the
+cadence in force, and grant notices carry the L of the granted block. The
+bounds of Alignment and last guard hold for an underrun or an early pulse
+around frame S when they are evaluated with L, M and cps of whichever
+configuration gives the later E. The exact early-pulse case applies only to
+a pulse whose cut frame and new frame have the same configuration.
+
+Stop and reset
+~~~~~~~~~~~~~~
+
+A stop cancels an armed switch: clearing ENABLE, the stop after a missed arm
+frame and the stop after a radio reset. From the cycle in which the stop
+starts, SWITCH.ARM reads 0 and STATUS.SWITCH_CANCELLED is set. CFG and GAIN
+keep the values from before the arm, and the stream's kept boundaries are
+dropped. If a stop and the taken switch reach the registers in the same
+cycle, the stop wins and the switch counts as cancelled. A packet reset
+clears every switch register with the rest. A new enable starts with no kept
+boundary.
 
 Resets
 ------
@@ -903,9 +1080,9 @@ Global registers
    * - 0x0000
      - ID
      - RO
-     - 0x42424A11
+     - 0x42424A12
      - Bits 31:8 hold the block's letters BBJ in ASCII, bits 7:4 the major
-       release and bits 3:0 the minor release (1.1 here)
+       release and bits 3:0 the minor release (1.2 here)
    * - 0x0004
      - FRAME_PERIOD
      - RW
@@ -1016,6 +1193,9 @@ Global registers
    * - 7
      - CORRECTED
      - A word read from the buffer had a single-bit error, which was corrected
+   * - 8
+     - SWITCH_DONE
+     - Any stream took an armed switch
 
 Reading TOD_SEC_LO latches bits 47:32 of the seconds it returns and the
 nanoseconds of the same capture, and TOD_SEC_HI and TOD_NSEC return the
@@ -1037,13 +1217,17 @@ Coefficient sets
 
 The tap count of set c is at 0x0200 + 4 x c (RW, bits 5:0, reset 0). Tap t of
 set c is at 0x1000 + 0x100 x c + 4 x t (RW, bits 17:0, signed, reset 0) for t
-from 0 to 47. A coefficient reads back as its 18 bits, not sign-extended. Both are refused while a stream that is not stopped uses the set.
+from 0 to 47. A coefficient reads back as its 18 bits, not sign-extended. Both are refused while a stream that is not stopped uses the set, or
+while a stream with an armed switch names the set in PENDING_CFG.
 
 Stream registers
 ~~~~~~~~~~~~~~~~
 
 Stream s has its registers at 0x0400 + 0x40 x s. Writes to offsets 0x00 to
-0x14 are refused unless the stream is stopped.
+0x14 are refused unless the stream is stopped. Writes to 0x20 and 0x24 are
+refused while the stream's switch is armed, and writes to 0x28 follow the arm
+checks under Hitless switching. A taken switch changes the rate, L, M and
+coefficient set fields of CFG and the whole of GAIN.
 
 .. list-table::
    :header-rows: 1
@@ -1083,7 +1267,23 @@ Stream s has its registers at 0x0400 + 0x40 x s. Writes to offsets 0x00 to
    * - 0x1C
      - STATUS
      - 0x1
-     - Bit 0 STOPPED (RO), bit 1 ALIGN_ERROR and bit 2 ARM_MISSED (sticky, write 1 to clear)
+     - Bit 0 STOPPED (RO), bit 1 ALIGN_ERROR, bit 2 ARM_MISSED, bit 3
+       SWITCH_DONE and bit 4 SWITCH_CANCELLED (sticky, write 1 to clear)
+   * - 0x20
+     - PENDING_CFG
+     - 0x00000110
+     - Switch values, with the fields of CFG: bits 1:0 rate, 7:4 L, 11:8 M,
+       14:12 coefficient set. Other bits are reserved
+   * - 0x24
+     - PENDING_GAIN
+     - 0x20000
+     - Bits 17:0, gain after the switch
+   * - 0x28
+     - SWITCH
+     - 0
+     - Bits 15:0 switch frame S, bit 31 ARM. Writing ARM set arms the switch
+       after the arm checks. ARM reads 1 until the switch is taken or
+       cancelled, and bits 15:0 read the frame of the latest arm
 
 Counters
 ~~~~~~~~
@@ -1139,3 +1339,7 @@ Requests that meet
   Only the counter totals are specified.
 * A coefficient or configuration write is either refused or complete before the
   enable that uses it.
+* A write is checked against the registers as they stand before its last
+  cycle, so a write in the cycle in which a switch is taken is checked as if
+  the switch were still armed.
+* A stop and a switch taken in the same cycle count as a cancelled switch.
