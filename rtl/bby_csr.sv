@@ -4,8 +4,9 @@
 // address is captured, decoded with a first read selection, checked with a
 // second read selection and answered while a write commits. The enable checks
 // run all the time in bby_csr_enable_check, and the fixed access length keeps
-// a commit at least three cycles ahead of the next check. Events from the
-// datapath set status and interrupt bits and feed the counters.
+// a commit at least three cycles ahead of the next check. A write that arms a
+// switch holds five more wait states while bby_csr_switch checks its frame.
+// Events from the datapath set status and interrupt bits and feed the counters.
 
 `include "bby_assert.svh"
 
@@ -30,6 +31,11 @@ module bby_csr
     // Configuration
     output stream_cfg_t    [ NUM_STREAMS-1:0]                         stream_cfg_o,
     output logic           [ NUM_STREAMS-1:0]                         stream_enable_o,
+    // Hitless switch
+    output logic           [ NUM_STREAMS-1:0]                         switch_armed_o,
+    output switch_cfg_t    [ NUM_STREAMS-1:0]                         switch_cfg_o,
+    output frame_t         [ NUM_STREAMS-1:0]                         switch_frame_o,
+    output logic           [ NUM_STREAMS-1:0]                         switch_taken_o,
     output eaxc_entry_t    [   NUM_PORTS-1:0][EAXC_TABLE_ENTRIES-1:0] eaxc_table_o,
     output coef_t          [   COEF_SETS-1:0][          TAPS_MAX-1:0] coef_o,
     output logic           [   COEF_SETS-1:0][               TAP_W:0] tap_count_o,
@@ -39,9 +45,8 @@ module bby_csr
     output frame_t                                                    frame_load_value_o,
     output logic                                                      frame_load_update_o,
     input  logic                                                      timebase_update_busy_i,
-    // verilator lint_off UNUSEDSIGNAL
     input  epoch_t                                                    epoch_i,
-    // verilator lint_on UNUSEDSIGNAL
+    input  time_t                                                     time_now_i,
     input  logic           [   TOD_SEC_W-1:0]                         tod_sec_i,
     input  logic           [  TOD_NSEC_W-1:0]                         tod_nsec_i,
     // Stream state and events
@@ -78,17 +83,21 @@ module bby_csr
     output logic                                                      irq_o
 );
 
-  localparam logic [APB_DATA_W-1:0] BLOCK_ID = 32'h4242_4A11;
+  localparam logic [APB_DATA_W-1:0] BLOCK_ID = 32'h4242_4A12;
   localparam period_t PERIOD_RESET = period_t'(4_915_200);
   localparam int unsigned PERIOD_MIN = 1024;
   localparam int unsigned STREAM_COUNTERS = 13;
-  localparam int unsigned IRQ_W = 8;
+  localparam int unsigned IRQ_W = 9;
   localparam int unsigned HIGH_WORD_W = COUNTER_W - APB_DATA_W;
   localparam int unsigned TOD_HIGH_W = TOD_SEC_W - APB_DATA_W;
   localparam int unsigned GLOBAL_INDEX_W = 4;
   localparam int unsigned WORD_BYTES = APB_DATA_W / 8;
   localparam int unsigned EAXC_STREAM_LSB = 16;
   localparam int unsigned EAXC_VALID_BIT = 31;
+  localparam int unsigned SWITCH_OFFSET_W = 2;
+  localparam int unsigned SWITCH_REGS = 3;
+  localparam int unsigned ARM_BIT = 31;
+  localparam int unsigned ARM_HOLD_CYCLES = 5;
 
   // Global register word index
   localparam logic [GLOBAL_INDEX_W-1:0] REG_ID = 0;
@@ -114,6 +123,7 @@ module bby_csr
     REGION_EAXC,
     REGION_TAPS,
     REGION_STREAM,
+    REGION_SWITCH,
     REGION_COEF,
     REGION_STREAM_COUNT,
     REGION_PORT_COUNT,
@@ -124,6 +134,7 @@ module bby_csr
     APB_IDLE,
     APB_DECODE,
     APB_CHECK,
+    APB_HOLD,
     APB_RESPOND,
     APB_DONE
   } apb_state_e;
@@ -139,7 +150,10 @@ module bby_csr
     end else if (addr[APB_ADDR_W-1:5] == 11'h010) begin
       return REGION_TAPS;
     end else if (addr[APB_ADDR_W-1:9] == 7'h02) begin
-      return !addr[5] ? REGION_STREAM : REGION_NONE;
+      if (!addr[5]) begin
+        return REGION_STREAM;
+      end
+      return (addr[4:2] < 3'(SWITCH_REGS)) ? REGION_SWITCH : REGION_NONE;
     end else if (addr[APB_ADDR_W-1:11] == 5'h02) begin
       return (addr[7:2] < 6'(TAPS_MAX)) ? REGION_COEF : REGION_NONE;
     end else if (addr[APB_ADDR_W-1:11] == 5'h04) begin
@@ -163,6 +177,7 @@ module bby_csr
   logic [APB_DATA_W-1:0] prdata_q;
   logic pready_q;
   logic pslverr_q;
+  logic [$clog2(ARM_HOLD_CYCLES)-1:0] hold_q;
 
   // Address fields
   logic [GLOBAL_INDEX_W-1:0] global_index;
@@ -172,6 +187,7 @@ module bby_csr
   logic [TAP_W-1:0] coef_tap;
   stream_t stream_index;
   logic [STREAM_REG_W-1:0] stream_offset;
+  logic [SWITCH_OFFSET_W-1:0] switch_offset;
   logic counter_high;
 
   assign global_index  = addr_q[5:2];
@@ -181,6 +197,7 @@ module bby_csr
   assign coef_tap      = addr_q[7:2];
   assign stream_index  = addr_q[8:6];
   assign stream_offset = addr_q[4:2];
+  assign switch_offset = addr_q[3:2];
   assign counter_high  = addr_q[2];
 
   // Register state
@@ -204,6 +221,9 @@ module bby_csr
 
   // Stream control
   stream_cfg_t [NUM_STREAMS-1:0] stream_cfg;
+  logic [NUM_STREAMS-1:0] stream_enable;
+  logic [NUM_STREAMS-1:0] stream_stop;
+  logic [NUM_STREAMS-1:0] stream_stop_event;
   logic [NUM_STREAMS-1:0] not_stopped;
   logic [NUM_STREAMS-1:0] stopped;
   logic [COEF_SETS-1:0] set_in_use;
@@ -217,6 +237,21 @@ module bby_csr
   logic radio_reset_event;
   logic align_error_event;
   logic arm_missed_event;
+
+  // Hitless switch
+  switch_cfg_t [NUM_STREAMS-1:0] switch_cfg;
+  logic [NUM_STREAMS-1:0] switch_armed;
+  logic [NUM_STREAMS-1:0] switch_counted;
+  logic [NUM_STREAMS-1:0] switch_take;
+  logic [NUM_STREAMS-1:0] switch_cancel;
+  logic [NUM_STREAMS-1:0] switch_arm_write;
+  logic arm_ok;
+  logic [COEF_SETS-1:0] set_armed;
+  logic switch_refuse;
+  logic switch_arm_access;
+  logic switch_arm_refuse;
+  logic switch_late_refuse;
+  logic [APB_DATA_W-1:0] switch_word;
 
   assign stopped = ~not_stopped;
   assign update_active = period_request_q || load_request_q || update_sent_q
@@ -236,8 +271,13 @@ module bby_csr
       .stream_stopped_i(stream_stopped_i),
       .radio_event_i   (radio_event_i),
       .radio_in_reset_i(radio_in_reset_i),
+      .switch_take_i   (switch_take),
+      .switch_cancel_i (switch_cancel),
+      .switch_cfg_i    (switch_cfg),
+      .stop_o          (stream_stop),
+      .stop_event_o    (stream_stop_event),
       .stream_cfg_o    (stream_cfg),
-      .stream_enable_o (stream_enable_o),
+      .stream_enable_o (stream_enable),
       .not_stopped_o   (not_stopped),
       .set_in_use_o    (set_in_use),
       .busy_o          (busy),
@@ -254,7 +294,45 @@ module bby_csr
       .period_i    (period_q),
       .frame_now_i (epoch_i.frame),
       .running_i   (not_stopped),
-      .enable_ok_o (enable_ok)
+      .pending_i   (switch_cfg),
+      .counted_i   (switch_counted),
+      .stream_i    (stream_index),
+      .capture_i   (switch_arm_write),
+      .enable_ok_o (enable_ok),
+      .arm_ok_o    (arm_ok)
+  );
+
+  bby_csr_switch #(
+      .OFFSET_W(SWITCH_OFFSET_W)
+  ) u_switch (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .stream_i      (stream_index),
+      .offset_i      (switch_offset),
+      .data_i        (wdata_q[GAIN_W-1:0]),
+      .arm_bit_i     (wdata_q[ARM_BIT]),
+      .write_i       (commit && (region_q == REGION_SWITCH)),
+      .refuse_o      (switch_refuse),
+      .arm_access_o  (switch_arm_access),
+      .arm_refuse_o  (switch_arm_refuse),
+      .late_refuse_o (switch_late_refuse),
+      .read_word_o   (switch_word),
+      .set_armed_o   (set_armed),
+      .stream_cfg_i  (stream_cfg),
+      .enable_i      (stream_enable),
+      .stop_i        (stream_stop),
+      .stop_event_i  (stream_stop_event),
+      .arm_ok_i      (arm_ok),
+      .epoch_i       (epoch_i),
+      .time_now_i    (time_now_i),
+      .radio_event_i (radio_event_i),
+      .armed_o       (switch_armed),
+      .counted_o     (switch_counted),
+      .arm_write_o   (switch_arm_write),
+      .switch_cfg_o  (switch_cfg),
+      .switch_frame_o(switch_frame_o),
+      .take_o        (switch_take),
+      .cancel_o      (switch_cancel)
   );
 
   // Access sequence
@@ -265,6 +343,7 @@ module bby_csr
       wdata_q       <= '0;
       write_q       <= 1'b0;
       full_strobe_q <= 1'b0;
+      hold_q        <= '0;
     end else begin
       case (state_q)
         APB_IDLE: begin
@@ -279,7 +358,21 @@ module bby_csr
           end
         end
         APB_DECODE:  state_q <= APB_CHECK;
-        APB_CHECK:   state_q <= APB_RESPOND;
+        APB_CHECK: begin
+          if (write_q && (region_q == REGION_SWITCH) && switch_arm_access) begin
+            state_q <= APB_HOLD;
+            hold_q  <= ($clog2(ARM_HOLD_CYCLES))'(ARM_HOLD_CYCLES - 1);
+          end else begin
+            state_q <= APB_RESPOND;
+          end
+        end
+        APB_HOLD: begin
+          if (hold_q == '0) begin
+            state_q <= APB_RESPOND;
+          end else begin
+            hold_q <= hold_q - 1'b1;
+          end
+        end
         APB_RESPOND: state_q <= APB_DONE;
         default:     state_q <= APB_IDLE;
       endcase
@@ -379,6 +472,7 @@ module bby_csr
       REGION_EAXC:              refuse = 1'b0;
       REGION_TAPS, REGION_COEF: refuse = set_in_use[coef_set];
       REGION_STREAM:            refuse = stream_refuse;
+      REGION_SWITCH:            refuse = switch_refuse;
       default:                  refuse = 1'b1;
     endcase
   end
@@ -394,11 +488,14 @@ module bby_csr
       end else begin
         region_word_q <= global_word_q;
       end
+    end else if ((state_q == APB_HOLD) && (hold_q == '0)) begin
+      error_q <= error_q || switch_arm_refuse;
     end
   end
 
   // Answer and commit. A radio reset can start between the check and the
-  // commit, so an enable is checked against BUSY once more here.
+  // commit, so an enable is checked against BUSY once more here. Whatever a
+  // switch makes armed or not is also judged here, from the commit cycle.
   logic late_error;
   logic write_global;
   logic read_counter_low;
@@ -409,7 +506,9 @@ module bby_csr
   logic [TAP_W-1:0] taps_word;
   logic [APB_DATA_W-1:0] read_word;
 
-  assign late_error = write_q && (region_q == REGION_STREAM) && stream_late_refuse;
+  assign late_error = write_q && (((region_q == REGION_STREAM) && stream_late_refuse)
+      || ((region_q == REGION_SWITCH) && switch_late_refuse)
+      || (((region_q == REGION_TAPS) || (region_q == REGION_COEF)) && set_armed[coef_set]));
   assign commit = (state_q == APB_RESPOND) && write_q && !error_q && !late_error;
   assign write_global = commit && (region_q == REGION_GLOBAL);
   assign counter_region = (region_q == REGION_STREAM_COUNT) || (region_q == REGION_PORT_COUNT)
@@ -422,6 +521,7 @@ module bby_csr
       REGION_COEF:   read_word = APB_DATA_W'(coef_word);
       REGION_TAPS:   read_word = APB_DATA_W'(taps_word);
       REGION_STREAM: read_word = stream_word;
+      REGION_SWITCH: read_word = switch_word;
       REGION_STREAM_COUNT, REGION_PORT_COUNT, REGION_GLOBAL_COUNT: begin
         read_word = counter_high ? APB_DATA_W'(counter_high_word) : counter_low_word;
       end
@@ -508,6 +608,7 @@ module bby_csr
       .rx_outcome_i      (rx_outcome_i),
       .uncorrectable_i   (|ecc_uncorrectable_i),
       .corrected_i       (|ecc_corrected_i),
+      .switch_done_i     (|switch_take),
       .status_write_i    (write_global && (global_index == REG_IRQ_STATUS)),
       .enable_write_i    (write_global && (global_index == REG_IRQ_ENABLE)),
       .data_i            (wdata_q[IRQ_W-1:0]),
@@ -605,6 +706,10 @@ module bby_csr
   assign pready_o           = pready_q;
   assign pslverr_o          = pslverr_q;
   assign stream_cfg_o       = stream_cfg;
+  assign stream_enable_o    = stream_enable;
+  assign switch_armed_o     = switch_armed;
+  assign switch_cfg_o       = switch_cfg;
+  assign switch_taken_o     = switch_take;
   assign eaxc_table_o       = eaxc_q;
   assign period_value_o     = period_q;
   assign frame_load_value_o = frame_load_q;
@@ -621,7 +726,9 @@ module bby_csr
   `BBY_ASSERT(a_error_with_ready, pslverr_o |-> pready_o)
   `BBY_ASSERT(a_outputs_known,
       !$isunknown({pready_o, pslverr_o, irq_o, stream_enable_o, period_update_o,
-                   frame_load_update_o, high_water_clear_o}))
+                   frame_load_update_o, high_water_clear_o, switch_armed_o, switch_taken_o}))
+  `BBY_ASSERT(a_hold_only_to_arm,
+      state_q == APB_HOLD |-> write_q && region_q == REGION_SWITCH && switch_arm_access)
   `BBY_ASSERT(a_read_data_known, pready_o && !pwrite_i |-> !$isunknown(prdata_o))
   `BBY_ASSERT(a_request_known,
       !$isunknown(psel_i) && (psel_i -> !$isunknown({penable_i, pwrite_i, paddr_i})))
@@ -669,6 +776,12 @@ module bby_csr
   `BBY_COVER(c_tod_high_latched,
       state_q == APB_DECODE && !write_q && addr_q == APB_ADDR_W'(WORD_BYTES * REG_TOD_SEC_HI)
       && tod_high_valid_q && tod_high_q != tod_sec_i[TOD_SEC_W-1:APB_DATA_W])
+
+  // Arms accepted and refused
+  `BBY_COVER(c_arm_accepted, commit && region_q == REGION_SWITCH && switch_arm_access)
+  `BBY_COVER(c_arm_refused,
+      state_q == APB_RESPOND && write_q && region_q == REGION_SWITCH && switch_arm_access
+      && (error_q || late_error))
 
   // Refused writes
   `BBY_COVER(c_write_refused,

@@ -1,8 +1,11 @@
-// Enable checks of every stream, evaluated all the time
+// Enable and arm checks of every stream, evaluated all the time
 //
 // Each stream gets a flag that its configuration, the frame period, its arm
 // frame and the block-rate budget would all allow an enable now, at most three
-// cycles after its inputs. Divisibility of the period by 3, 5 and 7 uses digit
+// cycles after its inputs. The same rules run once more on the pending view of
+// the stream of the current access, its pending rate, L, M and coefficient set
+// with its other fields from CFG, which together with the budget in
+// bby_csr_budget gives the arm flag. Divisibility of the period by 3, 5 and 7 uses digit
 // sums in base 4, 16 and 8, each of which is 1 modulo its divisor, so no
 // divider is needed. The late limit must leave room for the delay drop,
 // L x (late - LATE_MIN) >= K x M x cps, and we cap the excess over LATE_MIN at
@@ -19,14 +22,17 @@ module bby_csr_enable_check
     input  period_t                                  period_i,
     input  frame_t                                   frame_now_i,
     input  logic        [NUM_STREAMS-1:0]            running_i,
-    output logic        [NUM_STREAMS-1:0]            enable_ok_o
+    input  switch_cfg_t [NUM_STREAMS-1:0]            pending_i,
+    input  logic        [NUM_STREAMS-1:0]            counted_i,
+    input  stream_t                                  stream_i,
+    input  logic        [NUM_STREAMS-1:0]            capture_i,
+    output logic        [NUM_STREAMS-1:0]            enable_ok_o,
+    output logic                                     arm_ok_o
 );
 
-  // Block rates in units of 491.52 MHz / 13,440
-  localparam int unsigned RATE_BUDGET = 13440;
-  localparam int unsigned WEIGHT_W = 12;
-  localparam int unsigned SUM_W = WEIGHT_W + $clog2(NUM_STREAMS) + 1;
-  localparam int unsigned PAIRS = NUM_STREAMS / 2;
+  // One check per stream and one for the pending view
+  localparam int unsigned CHECKS = NUM_STREAMS + 1;
+  localparam int unsigned ARM_CHECK = NUM_STREAMS;
 
   // Delay drop room, K x M x cps at most 63 x 8 x 16
   localparam int unsigned CPS_SHIFT_MAX = 4;
@@ -62,30 +68,6 @@ module bby_csr_enable_check
 
   function automatic logic ratio_in_range(ratio_t value);
     return (value != '0) && (value <= ratio_t'(RATIO_MAX));
-  endfunction
-
-  // 13,440 / (4 x M), before the rate shift
-  function automatic logic [WEIGHT_W-1:0] block_weight(rate_e rate, ratio_t decim);
-    logic [WEIGHT_W-1:0] base;
-    logic [WEIGHT_W-1:0] weight;
-    case (decim)
-      4'd1: base = 12'd3360;
-      4'd2: base = 12'd1680;
-      4'd3: base = 12'd1120;
-      4'd4: base = 12'd840;
-      4'd5: base = 12'd672;
-      4'd6: base = 12'd560;
-      4'd7: base = 12'd480;
-      4'd8: base = 12'd420;
-      default: base = '0;
-    endcase
-    case (rate)
-      RATE_122M88: weight = base;
-      RATE_61M44: weight = base >> 1;
-      RATE_30M72: weight = base >> 2;
-      default: weight = '0;
-    endcase
-    return weight;
   endfunction
 
   // Power of two in cps x M, as a count of low zero bits
@@ -133,42 +115,54 @@ module bby_csr_enable_check
     return (folded == 4'd0) || (folded == 4'd7);
   endfunction
 
-  // Stage 1: period residues, weights, running pair sums, frame, delay drop
-  // terms, advance
+  // The pending view is picked into a register of its own, which the arm
+  // check's wait states leave time for.
+  stream_cfg_t [CHECKS-1:0] view_cfg;
+  // verilator lint_off UNUSEDSIGNAL
+  stream_cfg_t arm_view_d, arm_view_q;
+  // verilator lint_on UNUSEDSIGNAL
+
+  always_comb begin
+    arm_view_d = stream_cfg_i[stream_i];
+    arm_view_d.rate = pending_i[stream_i].rate;
+    arm_view_d.interp = pending_i[stream_i].interp;
+    arm_view_d.decim = pending_i[stream_i].decim;
+    arm_view_d.coef_set = pending_i[stream_i].coef_set;
+    for (int s = 0; s < NUM_STREAMS; s++) begin
+      view_cfg[s] = stream_cfg_i[s];
+    end
+    view_cfg[ARM_CHECK] = arm_view_q;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      arm_view_q <= '0;
+    end else begin
+      arm_view_q <= arm_view_d;
+    end
+  end
+
+  // Stage 1: period residues, frame, delay drop terms, advance
   period_t period_now_q;
   logic period_div3_q;
   logic period_div5_q;
   logic period_div7_q;
-  logic [NUM_STREAMS-1:0][WEIGHT_W-1:0] weight_d, weight_q;
-  logic [PAIRS-1:0][SUM_W-1:0] pair_sum_d, pair_sum_q;
   frame_t frame_now_q;
-  logic [NUM_STREAMS-1:0][COVER_W-1:0] cover_low_d, cover_low_q;
-  logic [NUM_STREAMS-1:0][COVER_W-1:0] cover_high_d, cover_high_q;
-  logic [NUM_STREAMS-1:0][NEED_W-1:0] need_d, need_q;
-  logic [NUM_STREAMS-1:0][PERIOD_W:0] advance_d, advance_q;
-
-  // The running rate sum starts here as pairs, because all eight weights
-  // together do not fit one cycle.
-  always_comb begin
-    for (int s = 0; s < NUM_STREAMS; s++) begin
-      weight_d[s] = block_weight(stream_cfg_i[s].rate, stream_cfg_i[s].decim);
-    end
-    for (int p = 0; p < PAIRS; p++) begin
-      pair_sum_d[p] = (running_i[2*p] ? SUM_W'(weight_d[2*p]) : '0)
-          + (running_i[2*p+1] ? SUM_W'(weight_d[2*p+1]) : '0);
-    end
-  end
+  logic [CHECKS-1:0][COVER_W-1:0] cover_low_d, cover_low_q;
+  logic [CHECKS-1:0][COVER_W-1:0] cover_high_d, cover_high_q;
+  logic [CHECKS-1:0][NEED_W-1:0] need_d, need_q;
+  logic [CHECKS-1:0][PERIOD_W:0] advance_d, advance_q;
 
   // L x excess is split into two shift-and-add halves here and summed in
   // stage 2, because the whole product does not fit one cycle after synthesis.
   always_comb begin
-    for (int s = 0; s < NUM_STREAMS; s++) begin
+    for (int c = 0; c < CHECKS; c++) begin
       logic [LIMIT_W-1:0] late;
       logic [EXCESS_W-1:0] low_excess;
       logic [COVER_W-1:0] excess;
       ratio_t interp;
-      late = stream_cfg_i[s].late_limit;
-      interp = stream_cfg_i[s].interp;
+      late = view_cfg[c].late_limit;
+      interp = view_cfg[c].interp;
       low_excess = late[EXCESS_W-1:0] - EXCESS_W'(LATE_MIN);
       if (late < LIMIT_W'(LATE_MIN)) begin
         excess = '0;
@@ -177,12 +171,12 @@ module bby_csr_enable_check
       end else begin
         excess = COVER_W'(low_excess);
       end
-      cover_low_d[s] = (excess & {COVER_W{interp[0]}}) + ((excess << 1) & {COVER_W{interp[1]}});
-      cover_high_d[s] = ((excess << 2) & {COVER_W{interp[2]}})
+      cover_low_d[c] = (excess & {COVER_W{interp[0]}}) + ((excess << 1) & {COVER_W{interp[1]}});
+      cover_high_d[c] = ((excess << 2) & {COVER_W{interp[2]}})
           + ((excess << 3) & {COVER_W{interp[3]}});
-      need_d[s] = NEED_W'((NEED_W'(stream_cfg_i[s].delay_drop) * NEED_W'(stream_cfg_i[s].decim))
-          << rate_shift(stream_cfg_i[s].rate));
-      advance_d[s] = (PERIOD_W + 1)'(stream_cfg_i[s].timing_advance) + (PERIOD_W + 1)'(D_ALIGN);
+      need_d[c] = NEED_W'((NEED_W'(view_cfg[c].delay_drop) * NEED_W'(view_cfg[c].decim))
+          << rate_shift(view_cfg[c].rate));
+      advance_d[c] = (PERIOD_W + 1)'(view_cfg[c].timing_advance) + (PERIOD_W + 1)'(D_ALIGN);
     end
   end
 
@@ -192,8 +186,6 @@ module bby_csr_enable_check
       period_div3_q <= 1'b0;
       period_div5_q <= 1'b0;
       period_div7_q <= 1'b0;
-      weight_q      <= '0;
-      pair_sum_q    <= '0;
       frame_now_q   <= '0;
       cover_low_q   <= '0;
       cover_high_q  <= '0;
@@ -204,8 +196,6 @@ module bby_csr_enable_check
       period_div3_q <= divisible_by_3(period_i);
       period_div5_q <= divisible_by_5(period_i);
       period_div7_q <= divisible_by_7(period_i);
-      weight_q      <= weight_d;
-      pair_sum_q    <= pair_sum_d;
       frame_now_q   <= frame_now_i;
       cover_low_q   <= cover_low_d;
       cover_high_q  <= cover_high_d;
@@ -214,13 +204,12 @@ module bby_csr_enable_check
     end
   end
 
-  // Stage 2: configuration, arm frame distance, running rate sum
-  logic [NUM_STREAMS-1:0] static_ok_d, static_ok_q;
+  // Stage 2: configuration rules, arm frame distance
+  logic [CHECKS-1:0] static_ok_d, static_ok_q;
   frame_t [NUM_STREAMS-1:0] ahead_d, ahead_q;
-  logic [SUM_W-1:0] running_sum_d, running_sum_q;
 
   always_comb begin
-    for (int s = 0; s < NUM_STREAMS; s++) begin
+    for (int c = 0; c < CHECKS; c++) begin
       // verilator lint_off UNUSEDSIGNAL
       stream_cfg_t cfg;
       // verilator lint_on UNUSEDSIGNAL
@@ -235,7 +224,7 @@ module bby_csr_enable_check
       logic limits_ok;
       logic advance_ok;
 
-      cfg = stream_cfg_i[s];
+      cfg = view_cfg[c];
       taps = tap_count_i[cfg.coef_set];
 
       ratio_ok = ratio_in_range(cfg.interp) && ratio_in_range(cfg.decim) &&
@@ -255,74 +244,83 @@ module bby_csr_enable_check
       period_ok = ((period_now_q[7:0] & low_mask) == '0) && odd_ok;
 
       limits_ok = (cfg.late_limit >= LIMIT_W'(LATE_MIN)) && (cfg.early_limit > cfg.late_limit);
-      advance_ok = advance_q[s] < (PERIOD_W + 1)'(period_now_q);
+      advance_ok = advance_q[c] < (PERIOD_W + 1)'(period_now_q);
 
-      static_ok_d[s] = ratio_ok && codes_ok && taps_ok && output_rate_ok && period_ok
+      static_ok_d[c] = ratio_ok && codes_ok && taps_ok && output_rate_ok && period_ok
           && limits_ok && advance_ok;
-
-      ahead_d[s] = cfg.arm_frame - frame_now_q;
     end
-  end
-
-  always_comb begin
-    running_sum_d = '0;
-    for (int p = 0; p < PAIRS; p++) begin
-      running_sum_d = running_sum_d + pair_sum_q[p];
+    for (int s = 0; s < NUM_STREAMS; s++) begin
+      ahead_d[s] = stream_cfg_i[s].arm_frame - frame_now_q;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      static_ok_q   <= '0;
-      ahead_q       <= '0;
-      running_sum_q <= '0;
+      static_ok_q <= '0;
+      ahead_q     <= '0;
     end else begin
-      static_ok_q   <= static_ok_d;
-      ahead_q       <= ahead_d;
-      running_sum_q <= running_sum_d;
+      static_ok_q <= static_ok_d;
+      ahead_q     <= ahead_d;
     end
   end
 
   // Stage 2: room the late limit leaves, scaled by L
-  logic [NUM_STREAMS-1:0][COVER_W-1:0] cover_q;
-  logic [NUM_STREAMS-1:0][ NEED_W-1:0] need_late_q;
+  logic [CHECKS-1:0][COVER_W-1:0] cover_q;
+  logic [CHECKS-1:0][ NEED_W-1:0] need_late_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cover_q     <= '0;
       need_late_q <= '0;
     end else begin
-      for (int s = 0; s < NUM_STREAMS; s++) begin
-        cover_q[s] <= cover_low_q[s] + cover_high_q[s];
+      for (int c = 0; c < CHECKS; c++) begin
+        cover_q[c] <= cover_low_q[c] + cover_high_q[c];
       end
       need_late_q <= need_q;
     end
   end
 
-  // Stage 3: budget left for each stream, delay drop room, arm frame
-  logic [NUM_STREAMS-1:0] rate_ok_q;
-  logic [NUM_STREAMS-1:0] drop_ok_q;
-  logic [NUM_STREAMS-1:0] arm_ok_q;
+  // Stage 3: delay drop room, arm frame
+  logic [CHECKS-1:0] drop_ok_q;
+  logic [NUM_STREAMS-1:0] ahead_ok_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rate_ok_q <= '0;
-      drop_ok_q <= '0;
-      arm_ok_q  <= '0;
+      drop_ok_q  <= '0;
+      ahead_ok_q <= '0;
     end else begin
+      for (int c = 0; c < CHECKS; c++) begin
+        drop_ok_q[c] <= cover_q[c] >= COVER_W'(need_late_q[c]);
+      end
       for (int s = 0; s < NUM_STREAMS; s++) begin
-        rate_ok_q[s] <= (running_sum_q + SUM_W'(weight_q[s])) <= SUM_W'(RATE_BUDGET);
-        drop_ok_q[s] <= cover_q[s] >= COVER_W'(need_late_q[s]);
-        arm_ok_q[s]  <= !ahead_q[s][FRAME_W-1] && (ahead_q[s] >= frame_t'(ARM_LEAD_FRAMES));
+        ahead_ok_q[s] <= !ahead_q[s][FRAME_W-1] && (ahead_q[s] >= frame_t'(ARM_LEAD_FRAMES));
       end
     end
   end
 
-  assign enable_ok_o = static_ok_q & arm_ok_q & rate_ok_q & drop_ok_q;
+  // Budget, in stages of its own
+  logic [NUM_STREAMS-1:0] budget_enable_ok;
+  logic budget_arm_ok;
+
+  bby_csr_budget u_budget (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .stream_cfg_i(stream_cfg_i),
+      .pending_i   (pending_i),
+      .running_i   (running_i),
+      .counted_i   (counted_i),
+      .stream_i    (stream_i),
+      .capture_i   (capture_i),
+      .enable_ok_o (budget_enable_ok),
+      .arm_ok_o    (budget_arm_ok)
+  );
+
+  assign enable_ok_o = static_ok_q[NUM_STREAMS-1:0] & drop_ok_q[NUM_STREAMS-1:0] & ahead_ok_q
+      & budget_enable_ok;
+  assign arm_ok_o = static_ok_q[ARM_CHECK] && drop_ok_q[ARM_CHECK] && budget_arm_ok;
 
   // verilog_format: off
-  `BBY_ASSERT(a_running_known, !$isunknown(running_i))
-  `BBY_ASSERT(a_budget_width, running_sum_q < (SUM_W'(1) << (SUM_W - 1)))
+  `BBY_ASSERT(a_running_known, !$isunknown({running_i, counted_i}))
   // verilog_format: on
 
 endmodule

@@ -5,7 +5,7 @@
 module bby_csr_irq
   import bby_pkg::*;
 #(
-    parameter int unsigned IRQ_W = 8
+    parameter int unsigned IRQ_W = 9
 ) (
     input  logic                           clk_i,
     input  logic                           rst_ni,
@@ -18,6 +18,7 @@ module bby_csr_irq
     input  rx_outcome_e  [  NUM_PORTS-1:0] rx_outcome_i,
     input  logic                           uncorrectable_i,
     input  logic                           corrected_i,
+    input  logic                           switch_done_i,
     // Register writes
     input  logic                           status_write_i,
     input  logic                           enable_write_i,
@@ -35,6 +36,7 @@ module bby_csr_irq
   localparam int unsigned IRQ_LAST_GUARD = 5;
   localparam int unsigned IRQ_UNCORRECTABLE = 6;
   localparam int unsigned IRQ_CORRECTED = 7;
+  localparam int unsigned IRQ_SWITCH_DONE = 8;
 
   // Events from the parsers, the cell buffer and the radio side
   logic saturation_event_q;
@@ -92,6 +94,7 @@ module bby_csr_irq
     set[IRQ_LAST_GUARD] = last_guard_event_q;
     set[IRQ_UNCORRECTABLE] = uncorrectable_event_q;
     set[IRQ_CORRECTED] = corrected_event_q;
+    set[IRQ_SWITCH_DONE] = switch_done_i;
     clear = status_write_i ? data_i : '0;
   end
 

@@ -4,6 +4,7 @@
 // and playout reports it stopped, so an enable that playout has not yet seen
 // still blocks configuration writes. A radio reset or an arm-missed event
 // clears ENABLE, and a radio reset holds BUSY until every stream has stopped.
+// A taken switch is the only change to CFG and GAIN while a stream runs.
 // Reads take two cycles from the address like the other register banks.
 `include "bby_assert.svh"
 
@@ -25,6 +26,12 @@ module bby_csr_streams
     input  logic         [ NUM_STREAMS-1:0] stream_stopped_i,
     input  radio_event_t [ NUM_STREAMS-1:0] radio_event_i,
     input  logic                            radio_in_reset_i,
+    // Switch
+    input  logic         [ NUM_STREAMS-1:0] switch_take_i,
+    input  logic         [ NUM_STREAMS-1:0] switch_cancel_i,
+    input  switch_cfg_t  [ NUM_STREAMS-1:0] switch_cfg_i,
+    output logic         [ NUM_STREAMS-1:0] stop_o,
+    output logic         [ NUM_STREAMS-1:0] stop_event_o,
     // State
     output stream_cfg_t  [ NUM_STREAMS-1:0] stream_cfg_o,
     output logic         [ NUM_STREAMS-1:0] stream_enable_o,
@@ -62,6 +69,8 @@ module bby_csr_streams
   localparam int unsigned STATUS_STOPPED = 0;
   localparam int unsigned STATUS_ALIGN_ERROR = 1;
   localparam int unsigned STATUS_ARM_MISSED = 2;
+  localparam int unsigned STATUS_SWITCH_DONE = 3;
+  localparam int unsigned STATUS_SWITCH_CANCELLED = 4;
 
   typedef struct packed {
     stream_cfg_t cfg;
@@ -69,12 +78,16 @@ module bby_csr_streams
     logic        stopped;
     logic        align_error;
     logic        arm_missed;
+    logic        switch_done;
+    logic        switch_cancelled;
   } stream_view_t;
 
   stream_cfg_t [NUM_STREAMS-1:0] cfg_q;
   logic [NUM_STREAMS-1:0] enable_q;
   logic [NUM_STREAMS-1:0] align_error_q;
   logic [NUM_STREAMS-1:0] arm_missed_q;
+  logic [NUM_STREAMS-1:0] switch_done_q;
+  logic [NUM_STREAMS-1:0] switch_cancelled_q;
   logic [NUM_STREAMS-1:0] stopped_in_q;
   logic [NUM_STREAMS-1:0][STOP_SETTLE-1:0] enable_history_q;
   logic busy_q;
@@ -147,42 +160,62 @@ module bby_csr_streams
             gain: GAIN_UNITY
         };
       end
-    end else if (write_i) begin
-      case (offset_i)
-        SREG_CFG: begin
-          cfg_q[stream_i].rate       <= rate_e'(data_i[CFG_RATE_LSB+:RATE_W]);
-          cfg_q[stream_i].packing    <= packing_e'(data_i[CFG_PACKING_LSB+:PACKING_W]);
-          cfg_q[stream_i].interp     <= data_i[CFG_INTERP_LSB+:RATIO_W];
-          cfg_q[stream_i].decim      <= data_i[CFG_DECIM_LSB+:RATIO_W];
-          cfg_q[stream_i].coef_set   <= data_i[CFG_COEF_SET_LSB+:COEF_SET_W];
-          cfg_q[stream_i].delay_drop <= data_i[CFG_DELAY_DROP_LSB+:K_W];
+    end else begin
+      // A take and a write never meet in one stream, because configuration
+      // writes are refused while a stream runs.
+      for (int s = 0; s < NUM_STREAMS; s++) begin
+        if (switch_take_i[s]) begin
+          cfg_q[s].rate     <= switch_cfg_i[s].rate;
+          cfg_q[s].interp   <= switch_cfg_i[s].interp;
+          cfg_q[s].decim    <= switch_cfg_i[s].decim;
+          cfg_q[s].coef_set <= switch_cfg_i[s].coef_set;
+          cfg_q[s].gain     <= switch_cfg_i[s].gain;
         end
-        SREG_EARLY_LIMIT:    cfg_q[stream_i].early_limit <= data_i[LIMIT_W-1:0];
-        SREG_LATE_LIMIT:     cfg_q[stream_i].late_limit <= data_i[LIMIT_W-1:0];
-        SREG_TIMING_ADVANCE: cfg_q[stream_i].timing_advance <= data_i[TA_W-1:0];
-        SREG_ARM_FRAME:      cfg_q[stream_i].arm_frame <= data_i[FRAME_W-1:0];
-        SREG_GAIN:           cfg_q[stream_i].gain <= data_i[GAIN_W-1:0];
-        default:             ;
-      endcase
+      end
+      if (write_i) begin
+        case (offset_i)
+          SREG_CFG: begin
+            cfg_q[stream_i].rate       <= rate_e'(data_i[CFG_RATE_LSB+:RATE_W]);
+            cfg_q[stream_i].packing    <= packing_e'(data_i[CFG_PACKING_LSB+:PACKING_W]);
+            cfg_q[stream_i].interp     <= data_i[CFG_INTERP_LSB+:RATIO_W];
+            cfg_q[stream_i].decim      <= data_i[CFG_DECIM_LSB+:RATIO_W];
+            cfg_q[stream_i].coef_set   <= data_i[CFG_COEF_SET_LSB+:COEF_SET_W];
+            cfg_q[stream_i].delay_drop <= data_i[CFG_DELAY_DROP_LSB+:K_W];
+          end
+          SREG_EARLY_LIMIT:    cfg_q[stream_i].early_limit <= data_i[LIMIT_W-1:0];
+          SREG_LATE_LIMIT:     cfg_q[stream_i].late_limit <= data_i[LIMIT_W-1:0];
+          SREG_TIMING_ADVANCE: cfg_q[stream_i].timing_advance <= data_i[TA_W-1:0];
+          SREG_ARM_FRAME:      cfg_q[stream_i].arm_frame <= data_i[FRAME_W-1:0];
+          SREG_GAIN:           cfg_q[stream_i].gain <= data_i[GAIN_W-1:0];
+          default:             ;
+        endcase
+      end
     end
   end
 
   // ENABLE and sticky status, an event wins over a write in the same cycle
   logic [NUM_STREAMS-1:0] stream_write;
+  logic [NUM_STREAMS-1:0] status_write;
 
   always_comb begin
     for (int s = 0; s < NUM_STREAMS; s++) begin
       stream_write[s] = write_i && (stream_i == stream_t'(s));
+      status_write[s] = stream_write[s] && (offset_i == SREG_STATUS);
+      stop_event_o[s] = radio_reset_rise || arm_missed_event_q[s];
+      stop_o[s] = stop_event_o[s]
+          || (stream_write[s] && (offset_i == SREG_ENABLE) && !data_i[ENABLE_BIT]);
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      enable_q         <= '0;
-      align_error_q    <= '0;
-      arm_missed_q     <= '0;
-      enable_history_q <= '0;
-      stopped_in_q     <= '1;
+      enable_q           <= '0;
+      align_error_q      <= '0;
+      arm_missed_q       <= '0;
+      switch_done_q      <= '0;
+      switch_cancelled_q <= '0;
+      enable_history_q   <= '0;
+      stopped_in_q       <= '1;
     end else begin
       for (int s = 0; s < NUM_STREAMS; s++) begin
         if (radio_reset_rise || arm_missed_event_q[s]) begin
@@ -190,13 +223,18 @@ module bby_csr_streams
         end else if (stream_write[s] && (offset_i == SREG_ENABLE)) begin
           enable_q[s] <= data_i[ENABLE_BIT];
         end
-        if (stream_write[s] && (offset_i == SREG_STATUS)) begin
+        if (status_write[s]) begin
           align_error_q[s] <= (align_error_q[s] && !data_i[STATUS_ALIGN_ERROR]) || align_event_q[s];
           arm_missed_q[s] <= (arm_missed_q[s] && !data_i[STATUS_ARM_MISSED])
               || arm_missed_event_q[s];
+          switch_done_q[s] <= (switch_done_q[s] && !data_i[STATUS_SWITCH_DONE]) || switch_take_i[s];
+          switch_cancelled_q[s] <= (switch_cancelled_q[s] && !data_i[STATUS_SWITCH_CANCELLED])
+              || switch_cancel_i[s];
         end else begin
-          align_error_q[s] <= align_error_q[s] || align_event_q[s];
-          arm_missed_q[s]  <= arm_missed_q[s] || arm_missed_event_q[s];
+          align_error_q[s]      <= align_error_q[s] || align_event_q[s];
+          arm_missed_q[s]       <= arm_missed_q[s] || arm_missed_event_q[s];
+          switch_done_q[s]      <= switch_done_q[s] || switch_take_i[s];
+          switch_cancelled_q[s] <= switch_cancelled_q[s] || switch_cancel_i[s];
         end
         enable_history_q[s] <= {enable_history_q[s][STOP_SETTLE-2:0], enable_q[s]};
       end
@@ -231,7 +269,9 @@ module bby_csr_streams
           enable: enable_q[stream_i],
           stopped: stopped[stream_i],
           align_error: align_error_q[stream_i],
-          arm_missed: arm_missed_q[stream_i]
+          arm_missed: arm_missed_q[stream_i],
+          switch_done: switch_done_q[stream_i],
+          switch_cancelled: switch_cancelled_q[stream_i]
       };
       offset_q <= offset_i;
     end
@@ -259,9 +299,11 @@ module bby_csr_streams
       SREG_GAIN: word_d = APB_DATA_W'(pick_q.cfg.gain);
       SREG_ENABLE: word_d[ENABLE_BIT] = pick_q.enable;
       default: begin
-        word_d[STATUS_STOPPED]     = pick_q.stopped;
-        word_d[STATUS_ALIGN_ERROR] = pick_q.align_error;
-        word_d[STATUS_ARM_MISSED]  = pick_q.arm_missed;
+        word_d[STATUS_STOPPED]          = pick_q.stopped;
+        word_d[STATUS_ALIGN_ERROR]      = pick_q.align_error;
+        word_d[STATUS_ARM_MISSED]       = pick_q.arm_missed;
+        word_d[STATUS_SWITCH_DONE]      = pick_q.switch_done;
+        word_d[STATUS_SWITCH_CANCELLED] = pick_q.switch_cancelled;
       end
     endcase
   end
@@ -295,7 +337,12 @@ module bby_csr_streams
 `ifndef SYNTHESIS
   for (genvar s = 0; s < NUM_STREAMS; s++) begin : g_stream_assert
     `BBY_ASSERT(a_stop_seen, $rose(enable_q[s]) |-> ##[1:STOP_SETTLE-1] !stopped_in_q[s])
-    `BBY_ASSERT(a_config_frozen, not_stopped[s] |=> $stable(cfg_q[s]))
+    `BBY_ASSERT(a_config_frozen, not_stopped[s] && !switch_take_i[s] |=> $stable(cfg_q[s]))
+    `BBY_ASSERT(a_take_copies,
+        switch_take_i[s] |=> cfg_q[s].interp == $past(switch_cfg_i[s].interp)
+        && cfg_q[s].decim == $past(switch_cfg_i[s].decim)
+        && cfg_q[s].gain == $past(switch_cfg_i[s].gain))
+    `BBY_ASSERT(a_take_while_running, switch_take_i[s] |-> enable_q[s] && !stop_o[s])
     `BBY_ASSERT(a_enable_only_when_stopped, $rose(enable_q[s]) |-> $past(stopped[s]))
   end
 `endif

@@ -5,7 +5,7 @@
 #include <stdint.h>
 
 /* ID: "BBJ" in bits 31:8, release major.minor in bits 7:4 and 3:0 */
-#define BBY_ID_VALUE 0x42424A11u
+#define BBY_ID_VALUE 0x42424A12u
 
 /* Global registers */
 #define BBY_ID             0x0000u
@@ -54,7 +54,8 @@
 #define BBY_IRQ_LAST_GUARD  (1u << 5)
 #define BBY_IRQ_UNCORRECTABLE (1u << 6)
 #define BBY_IRQ_CORRECTED   (1u << 7)
-#define BBY_IRQ_ALL         0xFFu
+#define BBY_IRQ_SWITCH_DONE (1u << 8)
+#define BBY_IRQ_ALL         0x1FFu
 
 /* ECC_LOG: write BBY_ECC_LOG_VALID to clear, cell number = 2 x row + group */
 #define BBY_ECC_LOG_SYNDROME_MASK 0x000001FFu
@@ -116,6 +117,9 @@
 #define BBY_GAIN           0x14u
 #define BBY_ENABLE         0x18u
 #define BBY_SSTATUS        0x1Cu
+#define BBY_PENDING_CFG    0x20u
+#define BBY_PENDING_GAIN   0x24u
+#define BBY_SWITCH         0x28u
 
 #define BBY_CFG_RESET          0x00000110u
 #define BBY_CFG_RATE_SHIFT     0
@@ -154,6 +158,16 @@
 #define BBY_SSTATUS_STOPPED     (1u << 0)
 #define BBY_SSTATUS_ALIGN_ERROR (1u << 1)
 #define BBY_SSTATUS_ARM_MISSED  (1u << 2)
+#define BBY_SSTATUS_SWITCH_DONE      (1u << 3)
+#define BBY_SSTATUS_SWITCH_CANCELLED (1u << 4)
+
+/* Hitless switch: PENDING_CFG uses the rate, L, M and coefficient set fields of CFG */
+#define BBY_PENDING_CFG_RESET  0x00000110u
+#define BBY_PENDING_CFG_MASK   (BBY_CFG_RATE_MASK | BBY_CFG_L_MASK | BBY_CFG_M_MASK | \
+                                BBY_CFG_COEF_SET_MASK)
+#define BBY_PENDING_GAIN_RESET BBY_GAIN_UNITY
+#define BBY_SWITCH_FRAME_MASK  0x0000FFFFu
+#define BBY_SWITCH_ARM         (1u << 31)
 
 /* Counters, 48 bits: read the low word first, it latches the high word */
 #define BBY_STREAM_COUNTER(stream, counter) (0x2000u + 0x100u * (stream) + 8u * (counter))

@@ -14,12 +14,13 @@ GLOBAL_COUNTERS = 2
 PORT_COUNTERS = 7
 COUNTER_MASK = (1 << 48) - 1
 
-BLOCK_ID = 0x42424A11
+BLOCK_ID = 0x42424A12
 PERIOD_RESET = 4_915_200
 PERIOD_MIN = 1024
 LATE_MIN = 2048
 D_ALIGN = 64
 RATE_BUDGET = 1
+TIME_HALF = 1 << 39
 
 # Global registers
 ID = 0x0000
@@ -49,6 +50,15 @@ ARM_FRAME = 0x10
 GAIN = 0x14
 ENABLE = 0x18
 SSTATUS = 0x1C
+PENDING_CFG = 0x20
+PENDING_GAIN = 0x24
+SWITCH = 0x28
+STREAM_OFFSETS = tuple(range(0, SWITCH + 4, 4))
+
+# Stream STATUS and SWITCH bits
+STATUS_SWITCH_DONE = 1 << 3
+STATUS_SWITCH_CANCELLED = 1 << 4
+SWITCH_ARM = 1 << 31
 
 # Interrupt bits
 IRQ_RADIO_RESET = 0
@@ -59,7 +69,8 @@ IRQ_SATURATION = 4
 IRQ_LAST_GUARD = 5
 IRQ_UNCORRECTABLE = 6
 IRQ_CORRECTED = 7
-IRQ_MASK = 0xFF
+IRQ_SWITCH_DONE = 8
+IRQ_MASK = 0x1FF
 
 # Counters
 COUNT_ZERO = 7
@@ -159,6 +170,50 @@ STREAM_CFG_W = 127
 
 
 @dataclass
+class PendingConfig:
+    """The values a switch puts in place: rate, L, M, coefficient set and gain."""
+    rate: int = 0
+    interp: int = 1
+    decim: int = 1
+    coef_set: int = 0
+    gain: int = 0x20000
+
+    def word(self):
+        return self.rate | self.interp << 4 | self.decim << 8 | self.coef_set << 12
+
+    def set_word(self, word):
+        self.rate = word & 3
+        self.interp = (word >> 4) & 15
+        self.decim = (word >> 8) & 15
+        self.coef_set = (word >> 12) & 7
+
+    def packed(self):
+        """The switch_cfg_t bit pattern, first field highest."""
+        return (self.rate << 29 | self.interp << 25 | self.decim << 21 | self.coef_set << 18
+                | self.gain)
+
+
+SWITCH_CFG_W = 31
+
+
+def frame_distance(frame, frame_now):
+    """(frame - FRAME_NOW) mod 2^16 as a signed 16-bit number."""
+    return (frame - frame_now + 0x8000) % 0x10000 - 0x8000
+
+
+def block_rate(rate, decim):
+    return Fraction(1, CYCLES_PER_SAMPLE[rate] * decim)
+
+
+def largest_rate(cfg, pending):
+    """Largest of the old, new and junction block rates of a switch."""
+    old = block_rate(cfg.rate, cfg.decim)
+    new = block_rate(pending.rate, pending.decim)
+    junction = Fraction(cfg.interp, cfg.decim * CYCLES_PER_SAMPLE[cfg.rate] * pending.interp)
+    return max(old, new, junction)
+
+
+@dataclass
 class Environment:
     """What the rest of the chip shows the register block."""
     stopped: list = field(default_factory=lambda: [True] * NUM_STREAMS)
@@ -170,6 +225,9 @@ class Environment:
     high_water: int = 0
     update_busy: bool = False
     radio_in_reset: bool = False
+    epoch: int = 0
+    epoch_period: int = PERIOD_RESET
+    time_now: int = 0
 
 
 class CsrModel:
@@ -201,6 +259,12 @@ class CsrModel:
         self.inject = 0
         self.taken = False
         self.ecc_status = 0
+        self.pending = [PendingConfig() for _ in range(NUM_STREAMS)]
+        self.switch_frame = [0] * NUM_STREAMS
+        self.switch_armed = [False] * NUM_STREAMS
+        self.switch_done = [False] * NUM_STREAMS
+        self.switch_cancelled = [False] * NUM_STREAMS
+        self.started = [False] * NUM_STREAMS
 
     # Stream state
 
@@ -220,6 +284,41 @@ class CsrModel:
         return any(self.not_stopped(s) and self.cfg[s].coef_set == coef_set
                    for s in range(NUM_STREAMS))
 
+    def set_armed(self, coef_set):
+        return any(self.switch_armed[s] and self.pending[s].coef_set == coef_set
+                   for s in range(NUM_STREAMS))
+
+    def stream_load(self, stream):
+        """Block rate a running stream counts with in the budget."""
+        cfg = self.cfg[stream]
+        if self.switch_armed[stream]:
+            return largest_rate(cfg, self.pending[stream])
+        return block_rate(cfg.rate, cfg.decim)
+
+    def running_load(self, skip=None):
+        return sum((self.stream_load(s) for s in range(NUM_STREAMS)
+                    if s != skip and self.not_stopped(s)), Fraction(0))
+
+    def config_refusals(self, cfg, taps):
+        """The configuration rules that an enable and an arm share."""
+        broken = []
+        ratio_ok = 1 <= cfg.interp <= 8 and 1 <= cfg.decim <= 8
+        if not ratio_ok or gcd(cfg.interp, cfg.decim) != 1:
+            broken.append("ratio")
+        if cfg.rate not in CYCLES_PER_SAMPLE or cfg.packing not in (0, 1, 2):
+            broken.append("codes")
+        if not 1 <= taps <= TAPS_MAX:
+            broken.append("taps")
+        if ratio_ok and cfg.rate in CYCLES_PER_SAMPLE:
+            cps = CYCLES_PER_SAMPLE[cfg.rate]
+            if cfg.interp > cfg.decim * cps:
+                broken.append("output_rate")
+            if self.period % (cps * cfg.decim) != 0:
+                broken.append("period")
+            if cfg.interp * (cfg.late_limit - LATE_MIN) < cfg.delay_drop * cfg.decim * cps:
+                broken.append("drop_room")
+        return broken
+
     def enable_refusals(self, stream):
         """Names of every enable rule that the stream breaks now."""
         cfg = self.cfg[stream]
@@ -237,11 +336,7 @@ class CsrModel:
             cps = CYCLES_PER_SAMPLE[cfg.rate]
             if cfg.interp > cfg.decim * cps:
                 broken.append("output_rate")
-            load = Fraction(1, cps * cfg.decim)
-            for other in range(NUM_STREAMS):
-                if other != stream and self.not_stopped(other):
-                    ocfg = self.cfg[other]
-                    load += Fraction(1, CYCLES_PER_SAMPLE[ocfg.rate] * ocfg.decim)
+            load = Fraction(1, cps * cfg.decim) + self.running_load(skip=stream)
             if load > RATE_BUDGET:
                 broken.append("block_rate")
             if self.period % (cps * cfg.decim) != 0:
@@ -261,6 +356,70 @@ class CsrModel:
             broken.append("busy")
         return broken
 
+    def arm_refusals(self, stream, frame):
+        """Names of every arm check that a write of SWITCH with ARM set for frame breaks now."""
+        cfg = self.cfg[stream]
+        pending = self.pending[stream]
+        env = self.env
+        broken = []
+        if not self.enable[stream]:
+            broken.append("not_running")
+        if self.switch_armed[stream]:
+            broken.append("armed")
+        view = StreamConfig(**{**cfg.__dict__, "rate": pending.rate, "interp": pending.interp,
+                               "decim": pending.decim, "coef_set": pending.coef_set})
+        broken += self.config_refusals(view, self.taps[pending.coef_set])
+        distance = frame_distance(frame, env.frame_now)
+        if not 2 <= distance <= 32767:
+            broken.append("distance")
+        if not self.started[stream] and distance <= frame_distance(cfg.arm_frame, env.frame_now):
+            broken.append("arm_frame")
+        if self.elapsed() >= distance * env.epoch_period + cfg.timing_advance - cfg.early_limit:
+            broken.append("window")
+        if not ({"ratio", "codes"} & set(broken)) and self.enable[stream]:
+            load = self.running_load(skip=stream) + largest_rate(cfg, pending)
+            if load > RATE_BUDGET:
+                broken.append("budget")
+        return broken
+
+    def elapsed(self):
+        """Radio time since the latest epoch, on the 40-bit clock as a signed number."""
+        return (self.env.time_now - self.env.epoch + TIME_HALF) % (2 * TIME_HALF) - TIME_HALF
+
+    def window_time(self, stream, frame):
+        """First radio time at which the window of sample 0 of frame has opened."""
+        cfg = self.cfg[stream]
+        distance = frame_distance(frame, self.env.frame_now)
+        return (self.env.epoch + distance * self.env.epoch_period + cfg.timing_advance
+                - cfg.early_limit)
+
+    def frame_seen(self):
+        """The packet side has seen FRAME_NOW, which starts the arm frame of an enabled stream."""
+        for s in range(NUM_STREAMS):
+            if self.enable[s] and self.cfg[s].arm_frame == self.env.frame_now:
+                self.started[s] = True
+
+    def stop(self, stream):
+        """A stop starts: ENABLE clears and an armed switch is cancelled."""
+        self.enable[stream] = False
+        self.started[stream] = False
+        if self.switch_armed[stream]:
+            self.switch_armed[stream] = False
+            self.switch_cancelled[stream] = True
+
+    def switch_taken(self, stream):
+        """The radio side reports the switch taken. Returns whether the registers take it."""
+        if not self.switch_armed[stream]:
+            return False
+        cfg = self.cfg[stream]
+        pending = self.pending[stream]
+        cfg.rate, cfg.interp, cfg.decim = pending.rate, pending.interp, pending.decim
+        cfg.coef_set, cfg.gain = pending.coef_set, pending.gain
+        self.switch_armed[stream] = False
+        self.switch_done[stream] = True
+        self.irq_status |= 1 << IRQ_SWITCH_DONE
+        return True
+
     # Address map
 
     @staticmethod
@@ -273,7 +432,7 @@ class CsrModel:
             return ("eaxc", (addr - 0x0100) // 0x40, (addr & 0x3F) // 4)
         if 0x0200 <= addr < 0x0220:
             return ("taps", (addr - 0x0200) // 4)
-        if 0x0400 <= addr < 0x0600 and (addr & 0x3F) < 0x20:
+        if 0x0400 <= addr < 0x0600 and (addr & 0x3F) <= SWITCH:
             return ("stream", (addr - 0x0400) // 0x40, addr & 0x3F)
         if 0x1000 <= addr < 0x1800 and (addr & 0xFF) // 4 < TAPS_MAX:
             return ("coef", (addr - 0x1000) // 0x100, (addr & 0xFF) // 4)
@@ -330,12 +489,12 @@ class CsrModel:
             _, port, entry = where
             self.eaxc[port][entry] = data & 0x8007FFFF
         elif kind == "taps":
-            if self.set_in_use(where[1]):
+            if self.set_in_use(where[1]) or self.set_armed(where[1]):
                 return True, effects
             self.taps[where[1]] = data & 0x3F
         elif kind == "coef":
             _, coef_set, tap = where
-            if self.set_in_use(coef_set):
+            if self.set_in_use(coef_set) or self.set_armed(coef_set):
                 return True, effects
             self.coef[coef_set][tap] = data & 0x3FFFF
         elif kind == "stream":
@@ -346,13 +505,31 @@ class CsrModel:
                     if self.enable_refusals(stream):
                         return True, effects
                     self.enable[stream] = True
+                    self.started[stream] = False
                 else:
-                    self.enable[stream] = False
+                    self.stop(stream)
             elif offset == SSTATUS:
                 if data & 2:
                     self.align_error[stream] = False
                 if data & 4:
                     self.arm_missed[stream] = False
+                if data & STATUS_SWITCH_DONE:
+                    self.switch_done[stream] = False
+                if data & STATUS_SWITCH_CANCELLED:
+                    self.switch_cancelled[stream] = False
+            elif offset in (PENDING_CFG, PENDING_GAIN):
+                if self.switch_armed[stream]:
+                    return True, effects
+                if offset == PENDING_CFG:
+                    self.pending[stream].set_word(data)
+                else:
+                    self.pending[stream].gain = data & 0x3FFFF
+            elif offset == SWITCH:
+                if not data & SWITCH_ARM or self.arm_refusals(stream, data & 0xFFFF):
+                    return True, effects
+                self.switch_armed[stream] = True
+                self.switch_frame[stream] = data & 0xFFFF
+                effects.add("armed")
             else:
                 if not self.stopped(stream):
                     return True, effects
@@ -437,6 +614,7 @@ class CsrModel:
 
     def stream_word(self, stream, offset):
         cfg = self.cfg[stream]
+        pending = self.pending[stream]
         words = {
             CFG: cfg.cfg_word(),
             EARLY_LIMIT: cfg.early_limit,
@@ -446,7 +624,12 @@ class CsrModel:
             GAIN: cfg.gain,
             ENABLE: int(self.enable[stream]),
             SSTATUS: (int(self.stopped(stream)) | int(self.align_error[stream]) << 1
-                      | int(self.arm_missed[stream]) << 2),
+                      | int(self.arm_missed[stream]) << 2
+                      | STATUS_SWITCH_DONE * self.switch_done[stream]
+                      | STATUS_SWITCH_CANCELLED * self.switch_cancelled[stream]),
+            PENDING_CFG: pending.word(),
+            PENDING_GAIN: pending.gain,
+            SWITCH: self.switch_frame[stream] | SWITCH_ARM * self.switch_armed[stream],
         }
         return words[offset]
 
@@ -457,7 +640,8 @@ class CsrModel:
 
     def radio_reset(self):
         self.irq_status |= 1 << IRQ_RADIO_RESET
-        self.enable = [False] * NUM_STREAMS
+        for s in range(NUM_STREAMS):
+            self.stop(s)
         self.busy = True
 
     def settle(self):
@@ -471,7 +655,7 @@ class CsrModel:
                     last_guard=False):
         if arm_missed:
             self.arm_missed[stream] = True
-            self.enable[stream] = False
+            self.stop(stream)
             self.irq_status |= 1 << IRQ_ARM_MISSED
         if align_error:
             self.align_error[stream] = True

@@ -23,14 +23,23 @@ APB_OPTIONAL = {"penable": "penable_i", "pstrb": "pstrb_i", "pprot": "pprot_i",
                 "pslverr": "pslverr_o"}
 
 # Addresses that no register holds
-UNMAPPED = [0x0001, 0x0002, 0x0040, 0x00FC, 0x0180, 0x01FC, 0x0220, 0x03FC, 0x0420, 0x043C,
-            0x05E0, 0x0600, 0x0FFC, 0x10C0, 0x10FC, 0x17C0, 0x1800, 0x1FFC, 0x2068, 0x207C,
+UNMAPPED = [0x0001, 0x0002, 0x0040, 0x00FC, 0x0180, 0x01FC, 0x0220, 0x03FC, 0x042C, 0x0430,
+            0x043C, 0x05EC, 0x05F8, 0x0600, 0x0426, 0x0FFC, 0x10C0, 0x10FC, 0x17C0, 0x1800, 0x1FFC, 0x2068, 0x207C,
             0x2080, 0x27FC, 0x2838, 0x283C, 0x2878, 0x2880, 0x28FC, 0x2910, 0x2914, 0x2A00,
             0x2B00, 0x3000, 0x8000, 0xFFFC, 0x0402, 0x3900, 0x2902]
 
 
+# Radio event bits of one stream, and their width
+RADIO_BIT = {"last_guard": 0, "saturated": 1, "align_error": 2, "arm_missed": 3, "switch_taken": 4}
+RADIO_EVENTS = 5
+
+
 def bits(value, low, width):
     return (value >> low) & ((1 << width) - 1)
+
+
+def radio_bits(stream, *kinds):
+    return sum(1 << (RADIO_EVENTS * stream + RADIO_BIT[kind]) for kind in kinds)
 
 
 class Bench:
@@ -74,7 +83,10 @@ class Bench:
 
     def drive_environment(self):
         env = self.env
-        self.dut.epoch_i.value = env.frame_now << 64 | self.rng.getrandbits(64)
+        time_mask = (1 << 40) - 1
+        self.dut.epoch_i.value = (env.frame_now << 64 | (env.epoch & time_mask) << 24
+                                  | env.epoch_period)
+        self.dut.time_now_i.value = env.time_now & time_mask
         self.dut.tod_sec_i.value = env.tod_sec
         self.dut.tod_nsec_i.value = env.tod_nsec
         self.dut.free_count_i.value = env.free_cells
@@ -195,7 +207,7 @@ class Bench:
                 for bit, counter in ((0, m.COUNT_LAST_GUARD), (1, m.COUNT_SATURATED),
                                      (2, m.COUNT_ALIGN_ERROR)):
                     if rng.random() < mix.get("radio", 0):
-                        radio |= 1 << (4 * s + bit)
+                        radio |= 1 << (RADIO_EVENTS * s + bit)
                         self.counted("scount", s, counter, 1)
                         model.irq_status |= 1 << {0: m.IRQ_LAST_GUARD, 1: m.IRQ_SATURATION,
                                                   2: m.IRQ_ALIGN_ERROR}[bit]
@@ -322,7 +334,8 @@ class Bench:
         dut = self.dut
         return {name: int(getattr(dut, name).value) for name in
                 ("stream_cfg_o", "stream_enable_o", "eaxc_table_o", "coef_o", "tap_count_o",
-                 "period_value_o", "frame_load_value_o")}
+                 "period_value_o", "frame_load_value_o", "switch_armed_o", "switch_cfg_o",
+                 "switch_frame_o")}
 
     def check_outputs(self):
         model = self.model
@@ -331,6 +344,10 @@ class Bench:
             got = bits(snap["stream_cfg_o"], m.STREAM_CFG_W * s, m.STREAM_CFG_W)
             assert got == model.cfg[s].packed(), f"stream_cfg_o[{s}] 0x{got:x}"
             assert bits(snap["stream_enable_o"], s, 1) == int(model.enable[s]), f"enable {s}"
+            got = bits(snap["switch_cfg_o"], m.SWITCH_CFG_W * s, m.SWITCH_CFG_W)
+            assert got == model.pending[s].packed(), f"switch_cfg_o[{s}] 0x{got:x}"
+            assert bits(snap["switch_frame_o"], 16 * s, 16) == model.switch_frame[s], f"frame {s}"
+            assert bits(snap["switch_armed_o"], s, 1) == int(model.switch_armed[s]), f"armed {s}"
         for port in range(m.NUM_PORTS):
             for entry in range(m.EAXC_ENTRIES):
                 got = bits(snap["eaxc_table_o"], 20 * (16 * port + entry), 20)
@@ -354,7 +371,7 @@ class Bench:
         for coef_set in range(m.COEF_SETS):
             await self.read(m.taps_addr(coef_set))
         for s in range(m.NUM_STREAMS):
-            for offset in range(0, 0x20, 4):
+            for offset in m.STREAM_OFFSETS:
                 await self.read(m.stream_addr(s, offset))
 
     async def read_coefs(self, sets=range(m.COEF_SETS)):
@@ -477,7 +494,7 @@ async def test_register_readback(dut):
         for _ in range(120):
             await bench.write(m.coef_addr(rng.randrange(8), rng.randrange(48)), rng.getrandbits(32))
         for s in range(m.NUM_STREAMS):
-            for offset in range(0, m.GAIN + 4, 4):
+            for offset in list(range(0, m.GAIN + 4, 4)) + [m.PENDING_CFG, m.PENDING_GAIN]:
                 await bench.write(m.stream_addr(s, offset), rng.getrandbits(32))
         await bench.write(m.IRQ_ENABLE, rng.getrandbits(32))
         await bench.write(m.FRAME_PERIOD, rng.randint(m.PERIOD_MIN, (1 << 24) - 1)
@@ -584,7 +601,7 @@ async def test_refused_writes(dut):
     await bench.settle()
     await bench.write(m.stream_addr(4, m.ENABLE), 1)
     await FallingEdge(dut.clk_i)
-    dut.radio_event_i.value = 1 << (4 * 4 + 3)
+    dut.radio_event_i.value = radio_bits(4, "arm_missed")
     model.radio_event(4, arm_missed=True)
     await FallingEdge(dut.clk_i)
     dut.radio_event_i.value = 0
@@ -829,10 +846,10 @@ async def test_interrupts(dut):
     rng = bench.rng
     model = bench.model
     dut_events = {
-        m.IRQ_ALIGN_ERROR: ("radio_event_i", lambda s: 1 << (4 * s + 2)),
-        m.IRQ_ARM_MISSED: ("radio_event_i", lambda s: 1 << (4 * s + 3)),
-        m.IRQ_SATURATION: ("radio_event_i", lambda s: 1 << (4 * s + 1)),
-        m.IRQ_LAST_GUARD: ("radio_event_i", lambda s: 1 << (4 * s)),
+        m.IRQ_ALIGN_ERROR: ("radio_event_i", lambda s: radio_bits(s, "align_error")),
+        m.IRQ_ARM_MISSED: ("radio_event_i", lambda s: radio_bits(s, "arm_missed")),
+        m.IRQ_SATURATION: ("radio_event_i", lambda s: radio_bits(s, "saturated")),
+        m.IRQ_LAST_GUARD: ("radio_event_i", lambda s: radio_bits(s, "last_guard")),
     }
 
     async def pulse(irq_bit, stream):
@@ -918,7 +935,7 @@ async def test_interrupts(dut):
                 break
         for _ in range(offset):
             await FallingEdge(dut.clk_i)
-        dut.radio_event_i.value = 1 << (4 * 2 + 1)
+        dut.radio_event_i.value = radio_bits(2, "saturated")
         model.count(2, m.COUNT_SATURATED)
         await FallingEdge(dut.clk_i)
         dut.radio_event_i.value = 0
@@ -947,7 +964,7 @@ async def test_arm_missed(dut):
     assert int(dut.stream_enable_o.value) == 0x14
 
     await FallingEdge(dut.clk_i)
-    dut.radio_event_i.value = 1 << (4 * 4 + 3)
+    dut.radio_event_i.value = radio_bits(4, "arm_missed")
     model.radio_event(4, arm_missed=True)
     await FallingEdge(dut.clk_i)
     dut.radio_event_i.value = 0
@@ -1155,11 +1172,11 @@ async def test_register_header(dut):
                  "TOD_NSEC", "STATUS", "FREE_CELLS", "HIGH_WATER", "IRQ_STATUS", "IRQ_ENABLE",
                  "STREAM_STOPPED", "CFG", "EARLY_LIMIT", "LATE_LIMIT", "TIMING_ADVANCE",
                  "ARM_FRAME", "GAIN", "ENABLE", "ECC_LOG", "ECC_INJECT", "ECC_STATUS",
-                 "CORRECTED", "UNCORRECTABLE"):
+                 "CORRECTED", "UNCORRECTABLE", "PENDING_CFG", "PENDING_GAIN", "SWITCH"):
         checks[f"BBY_{name}"] = getattr(m, name)
     checks["BBY_SSTATUS"] = m.SSTATUS
     for name in ("RADIO_RESET", "ALIGN_ERROR", "ARM_MISSED", "NO_CELL", "SATURATION",
-                 "LAST_GUARD", "UNCORRECTABLE", "CORRECTED"):
+                 "LAST_GUARD", "UNCORRECTABLE", "CORRECTED", "SWITCH_DONE"):
         checks[f"BBY_IRQ_{name}"] = 1 << getattr(m, f"IRQ_{name}")
     cfg = StreamConfig(rate=3, packing=3, interp=15, decim=15, coef_set=7, delay_drop=63)
     full = cfg.cfg_word()
@@ -1178,8 +1195,16 @@ async def test_register_header(dut):
     for coef_set in (0, 7):
         checks[f"BBY_TAP_COUNT({coef_set})"] = m.taps_addr(coef_set)
         checks[f"BBY_COEF({coef_set}, 47)"] = m.coef_addr(coef_set, 47)
+    checks["BBY_SSTATUS_SWITCH_DONE"] = m.STATUS_SWITCH_DONE
+    checks["BBY_SSTATUS_SWITCH_CANCELLED"] = m.STATUS_SWITCH_CANCELLED
+    checks["BBY_SWITCH_ARM"] = m.SWITCH_ARM
+    checks["BBY_SWITCH_FRAME_MASK"] = 0xFFFF
+    checks["BBY_PENDING_CFG_RESET"] = m.PendingConfig().word()
+    checks["BBY_PENDING_CFG_MASK"] = m.PendingConfig(rate=3, interp=15, decim=15, coef_set=7).word()
+    checks["BBY_PENDING_GAIN_RESET"] = m.PendingConfig().gain
     for s in (0, 7):
         checks[f"BBY_STREAM({s}, BBY_SSTATUS)"] = m.stream_addr(s, m.SSTATUS)
+        checks[f"BBY_STREAM({s}, BBY_SWITCH)"] = m.stream_addr(s, m.SWITCH)
         checks[f"BBY_STREAM_COUNTER({s}, BBY_COUNT_ALIGN)"] = m.stream_counter_addr(s, 11)
         checks[f"BBY_STREAM_COUNTER({s}, BBY_COUNT_ZERO_FILL)"] = m.stream_counter_addr(s, 7)
     checks["BBY_STREAM_COUNTERS"] = m.STREAM_COUNTERS
@@ -1302,7 +1327,7 @@ async def log_event(bench, entry, words=1):
 async def test_ecc_reset_values(dut):
     """The release number and the reset values of the protection registers and counters."""
     bench = await new_bench(dut)
-    assert await bench.read(m.ID) == 0x42424A11
+    assert await bench.read(m.ID) == 0x42424A12
     for addr in (m.ECC_LOG, m.ECC_INJECT, m.ECC_STATUS, m.CORRECTED, m.CORRECTED + 4,
                  m.UNCORRECTABLE, m.UNCORRECTABLE + 4):
         assert await bench.read(addr) == 0, f"0x{addr:04x} after reset"
