@@ -18,6 +18,9 @@ module bby_playout
     input  logic                          rst_ni,
     input  stream_cfg_t [NUM_STREAMS-1:0] stream_cfg_i,
     input  logic        [NUM_STREAMS-1:0] stream_enable_i,
+    input  logic        [NUM_STREAMS-1:0] switch_armed_i,
+    input  switch_cfg_t [NUM_STREAMS-1:0] switch_cfg_i,
+    input  frame_t      [NUM_STREAMS-1:0] switch_frame_i,
     input  epoch_t                        epoch_i,
     input  time_t                         time_now_i,
     output logic                          dec_valid_o,
@@ -80,7 +83,6 @@ module bby_playout
   logic [NUM_STREAMS-1:0] flush_done;
 
   // Border registers
-  rate_e [NUM_STREAMS-1:0] rate_q;
   frame_t [NUM_STREAMS-1:0] arm_frame_q;
   logic [NUM_STREAMS-1:0][TA_W-1:0] timing_advance_q;
   logic [NUM_STREAMS-1:0][LIMIT_W-1:0] late_limit_q;
@@ -90,7 +92,6 @@ module bby_playout
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rate_q           <= {NUM_STREAMS{RATE_122M88}};
       arm_frame_q      <= '0;
       timing_advance_q <= '0;
       late_limit_q     <= '0;
@@ -99,7 +100,6 @@ module bby_playout
       time_now_q       <= '0;
     end else begin
       for (int s = 0; s < NUM_STREAMS; s++) begin
-        rate_q[s]           <= stream_cfg_i[s].rate;
         arm_frame_q[s]      <= stream_cfg_i[s].arm_frame;
         timing_advance_q[s] <= stream_cfg_i[s].timing_advance;
         late_limit_q[s]     <= stream_cfg_i[s].late_limit;
@@ -110,25 +110,27 @@ module bby_playout
     end
   end
 
-  // Gate offset and samples per frame of each stream
+  // Gate offset of each stream
   //
   // The gate of a position is its air time plus TA - late limit + G, and we
   // hand that whole offset to the air-time pipeline.
   gate_offset_t [NUM_STREAMS-1:0] gate_offset_q;
-  index_t [NUM_STREAMS-1:0] frame_length_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      gate_offset_q  <= '0;
-      frame_length_q <= '0;
+      gate_offset_q <= '0;
     end else begin
       for (int s = 0; s < NUM_STREAMS; s++) begin
         gate_offset_q[s] <= GATE_OFFSET_W'(timing_advance_q[s]) - GATE_OFFSET_W'(late_limit_q[s])
             + GATE_OFFSET_W'(ZERO_FILL_GUARD);
-        frame_length_q[s] <= index_t'(epoch_i.period >> rate_shift(rate_q[s]));
       end
     end
   end
+
+  // Rate and samples of each cursor's frame
+  rate_e [NUM_STREAMS-1:0] frame_rate;
+  index_t [NUM_STREAMS-1:0] frame_length;
+  logic [NUM_STREAMS-1:0] at_switch;
 
   // Return queue room
   logic return_full;
@@ -210,7 +212,7 @@ module bby_playout
       remaining_q <= '0;
     end else begin
       for (int s = 0; s < NUM_STREAMS; s++) begin
-        remaining_q[s] <= add_select(frame_length_q[s], ~cursor_index_q[s], 1'b1);
+        remaining_q[s] <= add_select(frame_length[s], ~cursor_index_q[s], 1'b1);
       end
     end
   end
@@ -232,7 +234,7 @@ module bby_playout
       .stream_i     (gate_stream_q),
       .frame_i      (gate_frame_q),
       .index_i      (gate_index_q),
-      .rate_i       (rate_q[gate_stream_q]),
+      .rate_i       (frame_rate[gate_stream_q]),
       .offset_i     (gate_offset_q[gate_stream_q]),
       .remaining_i  (remaining_q[gate_stream_q]),
       .epoch_i      (epoch_q),
@@ -273,6 +275,7 @@ module bby_playout
   index_t response_count_q;
   index_t response_remaining_q;
   frame_t response_next_frame_q;
+  logic   response_at_switch_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -280,9 +283,11 @@ module bby_playout
       response_count_q      <= '0;
       response_remaining_q  <= '0;
       response_next_frame_q <= '0;
+      response_at_switch_q  <= 1'b0;
     end else begin
       if (dec_rsp_valid_i) begin
         response_cursor_q <= cursor_index_q[dec_rsp_i.stream];
+        response_at_switch_q <= at_switch[dec_rsp_i.stream];
         response_count_q <= dec_rsp_i.outcome == DECIDE_RELEASE ? index_t'(dec_rsp_i.body.count) :
             dec_rsp_i.zero_count;
         response_remaining_q <= remaining_q[dec_rsp_i.stream];
@@ -295,6 +300,7 @@ module bby_playout
   logic [NUM_STREAMS-1:0] running;
   logic [NUM_STREAMS-1:0] flushing;
   logic start_of_frame;
+  logic switch_flag;
   logic advance;
   logic decision;
   stream_t response_stream;
@@ -309,6 +315,7 @@ module bby_playout
   end
 
   assign start_of_frame = response_cursor_q == '0;
+  assign switch_flag = start_of_frame && response_at_switch_q;
 
   bby_playout_result u_result (
       .clk_i            (clk_i),
@@ -322,6 +329,7 @@ module bby_playout
       .dec_rsp_valid_i  (dec_rsp_valid_i),
       .dec_rsp_i        (dec_rsp_i),
       .start_of_frame_i (start_of_frame),
+      .switch_flag_i    (switch_flag),
       .run_valid_o      (advance),
       .decision_o       (decision),
       .response_stream_o(response_stream),
@@ -364,6 +372,35 @@ module bby_playout
       advance_frame_q <= response_next_frame_q;
     end
   end
+
+  // Cursor frame loads, for the rate of the cursor's frame
+  logic [NUM_STREAMS-1:0] cursor_start;
+  logic [NUM_STREAMS-1:0] cursor_wrap;
+
+  always_comb begin
+    for (int s = 0; s < NUM_STREAMS; s++) begin
+      cursor_start[s] = state_q[s] == STATE_STOPPED && enable_q[s];
+      cursor_wrap[s]  = advance_valid_q && advance_wrap_q && done_stream == stream_t'(s);
+    end
+  end
+
+  bby_playout_rate u_rate (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .stream_cfg_i  (stream_cfg_i),
+      .switch_armed_i(switch_armed_i),
+      .switch_cfg_i  (switch_cfg_i),
+      .switch_frame_i(switch_frame_i),
+      .period_i      (epoch_i.period),
+      .frame_now_i   (epoch_q.frame),
+      .cursor_start_i(cursor_start),
+      .cursor_wrap_i (cursor_wrap),
+      .next_frame_i  (advance_frame_q),
+      .cursor_frame_i(cursor_frame_q),
+      .rate_o        (frame_rate),
+      .frame_length_o(frame_length),
+      .at_switch_o   (at_switch)
+  );
 
   // Per-stream state, cursor and decide tracking
   always_comb begin
@@ -492,15 +529,17 @@ module bby_playout
     `BBY_ASSERT(a_stopped_quiet,
         stream_stopped_o[s] |-> !busy_q[s] && !radio_run_o[s] && !unpack_drop_o[s])
     `BBY_ASSERT(a_run_with_state, radio_run_o[s] == (state_q[s] == STATE_RUNNING))
+    `BBY_ASSERT(a_cursor_loads,
+        cursor_frame_d[s] != cursor_frame_q[s] |-> cursor_start[s] || cursor_wrap[s])
     `BBY_ASSERT(a_cursor_in_frame,
-        state_q[s] == STATE_RUNNING |-> cursor_index_q[s] < frame_length_q[s])
+        state_q[s] == STATE_RUNNING |-> cursor_index_q[s] < frame_length[s])
   end
 `endif
 
   `BBY_ASSERT(a_advance_in_frame,
-      advance_valid_q |-> advance_index_q <= frame_length_q[done_stream])
+      advance_valid_q |-> advance_index_q <= frame_length[done_stream])
   `BBY_ASSERT(a_advance_wrap,
-      advance_valid_q |-> advance_wrap_q == (advance_index_q >= frame_length_q[done_stream]))
+      advance_valid_q |-> advance_wrap_q == (advance_index_q >= frame_length[done_stream]))
   `BBY_ASSERT(a_known,
       !$isunknown({dec_valid_o, cmd_valid_o, ret_valid_o, zero_valid_o, discard_valid_o}))
 

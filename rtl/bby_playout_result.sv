@@ -22,6 +22,7 @@ module bby_playout_result
     input  logic                          dec_rsp_valid_i,
     input  decide_rsp_t                   dec_rsp_i,
     input  logic                          start_of_frame_i,
+    input  logic                          switch_flag_i,
     output logic                          run_valid_o,
     output logic                          decision_o,
     output stream_t                       response_stream_o,
@@ -119,6 +120,7 @@ module bby_playout_result
         done_stream_q        <= response_stream;
         cmd_q.kind           <= push_zero ? RUN_ZERO : RUN_DATA;
         cmd_q.start_of_frame <= start_of_frame_i;
+        cmd_q.switch_flag    <= switch_flag_i;
         cmd_q.count          <= push_zero ? count_t'(response_q.zero_count) : response_q.body.count;
         cmd_q.packing        <= response_q.body.packing;
         cmd_q.chain          <= push_zero ? '0 : response_q.body.chain;

@@ -17,6 +17,10 @@ module bby_window
     output logic           [  NUM_PORTS-1:0] desc_ready_o,
     input  stream_cfg_t    [NUM_STREAMS-1:0] stream_cfg_i,
     input  logic           [NUM_STREAMS-1:0] stream_active_i,
+    input  logic           [NUM_STREAMS-1:0] switch_armed_i,
+    input  switch_cfg_t    [NUM_STREAMS-1:0] switch_cfg_i,
+    input  frame_t         [NUM_STREAMS-1:0] switch_frame_i,
+    input  logic           [NUM_STREAMS-1:0] switch_taken_i,
     input  epoch_t                           epoch_i,
     output logic                             ins_valid_o,
     output insert_req_t                      ins_o,
@@ -100,7 +104,6 @@ module bby_window
   // Stage 0: descriptor and its stream's configuration
   logic t0_valid_q;
   msg_desc_t t0_desc_q;
-  rate_e t0_rate_q;
   logic [TA_W-1:0] t0_timing_advance_q;
   logic [LIMIT_W-1:0] t0_early_limit_q;
   logic [LIMIT_W-1:0] t0_late_limit_q;
@@ -110,7 +113,6 @@ module bby_window
     if (!rst_ni) begin
       t0_valid_q <= 1'b0;
       t0_desc_q <= '0;
-      t0_rate_q <= RATE_122M88;
       t0_timing_advance_q <= '0;
       t0_early_limit_q <= '0;
       t0_late_limit_q <= '0;
@@ -118,7 +120,6 @@ module bby_window
       t0_valid_q <= accept;
       if (accept) begin
         t0_desc_q <= accepted;
-        t0_rate_q <= stream_cfg_i[accepted.stream].rate;
         t0_timing_advance_q <= stream_cfg_i[accepted.stream].timing_advance;
         t0_early_limit_q <= stream_cfg_i[accepted.stream].early_limit;
         t0_late_limit_q <= stream_cfg_i[accepted.stream].late_limit;
@@ -126,10 +127,29 @@ module bby_window
     end
   end
 
+  // Rate of the descriptor's own frame
+  rate_e t0_rate;
+
+  bby_window_rate u_rate (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .stream_cfg_i   (stream_cfg_i),
+      .stream_active_i(stream_active_i),
+      .switch_armed_i (switch_armed_i),
+      .switch_cfg_i   (switch_cfg_i),
+      .switch_frame_i (switch_frame_i),
+      .switch_taken_i (switch_taken_i),
+      .frame_now_i    (epoch_i.frame),
+      .pick_i         (accept),
+      .pick_stream_i  (accepted.stream),
+      .frame_i        (t0_desc_q.body.frame),
+      .rate_o         (t0_rate)
+  );
+
   always_comb begin
     t0_side             = '0;
     t0_side.desc        = t0_desc_q;
-    t0_side.rate        = t0_rate_q;
+    t0_side.rate        = t0_rate;
     t0_side.early_limit = t0_early_limit_q;
     t0_side.late_limit  = t0_late_limit_q;
     t0_side.period      = epoch_i.period;
@@ -145,7 +165,7 @@ module bby_window
       .valid_i   (t0_valid_q),
       .frame_i   (t0_desc_q.body.frame),
       .index_i   (t0_desc_q.body.index),
-      .rate_i    (t0_rate_q),
+      .rate_i    (t0_rate),
       .offset_i  ($signed({2'b00, t0_timing_advance_q})),
       .epoch_i   (epoch_i),
       .valid_o   (air_valid),

@@ -6,4 +6,5 @@
 ../../../rtl/bby_playout_decide.sv
 ../../../rtl/bby_playout_gate.sv
 ../../../rtl/bby_playout_result.sv
+../../../rtl/bby_playout_rate.sv
 ../../../rtl/bby_playout.sv

@@ -37,10 +37,12 @@ CHAIN = Field(("head", 13), ("tail", 13), ("length", 5))
 BODY = Field(("frame", 16), ("index", 24), ("count", 12), ("packing", 2), ("chain", CHAIN.width))
 DECIDE_REQ = Field(("stream", 3), ("frame", 16), ("index", 24), ("ready_count", 24), ("stopping", 1))
 DECIDE_RSP = Field(("stream", 3), ("outcome", 2), ("zero_count", 24), ("body", BODY.width), ("empty", 1))
-RUN_CMD = Field(("kind", 1), ("sof", 1), ("count", 12), ("packing", 2), ("chain", CHAIN.width))
+RUN_CMD = Field(("kind", 1), ("sof", 1), ("switch", 1), ("count", 12), ("packing", 2),
+                ("chain", CHAIN.width))
 STREAM_CFG = Field(("rate", 2), ("packing", 2), ("interp", 4), ("decim", 4), ("coef_set", 3),
                    ("delay_drop", 6), ("early", 24), ("late", 24), ("ta", 24), ("arm", 16), ("gain", 18))
 EPOCH = Field(("frame", 16), ("epoch", 40), ("period", 24))
+SWITCH_CFG = Field(("rate", 2), ("interp", 4), ("decim", 4), ("coef_set", 3), ("gain", 18))
 
 
 def signed(value, bits):
@@ -49,7 +51,8 @@ def signed(value, bits):
 
 
 class StreamTiming:
-    """Air time and gate of a stream from one fixed frame period."""
+    """Air time and gate of a stream from one fixed frame period, with an optional armed switch
+    that gives frame S and every later frame its own rate."""
 
     def __init__(self, rate, late, ta, period, epoch0, frame0):
         self.shift = RATE_SHIFT[rate]
@@ -58,13 +61,30 @@ class StreamTiming:
         self.period = period
         self.epoch0 = epoch0
         self.frame0 = frame0
-        self.n_in = period >> self.shift
+        self.switch_frame = None
+        self.switch_shift = None
+
+    def arm(self, frame, rate):
+        self.switch_frame = frame & 0xFFFF
+        self.switch_shift = RATE_SHIFT[rate]
+
+    def take(self):
+        self.shift = self.switch_shift
+        self.switch_frame = None
+
+    def shift_of(self, frame):
+        if self.switch_frame is not None and signed(frame - self.switch_frame, 16) >= 0:
+            return self.switch_shift
+        return self.shift
+
+    def n_in(self, frame):
+        return self.period >> self.shift_of(frame)
 
     def epoch(self, frame):
         return self.epoch0 + signed(frame - self.frame0, 16) * self.period
 
     def gate(self, frame, index):
-        air = self.epoch(frame) + (index << self.shift) + self.ta
+        air = self.epoch(frame) + (index << self.shift_of(frame)) + self.ta
         return air - self.late + ZERO_FILL_GUARD
 
     def ready_count(self, frame, index, now):
@@ -72,7 +92,7 @@ class StreamTiming:
         distance = now - self.gate(frame, index)
         if distance < 0:
             return 0
-        return min((distance >> self.shift) + 1, self.n_in - index, ZERO_RUN_MAX)
+        return min((distance >> self.shift_of(frame)) + 1, self.n_in(frame) - index, ZERO_RUN_MAX)
 
 
 class Message:

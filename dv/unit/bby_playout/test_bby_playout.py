@@ -7,12 +7,13 @@ from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, RisingEdge
 
 from playout_model import (BODY, CHAIN, DECIDE_DISCARD, DECIDE_NONE, DECIDE_RELEASE, DECIDE_REQ,
-                           DECIDE_RSP, DECIDE_ZERO, EPOCH, RUN_CMD, STREAM_CFG, TIME_MASK,
-                           Message, ReorderModel, StreamTiming)
+                           DECIDE_RSP, DECIDE_ZERO, EPOCH, RUN_CMD, STREAM_CFG, SWITCH_CFG,
+                           TIME_MASK, Message, ReorderModel, StreamTiming)
 
 NUM_STREAMS = 8
 RUN_DATA = 0
 RUN_ZERO = 1
+RATE_122M88, RATE_61M44, RATE_30M72 = 0, 1, 2
 GATE_LAG_CYCLES = 16
 WATCHDOG_CYCLES = 3000
 # Decision time bounds of the interface specification (Playout, Decision time)
@@ -47,6 +48,10 @@ class StreamPlan:
         self.stopped_cycles = 0
         self.filled = 0
         self.last_decision = None
+        self.frame_fill = {}
+        self.flagged = []
+        self.lost_frames = set()
+        self.frame_start_ready = {}
 
     def plan_frame(self, cells):
         """Messages for the next frame: gaps, overlaps and late arrivals on the way."""
@@ -54,14 +59,15 @@ class StreamPlan:
         self.planned_frame = (frame + 1) & 0xFFFF
         size = self.rng.choice([12, 24, 96, 369, 600])
         index = 0
-        while index < self.timing.n_in:
-            count = min(size, self.timing.n_in - index)
+        n_in = self.timing.n_in(frame)
+        while index < n_in:
+            count = min(size, n_in - index)
             if self.rng.random() < 0.1:
                 count = max(1, count - self.rng.randrange(0, 5))
             start = index
             if self.rng.random() < 0.05 and index > 0:
                 start = index - self.rng.randrange(1, min(index, 8) + 1)
-            if self.rng.random() >= self.drop_rate:
+            if self.rng.random() >= self.drop_rate and frame not in self.lost_frames:
                 lead = self.rng.randrange(100, 3000)
                 if self.rng.random() < self.late_rate:
                     lead = -self.rng.randrange(50, 1500)
@@ -105,6 +111,8 @@ class Bench:
         self.enable_driven = [0] * NUM_STREAMS
         self.enable_seen = [0] * NUM_STREAMS
         self.cfg_words = [STREAM_CFG.pack(rate=0, gain=0x20000)] * NUM_STREAMS
+        self.switch = [{"armed": 0, "frame": 0, "rate": 0} for _ in range(NUM_STREAMS)]
+        self.switch_seen = [0] * NUM_STREAMS
         self.responses = []
         self.expected_cmds = []
         self.expected_zero = []
@@ -162,12 +170,37 @@ class Bench:
         plan.stop_started = self.cycle
         self.stops += 1
 
+    def arm_switch(self, stream, frame, rate):
+        self.switch[stream] = {"armed": 1, "frame": frame & 0xFFFF, "rate": rate}
+        self.plans[stream].timing.arm(frame, rate)
+
+    def take_switch(self, stream):
+        """CFG shows the pending rate from the cycle in which the arm falls, as the registers do."""
+        switch = self.switch[stream]
+        fields = STREAM_CFG.unpack(self.cfg_words[stream])
+        fields["rate"] = switch["rate"]
+        self.cfg_words[stream] = STREAM_CFG.pack(**fields)
+        switch["armed"] = 0
+        self.plans[stream].timing.take()
+
     def drive_static(self):
         cfg = 0
         for stream in reversed(range(NUM_STREAMS)):
             cfg = (cfg << STREAM_CFG.width) | self.cfg_words[stream]
         self.dut.stream_cfg_i.value = cfg
         self.dut.stream_enable_i.value = sum(bit << s for s, bit in enumerate(self.enable))
+        switch_cfg = 0
+        switch_frame = 0
+        for stream in reversed(range(NUM_STREAMS)):
+            switch = self.switch[stream]
+            switch_cfg = (switch_cfg << SWITCH_CFG.width) | SWITCH_CFG.pack(
+                rate=switch["rate"], interp=2, decim=1, coef_set=3, gain=0x18000)
+            switch_frame = (switch_frame << 16) | switch["frame"]
+        self.dut.switch_cfg_i.value = switch_cfg
+        self.dut.switch_frame_i.value = switch_frame
+        self.dut.switch_armed_i.value = sum(sw["armed"] << s for s, sw in enumerate(self.switch))
+        # The arm passes a border register like the enables
+        self.switch_seen = [(sw["armed"], sw["frame"]) for sw in self.switch]
         # Enables pass a border register before playout acts on them
         self.enable_seen = self.enable_driven
         self.enable_driven = list(self.enable)
@@ -316,6 +349,8 @@ class Bench:
             lag = GATE_LAG_CYCLES + self.dec_wait
             history = self.time_history
             now_min = history[max(0, len(history) - lag)] if history else self.time
+            if index == 0:
+                plan.frame_start_ready.setdefault(frame, ready)
             upper = plan.timing.ready_count(frame, index, now_max)
             lower = plan.timing.ready_count(frame, index, now_min)
             self.check(1 <= ready <= upper,
@@ -342,16 +377,19 @@ class Bench:
         body = BODY.unpack(response["body"])
         frame, index = plan.cursor
         sof = int(index == 0)
+        armed, switch_frame = self.switch_seen[stream]
+        flag = int(sof and armed and frame == switch_frame)
         advance = 0
         if self.check_decision_time and running and outcome != DECIDE_NONE:
             self.check_decision(stream, plan.timing.gate(frame, index))
         if outcome == DECIDE_RELEASE and running:
-            self.expected_cmds.append((stream, RUN_DATA, sof, body["count"], body["packing"],
+            self.expected_cmds.append((stream, RUN_DATA, sof, flag, body["count"], body["packing"],
                                        body["chain"]))
             advance = body["count"]
             self.releases += 1
         elif outcome == DECIDE_ZERO and running:
-            self.expected_cmds.append((stream, RUN_ZERO, sof, response["zero_count"] & 0xFFF, 0, 0))
+            self.expected_cmds.append((stream, RUN_ZERO, sof, flag, response["zero_count"] & 0xFFF,
+                                       0, 0))
             self.expected_zero.append((stream, response["zero_count"]))
             advance = response["zero_count"]
             self.zero_runs += 1
@@ -365,10 +403,14 @@ class Bench:
         if outcome == DECIDE_NONE or outcome == DECIDE_DISCARD:
             plan.outstanding_stopping = False
         if advance:
+            if flag:
+                plan.flagged.append((frame, outcome))
             index += advance
-            self.check(index <= plan.timing.n_in, f"stream {stream} run past the frame end")
+            n_in = plan.timing.n_in(frame)
+            self.check(index <= n_in, f"stream {stream} run past the frame end")
             plan.filled += advance
-            if index == plan.timing.n_in:
+            plan.frame_fill[frame] = plan.frame_fill.get(frame, 0) + advance
+            if index == n_in:
                 frame, index = (frame + 1) & 0xFFFF, 0
             plan.cursor = (frame, index)
         self.last_progress = self.cycle
@@ -387,7 +429,7 @@ class Bench:
     def observe_command(self, stream, command):
         self.check(self.expected_cmds, f"unexpected run command for stream {stream}")
         expected = self.expected_cmds.pop(0)
-        got = (stream, command["kind"], command["sof"], command["count"],
+        got = (stream, command["kind"], command["sof"], command["switch"], command["count"],
                command["packing"] if command["kind"] == RUN_DATA else 0,
                command["chain"] if command["kind"] == RUN_DATA else 0)
         self.check(got == expected, f"run command {got}, expected {expected}")
@@ -460,6 +502,14 @@ async def run_cycles(bench, cycles):
                     "watchdog: work waits but no decide response came")
 
 
+async def run_until(bench, condition, limit, what):
+    for _ in range(limit):
+        if condition():
+            return
+        await run_cycles(bench, 1)
+    bench.check(condition(), f"{what} not reached in {limit} cycles")
+
+
 def check_no_lag(bench):
     for stream, plan in enumerate(bench.plans):
         if plan is not None and plan.running and bench.unpack_rate[stream] >= 0.3:
@@ -492,7 +542,8 @@ async def single_stream_gate(dut):
         dut._log.info("rate %d: %d decides, %d releases, %d zero runs, %d discards, %d filled",
                       rate, bench.decides, bench.releases, bench.zero_runs, bench.discards,
                       plan.filled)
-        bench.check(bench.releases > 5 and bench.zero_runs > 5 and plan.filled > plan.timing.n_in,
+        bench.check(bench.releases > 5 and bench.zero_runs > 5
+                    and plan.filled > plan.timing.n_in(plan.cursor[0]),
                     "too little traffic to mean anything")
 
 
@@ -631,3 +682,85 @@ async def arbitration_order(dut):
         await run_cycles(bench, bench.rng.randrange(200, 600))
     dut._log.info("sweeps %s", sweeps)
     await drain(bench)
+
+
+def frame_after(bench, stream, frame):
+    """The model's cursor of a stream has passed sample 0 of a frame."""
+    cursor_frame, index = bench.plans[stream].cursor
+    distance = (cursor_frame - frame) % 65536
+    return distance < 32768 and (distance > 0 or index > 0)
+
+
+@cocotb.test()
+async def switch_fills_frame_s(dut):
+    """A switch from 30.72 to 122.88 Msps: frame S has the new length and gates, and the message at
+    sample 0 of S carries the flag. Stream 5 switches the same way while held back, so its cursor
+    enters S with many gates passed. A stream with the same S but no arm keeps its rate and no flag."""
+    bench = await start(dut, 81, period=2048)
+    for stream in (0, 3, 5):
+        bench.enable_stream(stream, RATE_30M72, late=4000, ta=300, drop_rate=0.0, late_rate=0.0)
+    switch = (bench.plans[0].cursor[0] + 3) & 0xFFFF
+    bench.arm_switch(0, switch, RATE_122M88)
+    bench.arm_switch(5, switch, RATE_122M88)
+    bench.switch[3] = {"armed": 0, "frame": switch, "rate": RATE_122M88}
+
+    # Unpack stops taking runs of stream 5 until most of frame S has passed its gates
+    await run_until(bench, lambda: frame_after(bench, 5, switch - 1), 30_000, "frame S - 1")
+    bench.unpack_rate[5] = 0.0
+    held = bench.plans[5].timing
+    await run_until(bench, lambda: bench.time > held.gate(switch, 400), 30_000, "gate of S, 400")
+    bench.unpack_rate[5] = 1.0
+
+    # The radio side can take the switch long after the cursor has left frame S
+    await run_until(bench, lambda: frame_after(bench, 0, switch + 1), 30_000, "frame S + 1")
+    bench.take_switch(0)
+    await run_until(bench, lambda: all(frame_after(bench, s, switch + 2) for s in (0, 3, 5)),
+                    30_000, "frame S + 2")
+    bench.take_switch(5)
+    await run_cycles(bench, 200)
+    check_no_lag(bench)
+    await drain(bench)
+    for stream in (0, 5):
+        plan = bench.plans[stream]
+        fills = [plan.frame_fill.get((switch + k) & 0xFFFF) for k in (-1, 0, 1)]
+        dut._log.info("stream %d frames S - 1 to S + 1 filled with %s, flagged runs %s", stream,
+                      fills, plan.flagged)
+        bench.check(fills == [128, 512, 512], f"stream {stream} frames S - 1 to S + 1 filled with {fills}")
+        bench.check(plan.flagged == [(switch, DECIDE_RELEASE)], f"stream {stream} flagged {plan.flagged}")
+    start_ready = bench.plans[5].frame_start_ready.get(switch)
+    dut._log.info("stream 5 asked for %s positions at sample 0 of frame S", start_ready)
+    bench.check(start_ready is not None and start_ready > 128,
+                f"stream 5 was not held back into frame S (ready count {start_ready})")
+    kept = bench.plans[3]
+    bench.check(kept.frame_fill.get(switch) == 128, "the unarmed stream changed its frame length")
+    bench.check(not kept.flagged, f"unarmed stream flagged {kept.flagged}")
+
+
+@cocotb.test()
+async def switch_flag_on_zero_run(dut):
+    """Every message of frame S lost: the zero run at sample 0 of S carries the flag, and the frame is
+    zero-filled at the new length. A switch of a 61.44 Msps stream to 30.72 Msps runs beside it."""
+    bench = await start(dut, 82, period=4096)
+    bench.enable_stream(1, RATE_122M88, late=3000, ta=100, drop_rate=0.0, late_rate=0.0)
+    bench.enable_stream(6, RATE_61M44, late=5000, ta=900, drop_rate=0.1, late_rate=0.05)
+    switch = (bench.plans[1].cursor[0] + 4) & 0xFFFF
+    bench.plans[1].lost_frames.add(switch)
+    bench.arm_switch(1, switch, RATE_61M44)
+    bench.arm_switch(6, (switch + 1) & 0xFFFF, RATE_30M72)
+    await run_until(bench, lambda: frame_after(bench, 1, switch + 1), 40_000, "frame S + 1")
+    bench.take_switch(1)
+    await run_until(bench, lambda: frame_after(bench, 6, switch + 1), 40_000, "frame S of stream 6")
+    await run_cycles(bench, 100)
+    bench.take_switch(6)
+    await run_until(bench, lambda: frame_after(bench, 1, switch + 2), 40_000, "frame S + 2")
+    check_no_lag(bench)
+    await drain(bench)
+    lost, other = bench.plans[1], bench.plans[6]
+    fills = [lost.frame_fill.get((switch + k) & 0xFFFF) for k in (-1, 0, 1)]
+    dut._log.info("stream 1 frames S - 1 to S + 1 filled with %s, flagged runs %s, stream 6 %s",
+                  fills, lost.flagged, other.flagged)
+    bench.check(fills == [1024, 512, 512], f"frames S - 1 to S + 1 filled with {fills}")
+    bench.check(lost.flagged == [(switch, DECIDE_ZERO)], f"flagged runs {lost.flagged}")
+    bench.check(len(other.flagged) == 1 and other.flagged[0][0] == (switch + 1) & 0xFFFF,
+                f"stream 6 flagged runs {other.flagged}")
+    bench.check(other.frame_fill.get((switch + 1) & 0xFFFF) == 256, "stream 6 frame S length")

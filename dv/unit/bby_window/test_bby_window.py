@@ -19,6 +19,9 @@ CPS_SHIFT = {0: 2, 1: 3, 2: 4}
 CFG = [("rate", 2), ("packing", 2), ("interp", 4), ("decim", 4), ("coef_set", 3), ("delay_drop", 6),
        ("early_limit", 24), ("late_limit", 24), ("timing_advance", 24), ("arm_frame", 16), ("gain", 18)]
 EPOCH = [("frame", 16), ("epoch", 40), ("period", 24)]
+# switch_cfg_t
+SWITCH_CFG = [("rate", 2), ("interp", 4), ("decim", 4), ("coef_set", 3), ("gain", 18)]
+RATE_122M88, RATE_61M44, RATE_30M72 = 0, 1, 2
 
 
 class Config:
@@ -27,6 +30,8 @@ class Config:
         self.epoch = 1_000_000_000
         self.frame = 100
         self.active = [1] * STREAMS
+        self.switch = [{"armed": 0, "frame": 0, "rate": 0} for _ in range(STREAMS)]
+        self.kept = [[] for _ in range(STREAMS)]
         self.streams = []
         for stream in range(STREAMS):
             self.streams.append({"rate": stream % 3, "packing": 0, "interp": 1, "decim": 1,
@@ -36,26 +41,65 @@ class Config:
                                  "timing_advance": 3_000 + 7 * stream, "arm_frame": 0,
                                  "gain": 0x20000})
 
-    def air(self, stream, frame, index):
+    def distance(self, frame):
         delta = (frame - self.frame) % 65536
-        if delta >= 32768:
-            delta -= 65536
-        delta = max(-2048, min(2047, delta))
+        return delta - 65536 if delta >= 32768 else delta
+
+    def rate_of(self, stream, frame):
+        """Rate of a frame: the armed switch, else the earliest kept boundary after it, else CFG."""
+        switch = self.switch[stream]
+        if switch["armed"] and self.distance(frame) >= self.distance(switch["frame"]):
+            return switch["rate"]
+        after = [(self.distance(b), rate) for b, rate in self.kept[stream]
+                 if self.distance(frame) < self.distance(b)]
+        if after:
+            return min(after)[1]
+        return self.streams[stream]["rate"]
+
+    def set_frame(self, frame, epoch):
+        """A new FRAME_NOW, and every boundary that is now 16,384 to 32,767 frames behind goes."""
+        self.frame = frame % 65536
+        self.epoch = epoch % (1 << 40)
+        for stream in range(STREAMS):
+            self.kept[stream] = [(b, rate) for b, rate in self.kept[stream]
+                                 if not 16384 <= (self.frame - b) % 65536 <= 32767]
+
+    def arm(self, stream, frame, rate):
+        self.switch[stream] = {"armed": 1, "frame": frame % 65536, "rate": rate}
+
+    def take(self, stream):
+        switch = self.switch[stream]
+        self.kept[stream] = (self.kept[stream] + [(switch["frame"], self.streams[stream]["rate"])])[-2:]
+        self.streams[stream]["rate"] = switch["rate"]
+        switch["armed"] = 0
+
+    def set_active(self, stream, active):
+        self.active[stream] = active
+        if not active:
+            self.kept[stream] = []
+            self.switch[stream]["armed"] = 0
+
+    def air(self, stream, frame, index, rate=None):
+        delta = max(-2048, min(2047, self.distance(frame)))
         cfg = self.streams[stream]
-        return (self.epoch + delta * self.period + (index << CPS_SHIFT[cfg["rate"]])
+        rate = self.rate_of(stream, frame) if rate is None else rate
+        return (self.epoch + delta * self.period + (index << CPS_SHIFT[rate])
                 + cfg["timing_advance"]) % (1 << 40)
 
-    def samples_in_frame(self, stream):
-        return self.period >> CPS_SHIFT[self.streams[stream]["rate"]]
+    def samples_in_frame(self, stream, frame=None, rate=None):
+        if rate is None:
+            rate = self.rate_of(stream, self.frame if frame is None else frame)
+        return self.period >> CPS_SHIFT[rate]
 
-    def time_class(self, desc):
+    def time_class(self, desc, rate=None):
+        """Class by time, None when on time; rate forces a rate in place of the frame's own."""
         stream = desc["stream"]
         cfg = self.streams[stream]
         if not self.active[stream]:
             return DISABLED
-        if desc["index"] + desc["count"] > self.samples_in_frame(stream):
+        if desc["index"] + desc["count"] > self.samples_in_frame(stream, desc["frame"], rate):
             return MISPLACED
-        lead = (self.air(stream, desc["frame"], desc["index"]) - desc["arrival"]) % (1 << 40)
+        lead = (self.air(stream, desc["frame"], desc["index"], rate) - desc["arrival"]) % (1 << 40)
         if lead >= 1 << 39:
             lead -= 1 << 40
         if lead > cfg["early_limit"]:
@@ -99,6 +143,17 @@ class Bench:
         dut.stream_active_i.value = sum(a << s for s, a in enumerate(self.config.active))
         dut.epoch_i.value = pack(EPOCH, {"frame": self.config.frame, "epoch": self.config.epoch,
                                          "period": self.config.period})
+        switch_cfg = 0
+        switch_frame = 0
+        for stream in reversed(range(STREAMS)):
+            switch = self.config.switch[stream]
+            switch_cfg = (switch_cfg << width(SWITCH_CFG)) | pack(
+                SWITCH_CFG, {"rate": switch["rate"], "interp": 3, "decim": 2, "coef_set": 5,
+                             "gain": 0x1F000})
+            switch_frame = (switch_frame << 16) | switch["frame"]
+        dut.switch_cfg_i.value = switch_cfg
+        dut.switch_frame_i.value = switch_frame
+        dut.switch_armed_i.value = sum(sw["armed"] << s for s, sw in enumerate(self.config.switch))
 
     async def start(self):
         dut = self.dut
@@ -110,6 +165,7 @@ class Bench:
         dut.ins_rsp_valid_i.value = 0
         dut.ins_rsp_i.value = 0
         dut.ret_ready_i.value = 0
+        dut.switch_taken_i.value = 0
         self.drive_config()
         for _ in range(3):
             await RisingEdge(dut.clk_i)
@@ -207,6 +263,41 @@ class Bench:
                 value = (value << width(MSG_DESC)) | (pack(MSG_DESC, driven[port]) if driven[port] else 0)
             dut.desc_i.value = value
             dut.desc_valid_i.value = sum(int(driven[p] is not None) << p for p in range(2))
+
+    async def take(self, stream):
+        """switch_taken for one cycle while the arm and the old CFG still show, then the new CFG."""
+        await FallingEdge(self.dut.clk_i)
+        self.dut.switch_taken_i.value = 1 << stream
+        await FallingEdge(self.dut.clk_i)
+        self.dut.switch_taken_i.value = 0
+        self.config.take(stream)
+        self.drive_config()
+
+    async def move_frames(self, frames):
+        """FRAME_NOW one frame further every cycle, with the epoch."""
+        for _ in range(frames):
+            await FallingEdge(self.dut.clk_i)
+            self.config.set_frame(self.config.frame + 1, self.config.epoch + self.config.period)
+            self.drive_config()
+
+    async def classify(self, cases, max_cycles=400):
+        """Cases of (descriptor, class, other rate): the model must give the class and the other
+        rate must not, then the window must agree with the model."""
+        before = Counter(self.observed)
+        want = Counter()
+        for number, (desc, kind, other_rate) in enumerate(cases):
+            own = self.config.time_class(desc)
+            own = ON_TIME if own is None else own
+            other = self.config.time_class(desc, other_rate)
+            other = ON_TIME if other is None else other
+            assert own == kind, f"case {number}: model gives {CLASS_NAMES[own]}, not {CLASS_NAMES[kind]}"
+            assert other != kind, f"case {number}: rate {other_rate} gives the same class"
+            want[(desc["stream"], kind)] += 1
+            self.offer(number % 2, desc, at=self.cycle + 4 * number)
+        await self.finish(max_cycles)
+        got = Counter(self.observed)
+        got.subtract(before)
+        assert +got == want, f"classes {dict(+got)}, want {dict(want)}"
 
     async def finish(self, max_cycles):
         """Cycle watchdog, then every class and every returned chain against the model."""
@@ -344,3 +435,183 @@ async def random_traffic(dut):
     kinds = Counter(kind for (_, kind) in bench.observed.elements())
     dut._log.info(f"classes {[(CLASS_NAMES[k], n) for k, n in sorted(kinds.items())]}")
     assert all(kinds[k] > 0 for k in range(7)), kinds
+
+
+def own_rate_cases(bench, stream, seq, frame_cases):
+    """Descriptors from (frame, index, count, lead, class, other rate), lead in the frame's own rate."""
+    cases = []
+    for frame, index, count, lead, kind, other_rate in frame_cases:
+        desc = bench.message(stream, seq, lead, frame=frame, index=index, count=count)
+        cases.append((desc, kind, other_rate))
+        seq += 1
+    return cases, seq
+
+
+@cocotb.test()
+async def switch_frames_by_own_rate(dut):
+    """Frames S - 1, S and S + 1 around an armed switch from 30.72 to 122.88 Msps, then the take."""
+    bench = Bench(dut)
+    await bench.start()
+    config = bench.config
+    stream = 2
+    assert config.streams[stream]["rate"] == RATE_30M72
+    early, late = config.streams[stream]["early_limit"], config.streams[stream]["late_limit"]
+    switch = config.frame + 3
+    config.arm(stream, switch, RATE_122M88)
+    bench.drive_config()
+    old_end = config.period >> 4
+    new_end = config.period >> 2
+
+    # 10,000 samples are 120,000 cycles apart at the two rates, more than the limits
+    cases, seq = own_rate_cases(bench, stream, 30, [
+        (switch - 1, 10_000, 100, late + 500, ON_TIME, RATE_122M88),
+        (switch - 1, 10_000, 100, early + 500, EARLY, RATE_122M88),
+        (switch - 1, old_end - 50, 100, late + 500, MISPLACED, RATE_122M88),
+        (switch - 1, old_end - 100, 100, late + 500, ON_TIME, RATE_122M88),
+        (switch, 10_000, 100, late + 500, ON_TIME, RATE_30M72),
+        (switch, 10_000, 100, late - 500, LATE, RATE_30M72),
+        (switch, 400_000, 100, late + 500, ON_TIME, RATE_30M72),
+        (switch, new_end - 100, 100, late + 500, ON_TIME, RATE_30M72),
+        (switch + 1, 10_000, 100, late + 500, ON_TIME, RATE_30M72),
+        (switch + 1, 500_000, 100, early + 1, EARLY, RATE_30M72),
+    ])
+    await bench.classify(cases)
+
+    # Taken at frame S: S - 1 keeps the old rate through the boundary
+    config.set_frame(switch, config.epoch + 3 * config.period)
+    bench.drive_config()
+    await bench.take(stream)
+    cases, seq = own_rate_cases(bench, stream, seq, [
+        (switch - 1, 10_000, 100, late + 500, ON_TIME, RATE_122M88),
+        (switch - 1, old_end - 50, 100, late + 500, MISPLACED, RATE_122M88),
+        (switch - 2, 10_000, 100, early + 500, EARLY, RATE_122M88),
+        (switch, 400_000, 100, late + 500, ON_TIME, RATE_30M72),
+        (switch + 1, 10_000, 100, late - 500, LATE, RATE_30M72),
+    ])
+    await bench.classify(cases)
+
+    # A stop drops the boundary, and S - 1 then takes CFG's rate
+    config.set_active(stream, 0)
+    bench.drive_config()
+    for _ in range(3):
+        await RisingEdge(dut.clk_i)
+    config.set_active(stream, 1)
+    bench.drive_config()
+    cases, seq = own_rate_cases(bench, stream, seq, [
+        (switch - 1, old_end - 50, 100, late + 500, ON_TIME, RATE_30M72),
+    ])
+    await bench.classify(cases)
+
+
+@cocotb.test()
+async def switch_take_cycle(dut):
+    """Messages of S - 1 and S offered on every cycle around the take all keep their frame's rate."""
+    bench = Bench(dut)
+    await bench.start()
+    config = bench.config
+    stream = 5
+    config.streams[stream]["rate"] = RATE_122M88
+    late = config.streams[stream]["late_limit"]
+    switch = config.frame + 1
+    config.arm(stream, switch, RATE_30M72)
+    config.set_frame(switch, config.epoch + config.period)
+    bench.drive_config()
+    new_end = config.period >> 4
+
+    # Frame S - 1 would be misplaced at the new rate, and frame S late at the old one
+    for number in range(24):
+        frame = switch - 1 if number % 2 else switch
+        index = new_end + 100 if frame == switch - 1 else new_end - 200
+        desc = bench.message(stream, 40 + number, late + 500, frame=frame, index=index, count=100)
+        other_rate = RATE_30M72 if frame == switch - 1 else RATE_122M88
+        assert config.time_class(desc, other_rate) in (MISPLACED, LATE)
+        bench.offer(number % 2, desc, at=bench.cycle + 2 + number // 2)
+    for _ in range(5):
+        await RisingEdge(dut.clk_i)
+    await bench.take(stream)
+    await bench.finish(300)
+    assert bench.observed == Counter({(stream, ON_TIME): 24}), dict(bench.observed)
+
+
+@cocotb.test()
+async def second_and_third_switch(dut):
+    """Two boundaries kept: the oldest rate before the first, then a third switch drops it."""
+    bench = Bench(dut)
+    await bench.start()
+    config = bench.config
+    stream = 0
+    config.streams[stream]["rate"] = RATE_30M72
+    early, late = config.streams[stream]["early_limit"], config.streams[stream]["late_limit"]
+
+    async def switch_at(ahead, rate):
+        frame = (config.frame + ahead) % 65536
+        config.arm(stream, frame, rate)
+        bench.drive_config()
+        await bench.move_frames(ahead)
+        await bench.take(stream)
+        return frame
+
+    first = await switch_at(2, RATE_122M88)
+    second = await switch_at(3, RATE_61M44)
+    assert [b for b, _ in config.kept[stream]] == [first, second]
+    cases, seq = own_rate_cases(bench, stream, 20, [
+        # 30.72 before the first switch
+        (first - 1, 10_000, 100, late + 500, ON_TIME, RATE_122M88),
+        (first - 1, 10_000, 100, late + 500, ON_TIME, RATE_61M44),
+        (first - 1, (config.period >> 4) - 50, 100, late + 500, MISPLACED, RATE_122M88),
+        (first - 3, 10_000, 100, early + 500, EARLY, RATE_61M44),
+        # 122.88 between the two
+        (first + 1, 20_000, 100, late + 500, ON_TIME, RATE_61M44),
+        (second - 1, 700_000, 100, late + 500, ON_TIME, RATE_61M44),
+        # 61.44 from the second on
+        (second, 20_000, 100, late + 500, ON_TIME, RATE_122M88),
+        (second, (config.period >> 3) - 50, 100, late + 500, MISPLACED, RATE_122M88),
+    ])
+    await bench.classify(cases)
+
+    third = await switch_at(2, RATE_30M72)
+    assert [b for b, _ in config.kept[stream]] == [second, third]
+    cases, seq = own_rate_cases(bench, stream, seq, [
+        # Older than both kept boundaries: 122.88, no longer 30.72
+        (first - 1, 700_000, 100, late + 500, ON_TIME, RATE_30M72),
+        (first + 1, 20_000, 100, late + 500, ON_TIME, RATE_61M44),
+        (second + 1, 20_000, 100, late + 500, ON_TIME, RATE_122M88),
+        (third, 10_000, 100, late + 500, ON_TIME, RATE_61M44),
+    ])
+    await bench.classify(cases)
+
+
+@cocotb.test()
+async def boundary_expires(dut):
+    """A boundary is dropped 16,384 frames behind FRAME_NOW and never wraps into the future."""
+    bench = Bench(dut)
+    bench.config.period = 2048
+    bench.config.streams[1]["rate"] = RATE_30M72
+    await bench.start()
+    config = bench.config
+    stream = 1
+    late = config.streams[stream]["late_limit"]
+    switch = config.frame + 2
+    config.arm(stream, switch, RATE_122M88)
+    bench.drive_config()
+    await bench.move_frames(2)
+    await bench.take(stream)
+
+    # 200 samples fit a frame of 512 at 122.88 Msps but not one of 128 at 30.72
+    def old_frame_case(seq, kind, other_rate):
+        return own_rate_cases(bench, stream, seq, [(switch - 1, 200, 10, late + 500, kind, other_rate)])[0]
+
+    await bench.move_frames(16_383)
+    assert (config.frame - switch) % 65536 == 16_383 and config.kept[stream]
+    await bench.classify(old_frame_case(10, MISPLACED, RATE_122M88))
+    await bench.move_frames(1)
+    assert not config.kept[stream]
+    await bench.classify(old_frame_case(11, ON_TIME, RATE_30M72))
+
+    # Past 32,768 frames a kept boundary would lie ahead of every current frame
+    await bench.move_frames(32_768 - 16_384 + 5)
+    cases, _ = own_rate_cases(bench, stream, 12, [
+        (config.frame, 200, 10, late + 500, ON_TIME, RATE_30M72),
+        (config.frame + 1, 200, 10, late + 500, ON_TIME, RATE_30M72),
+    ])
+    await bench.classify(cases)
