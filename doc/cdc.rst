@@ -91,12 +91,28 @@ rarely, and the stream control waits for the acknowledge before it relies on
 the other side.
 
 Radio events (``radio_event_t`` per stream) are pulses of at most one per
-kind and cycle. Each of the 32 event bits drives a three-bit running count on
+kind and cycle. Each of the 40 event bits drives a three-bit running count on
 the radio side, stored in Gray code, which steps by at most one per radio
 cycle. The packet side follows each count by one step per packet cycle and
 pulses ``radio_event_o`` once per step. The packet clock is the faster one,
 so the follower never falls more than one step behind, and an assertion
-checks exactly that.
+checks exactly that. The switch taken by the radio side crosses as one of
+these events.
+
+The arm level of a hitless switch (``switch_arm_pkt_i``) crosses through a
+two-stage ``bby_sync_bit`` like the run level, and ``switch_arm_radio_o`` is
+held low while the radio side is blocked by either reset. After a block we
+pass the level on only once it has been seen low. A radio reset makes the
+packet side stop every stream, which cancels its arm, but that fall can
+arrive after the radio side has left its block, and the aligner would then
+take the stale level as a new arm. The aligner captures the switch values
+and frame from the registers on the rising edge of the synchronized arm with
+no synchronizer of their own. The registers refuse writes to them while the
+switch is armed, and they are stable from the cycle in which the arm rises on
+the packet side, so they have settled for at least a full radio cycle when
+they are captured. After a fall the registers keep the arm low for at least
+eight packet cycles, so the radio side sees every cancel before the next arm,
+and a simulation check in ``bby_cdc`` reports a shorter low.
 
 Crossing paths
 --------------
@@ -121,7 +137,7 @@ Crossing paths
      - Moves by one word per radio cycle, also during a flush, or returns to zero while the packet side is blocked
    * - FIFO storage
      - pkt to radio
-     - 132 x 16 per stream
+     - 136 x 16 per stream
      - Held
      - A word is read only after its write pointer step has been synchronized, and is not written again before the read pointer step has come back
    * - Radio cycle count
@@ -154,6 +170,11 @@ Crossing paths
      - 1 per stream
      - Bit
      - Single levels, two-stage synchronizers
+   * - Switch arm level
+     - pkt to radio
+     - 1 per stream
+     - Bit
+     - Single level, two-stage synchronizer, low for at least eight packet cycles between two arms
    * - Radio events
      - radio to pkt
      - 3 per event bit
@@ -173,7 +194,12 @@ Crossing paths
      - pkt to radio
      - 18 x 48 x 8
      - Quasi-static
-     - Writes are refused while a stream that uses the set is not stopped
+     - Writes are refused while a stream that uses the set is not stopped, or while an armed switch names it
+   * - Switch values and frame
+     - pkt to radio
+     - 47 per stream
+     - Quasi-static
+     - Writes are refused while the switch is armed, and the aligner captures them when the synchronized arm rises
 
 The Gray buses and the FIFO storage need a maximum delay constraint of one
 destination clock period, with clock skew excluded, so that the bits of one

@@ -34,6 +34,9 @@ module bby_cdc
     output logic         [NUM_STREAMS-1:0]                           run_ack_pkt_o,
     output logic         [NUM_STREAMS-1:0]                           run_radio_o,
     input  logic         [NUM_STREAMS-1:0]                           run_ack_radio_i,
+    // Switch arm levels
+    input  logic         [NUM_STREAMS-1:0]                           switch_arm_pkt_i,
+    output logic         [NUM_STREAMS-1:0]                           switch_arm_radio_o,
     // Radio time
     input  time_t                                                    radio_cycle_i,
     input  frame_t                                                   radio_frame_i,
@@ -169,6 +172,39 @@ module bby_cdc
 
   assign run_radio_o   = radio_block ? '0 : run_sync;
   assign run_ack_pkt_o = pkt_block ? '0 : run_ack_sync;
+
+  // Switch arm levels, cleared like the run levels. The aligner takes the
+  // switch values when the synchronized level rises, and the registers hold
+  // them unchanged while the level is high.
+  logic [NUM_STREAMS-1:0] switch_arm_sync;
+  logic [NUM_STREAMS-1:0] switch_arm_low_seen_q;
+
+  for (genvar s = 0; s < NUM_STREAMS; s++) begin : g_switch_arm
+    bby_sync_bit #(
+        .STAGES(LEVEL_STAGES)
+    ) u_sync_switch_arm (
+        .clk_i  (clk_radio_i),
+        .rst_ni (rst_radio_ni),
+        .async_i(switch_arm_pkt_i[s]),
+        .sync_o (switch_arm_sync[s])
+    );
+  end
+
+  // After a block we pass the arm on only once it has been seen low. The stop
+  // that a radio reset causes cancels the arm on the packet side, but that fall
+  // can reach us after the block has ended, and the aligner would then take the
+  // stale level as a fresh rising edge.
+  always_ff @(posedge clk_radio_i or negedge rst_radio_ni) begin
+    if (!rst_radio_ni) begin
+      switch_arm_low_seen_q <= '0;
+    end else if (radio_block) begin
+      switch_arm_low_seen_q <= '0;
+    end else begin
+      switch_arm_low_seen_q <= switch_arm_low_seen_q | ~switch_arm_sync;
+    end
+  end
+
+  assign switch_arm_radio_o = radio_block ? '0 : switch_arm_sync & switch_arm_low_seen_q;
 
   // Radio time as a Gray count
   time_t cycle_gray_q;
@@ -341,6 +377,37 @@ module bby_cdc
 
   `BBY_ASSERT_MESSAGE(a_valid_after_reset, pkt_in_reset_o |-> run_radio_o == '0,
       "cdc: run level crossed while the packet side is in reset", clk_radio_i, rst_radio_ni)
+
+  `BBY_ASSERT_MESSAGE(a_switch_arm_after_reset, pkt_in_reset_o |-> switch_arm_radio_o == '0,
+      "cdc: switch arm crossed while the packet side is in reset", clk_radio_i, rst_radio_ni)
+
+  // Packet cycles the arm spends low between two arms, saturating
+`ifndef SYNTHESIS
+  localparam int unsigned ARM_LOW_MIN = 8;
+  localparam int unsigned ARM_LOW_W = 4;
+  logic [NUM_STREAMS-1:0][ARM_LOW_W-1:0] arm_low_q;
+
+  always_ff @(posedge clk_pkt_i or negedge rst_pkt_ni) begin
+    if (!rst_pkt_ni) begin
+      arm_low_q <= '1;
+    end else begin
+      for (int s = 0; s < NUM_STREAMS; s++) begin
+        if (switch_arm_pkt_i[s]) begin
+          arm_low_q[s] <= '0;
+        end else if (arm_low_q[s] != '1) begin
+          arm_low_q[s] <= arm_low_q[s] + ARM_LOW_W'(1);
+        end
+      end
+    end
+  end
+
+  for (genvar s = 0; s < NUM_STREAMS; s++) begin : g_arm_check
+    `BBY_ASSERT_MESSAGE(a_switch_arm_low_time,
+        switch_arm_pkt_i[s] |-> arm_low_q[s] == '0 || arm_low_q[s] >= ARM_LOW_W'(ARM_LOW_MIN),
+        "cdc: switch arm low too briefly for the radio side to see the fall", clk_pkt_i,
+        rst_pkt_ni)
+  end
+`endif
 
   `BBY_ASSERT_MESSAGE(a_epoch_moves_on_valid, !epoch_valid |-> $stable(epoch_held),
       "cdc: epoch changed without a transfer", clk_pkt_i, rst_pkt_ni)

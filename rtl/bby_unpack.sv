@@ -5,7 +5,8 @@
 // (or takes up to 32 zeros) and turns it into 4-sample chunks at one chunk per
 // cycle. BFP groups that straddle cells wait in the stream's carry, and the 0
 // to 3 samples that do not fill a FIFO word wait in its residual, so any run
-// length packs without a slip. Each byte keeps the poison mark of its word
+// length packs without a slip and a run's frame tag and switch flag stay on
+// the lane of its first sample. Each byte keeps the poison mark of its word
 // through the carry and the window, and a sample with a poisoned bit, or in a
 // group with a poisoned shift byte, is written as zero and counted.
 
@@ -256,6 +257,7 @@ module bby_unpack
   logic engine_zero_q;
   packing_e engine_packing_q;
   logic engine_sof_q;
+  logic engine_switch_q;
   count_t engine_left_q;
   chain_t engine_chain_q;
   logic [CARRY_W-1:0] engine_carry_q;
@@ -336,6 +338,7 @@ module bby_unpack
       engine_zero_q            <= 1'b0;
       engine_packing_q         <= PACK_16BIT;
       engine_sof_q             <= 1'b0;
+      engine_switch_q          <= 1'b0;
       engine_left_q            <= '0;
       engine_chain_q           <= '0;
       engine_carry_q           <= '0;
@@ -350,6 +353,7 @@ module bby_unpack
       engine_zero_q <= take_cmd.kind == RUN_ZERO;
       engine_packing_q <= take_cmd.packing;
       engine_sof_q <= take_cmd.start_of_frame && !take_started;
+      engine_switch_q <= take_cmd.switch_flag && !take_started;
       engine_left_q <= take_left;
       engine_chain_q <= take_cmd.chain;
       engine_carry_q <= take_started ? take_carry : '0;
@@ -499,6 +503,7 @@ module bby_unpack
   stream_t decoded_stream;
   logic [CHUNK_COUNT_W-1:0] decoded_count;
   logic decoded_sof;
+  logic decoded_switch;
   logic decoded_last;
   sample_t [LANES-1:0] decoded_i;
   sample_t [LANES-1:0] decoded_q;
@@ -520,6 +525,7 @@ module bby_unpack
       .count_i          (chunk_samples),
       .zero_i           (engine_zero_q),
       .sof_i            (first_chunk_q && engine_sof_q),
+      .switch_i         (first_chunk_q && engine_switch_q),
       .last_i           (last_chunk),
       .window_i         (window_q),
       .window_poison_i  (window_poison_q),
@@ -531,6 +537,7 @@ module bby_unpack
       .stream_o         (decoded_stream),
       .count_o          (decoded_count),
       .sof_o            (decoded_sof),
+      .switch_o         (decoded_switch),
       .last_o           (decoded_last),
       .ahead_valid_o    (ahead_valid),
       .ahead_stream_o   (ahead_stream),
@@ -552,6 +559,7 @@ module bby_unpack
       .chunk_stream_i    (decoded_stream),
       .chunk_count_i     (decoded_count),
       .chunk_sof_i       (decoded_sof),
+      .chunk_switch_i    (decoded_switch),
       .chunk_last_i      (decoded_last),
       .chunk_i_sample_i  (decoded_i),
       .chunk_q_sample_i  (decoded_q),
@@ -760,6 +768,9 @@ module bby_unpack
 
   `BBY_ASSERT(a_chain_once, !chain_unknown_q)
 
+  // A switch starts a frame, so its run always carries the frame tag
+  `BBY_ASSERT(a_switch_on_frame_start, cmd_valid_i && cmd_i.switch_flag |-> cmd_i.start_of_frame)
+
   // The exponent register holds the first byte of the group being decoded
   `BBY_ASSERT(a_exponent_of_group,
       engine_state_q == ENGINE_RUN && engine_bfp |->
@@ -778,6 +789,11 @@ module bby_unpack
   `BBY_COVER(c_sof_lane1, fifo_wr_valid_o && fifo_wr_word_o.start_of_frame[1])
   `BBY_COVER(c_sof_lane2, fifo_wr_valid_o && fifo_wr_word_o.start_of_frame[2])
   `BBY_COVER(c_sof_lane3, fifo_wr_valid_o && fifo_wr_word_o.start_of_frame[3])
+  `BBY_COVER(c_switch_lane0, fifo_wr_valid_o && fifo_wr_word_o.switch_flag[0])
+  `BBY_COVER(c_switch_lane1, fifo_wr_valid_o && fifo_wr_word_o.switch_flag[1])
+  `BBY_COVER(c_switch_lane2, fifo_wr_valid_o && fifo_wr_word_o.switch_flag[2])
+  `BBY_COVER(c_switch_lane3, fifo_wr_valid_o && fifo_wr_word_o.switch_flag[3])
+  `BBY_COVER(c_switch_zero_run, take && take_zero && take_cmd.switch_flag)
   // verilog_format: on
 
 endmodule

@@ -17,6 +17,7 @@ module bby_unpack_decode
     input  logic     [               2:0] count_i,
     input  logic                          zero_i,
     input  logic                          sof_i,
+    input  logic                          switch_i,
     input  logic                          last_i,
     input  logic     [WINDOW_BYTES*8-1:0] window_i,
     input  logic     [  WINDOW_BYTES-1:0] window_poison_i,
@@ -28,6 +29,7 @@ module bby_unpack_decode
     output stream_t                       stream_o,
     output logic     [               2:0] count_o,
     output logic                          sof_o,
+    output logic                          switch_o,
     output logic                          last_o,
     output logic                          ahead_valid_o,
     output stream_t                       ahead_stream_o,
@@ -76,6 +78,7 @@ module bby_unpack_decode
   logic [2:0] count_q;
   logic zero_q;
   logic sof_q;
+  logic switch_q;
   logic last_q;
   logic [CHUNK_W-1:0] bits_q;
   logic [EXPONENT_W-1:0] exponent_q;
@@ -92,6 +95,7 @@ module bby_unpack_decode
       count_q           <= '0;
       zero_q            <= 1'b0;
       sof_q             <= 1'b0;
+      switch_q          <= 1'b0;
       last_q            <= 1'b0;
       bits_q            <= '0;
       exponent_q        <= '0;
@@ -107,6 +111,7 @@ module bby_unpack_decode
         count_q  <= count_i;
         zero_q   <= zero_i;
         sof_q    <= sof_i;
+        switch_q <= switch_i;
         last_q   <= last_i;
       end
       if (valid_i && !zero_i) begin
@@ -173,6 +178,7 @@ module bby_unpack_decode
   logic [2:0] out_count_q;
   logic out_zero_q;
   logic out_sof_q;
+  logic out_switch_q;
   logic out_last_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -182,6 +188,7 @@ module bby_unpack_decode
       out_count_q  <= '0;
       out_zero_q   <= 1'b0;
       out_sof_q    <= 1'b0;
+      out_switch_q <= 1'b0;
       out_last_q   <= 1'b0;
       i_sample_q   <= '0;
       q_sample_q   <= '0;
@@ -193,6 +200,7 @@ module bby_unpack_decode
         out_count_q  <= count_q;
         out_zero_q   <= zero_q;
         out_sof_q    <= sof_q;
+        out_switch_q <= switch_q;
         out_last_q   <= last_q;
       end
       if (valid_q && !zero_q) begin
@@ -207,6 +215,7 @@ module bby_unpack_decode
   assign stream_o       = out_stream_q;
   assign count_o        = out_count_q;
   assign sof_o          = out_sof_q;
+  assign switch_o       = out_switch_q;
   assign last_o         = out_last_q;
   assign i_sample_o     = i_sample_q;
   assign q_sample_o     = q_sample_q;
@@ -223,6 +232,7 @@ module bby_unpack_decode
   `BBY_ASSERT(a_packing_known,
       valid_i && !zero_i |-> packing_i inside {PACK_16BIT, PACK_BFP9, PACK_BFP12})
   `BBY_ASSERT(a_count_known, valid_i |-> count_i != '0 && count_i <= 3'(LANES))
+  `BBY_ASSERT(a_switch_on_frame_start, valid_i && switch_i |-> sof_i)
   // verilog_format: on
 
 endmodule

@@ -12,6 +12,7 @@ module bby_unpack_merge
     input  stream_t                        chunk_stream_i,
     input  logic         [       LANE_W:0] chunk_count_i,
     input  logic                           chunk_sof_i,
+    input  logic                           chunk_switch_i,
     input  logic                           chunk_last_i,
     input  sample_t      [      LANES-1:0] chunk_i_sample_i,
     input  sample_t      [      LANES-1:0] chunk_q_sample_i,
@@ -231,6 +232,7 @@ module bby_unpack_merge
     rest_poison = '0;
     for (int lane = 0; lane < LANES; lane++) begin
       word.start_of_frame[lane] = chunk_sof_i && word_sof_q[lane];
+      word.switch_flag[lane] = chunk_switch_i && word_sof_q[lane];
       word_poison[lane] = (chunk_poison_i & word_take_q[lane]) != '0;
       for (int source = 0; source < LANES; source++) begin
         word.i_sample[lane] |= chunk_i_sample_i[source] & {SAMPLE_W{word_take_q[lane][source]}};
@@ -239,6 +241,7 @@ module bby_unpack_merge
     end
     for (int lane = 0; lane < RESIDUAL_LANES; lane++) begin
       rest.start_of_frame[lane] = chunk_sof_i && rest_sof_q[lane];
+      rest.switch_flag[lane] = chunk_switch_i && rest_sof_q[lane];
       rest_poison[lane] = (chunk_poison_i & rest_take_q[lane]) != '0;
       for (int source = 0; source < LANES; source++) begin
         rest.i_sample[lane] |= chunk_i_sample_i[source] & {SAMPLE_W{rest_take_q[lane][source]}};
@@ -246,10 +249,12 @@ module bby_unpack_merge
       end
       for (int s = 0; s < NUM_STREAMS; s++) begin
         word.start_of_frame[lane] |= residual_q[s].start_of_frame[lane] && word_residual_q[lane][s];
+        word.switch_flag[lane] |= residual_q[s].switch_flag[lane] && word_residual_q[lane][s];
         word_poison[lane] |= residual_poison_q[s][lane] && word_residual_q[lane][s];
         word.i_sample[lane] |= residual_q[s].i_sample[lane] & {SAMPLE_W{word_residual_q[lane][s]}};
         word.q_sample[lane] |= residual_q[s].q_sample[lane] & {SAMPLE_W{word_residual_q[lane][s]}};
         rest.start_of_frame[lane] |= residual_q[s].start_of_frame[lane] && rest_residual_q[lane][s];
+        rest.switch_flag[lane] |= residual_q[s].switch_flag[lane] && rest_residual_q[lane][s];
         rest_poison[lane] |= residual_poison_q[s][lane] && rest_residual_q[lane][s];
         rest.i_sample[lane] |= residual_q[s].i_sample[lane] & {SAMPLE_W{rest_residual_q[lane][s]}};
         rest.q_sample[lane] |= residual_q[s].q_sample[lane] & {SAMPLE_W{rest_residual_q[lane][s]}};
@@ -271,11 +276,13 @@ module bby_unpack_merge
         for (int lane = 0; lane < LANES; lane++) begin
           if (lane_wipe_q[lane][s]) begin
             residual_q[s].start_of_frame[lane] <= 1'b0;
+            residual_q[s].switch_flag[lane]    <= 1'b0;
             residual_q[s].i_sample[lane]       <= '0;
             residual_q[s].q_sample[lane]       <= '0;
             residual_poison_q[s][lane]         <= 1'b0;
           end else if (lane_update_q[lane][s]) begin
             residual_q[s].start_of_frame[lane] <= rest.start_of_frame[lane];
+            residual_q[s].switch_flag[lane]    <= rest.switch_flag[lane];
             residual_q[s].i_sample[lane]       <= rest.i_sample[lane];
             residual_q[s].q_sample[lane]       <= rest.q_sample[lane];
             residual_poison_q[s][lane]         <= rest_poison[lane];
@@ -395,6 +402,8 @@ module bby_unpack_merge
 `endif
 
   `BBY_ASSERT(a_zeroed_written, zeroed_valid_o |-> fifo_wr_valid_o && zeroed_count_o != '0)
+  `BBY_ASSERT(a_switch_on_frame_start,
+      fifo_wr_valid_o |-> (fifo_wr_word_o.switch_flag & ~fifo_wr_word_o.start_of_frame) == '0)
   `BBY_ASSERT(a_chunk_size,
       chunk_valid_i |-> chunk_count_i >= 1 && chunk_count_i <= TOTAL_W'(LANES))
   // verilog_format: on

@@ -1,4 +1,4 @@
-"""Crossing unit tests: FIFOs, time, epoch, updates, events, run levels, resets and flush."""
+"""Crossing unit tests: FIFOs, time, epoch, updates, events, run and arm levels, resets, flush."""
 
 import random
 
@@ -9,11 +9,20 @@ from cocotb.triggers import FallingEdge, RisingEdge, Timer
 NUM_STREAMS = 8
 FIFO_WORDS = 16
 FREE_W = 5
-WORD_W = 4 + 4 * 16 * 2
+LANES = 4
+SAMPLE_W = 16
+# Start of frame and switch flag per lane above the I and Q samples
+SWITCH_LSB = 2 * LANES * SAMPLE_W
+SOF_LSB = SWITCH_LSB + LANES
+WORD_W = SOF_LSB + LANES
 WORD_MASK = (1 << WORD_W) - 1
 TIME_W = 40
 PERIOD_RESET = 4_915_200
-EVENT_BITS = 32
+RADIO_EVENTS = 5
+SWITCH_TAKEN_BIT = 4
+EVENT_BITS = NUM_STREAMS * RADIO_EVENTS
+# Packet cycles the arm level stays low before it may rise again
+ARM_LOW_MIN = 8
 LAG_MIN = 1
 LAG_MAX = 8
 
@@ -61,13 +70,14 @@ class CdcBench:
         self.watchdog = 0
         self.pkt_first_free = []
         self.access_after_reset = False
+        self.flag_words = False
 
     async def start(self):
         dut = self.dut
         for name in ("fifo_wr_valid_i", "fifo_wr_stream_i", "fifo_wr_word_i", "fifo_rd_ready_i",
                      "fifo_flush_i", "run_pkt_i", "run_ack_radio_i", "frame_pulse_i", "tod_sec_i",
                      "tod_nsec_i", "period_update_i", "frame_load_value_i",
-                     "frame_load_update_i", "radio_event_i"):
+                     "frame_load_update_i", "radio_event_i", "switch_arm_pkt_i"):
             getattr(dut, name).value = 0
         dut.period_value_i.value = PERIOD_RESET
         dut.rst_pkt_ni.value = 0
@@ -138,6 +148,9 @@ class CdcBench:
         dut = self.dut
         self.seq[stream] += 1
         word = (self.rng.getrandbits(WORD_W) & ~0xFFFFFFFF) | (stream << 24) | self.seq[stream]
+        if self.flag_words:
+            lanes = flag_lanes(self.seq[stream])
+            word = (word & ~(0xFF << SWITCH_LSB)) | (lanes << SWITCH_LSB) | (lanes << SOF_LSB)
         dut.fifo_wr_valid_i.value = 1
         dut.fifo_wr_stream_i.value = stream
         dut.fifo_wr_word_i.value = word
@@ -234,6 +247,12 @@ class CdcBench:
         assert not self.errors, self.errors[0]
 
 
+def flag_lanes(seq):
+    """Lanes that carry the switch flag and start of frame in the word numbered seq."""
+    lane = seq % (LANES + 1)
+    return 1 << lane if lane < LANES else 0
+
+
 def epoch_fields(value):
     period = value & ((1 << 24) - 1)
     epoch = (value >> 24) & ((1 << TIME_W) - 1)
@@ -327,6 +346,8 @@ async def test_events_and_run(dut):
     await bench.pkt_wait(50)
     assert bench.events_seen == bench.events_sent, "event counts differ"
     assert min(bench.events_sent) > 500
+    switch_bits = [RADIO_EVENTS * s + SWITCH_TAKEN_BIT for s in range(NUM_STREAMS)]
+    assert all(bench.events_seen[bit] == bench.events_sent[bit] > 500 for bit in switch_bits)
 
     for pattern in (0xA5, 0x5A, 0xFF, 0x00):
         dut.run_pkt_i.value = pattern
@@ -447,4 +468,95 @@ async def test_flush(dut):
     after = [seq for seq, _, _ in bench.written[3][before:]]
     got = [seq for seq, _ in bench.read[3]]
     assert got == after and len(after) > 100, "words after the flush lost or reordered"
+    bench.final_checks()
+
+
+@cocotb.test()
+async def test_switch_flags_with_samples(dut):
+    """Switch flags and frame tags arrive on the lanes, and in the words, they were written with."""
+    bench = CdcBench(dut, 26)
+    bench.watchdog = 8000
+    bench.flag_words = True
+    await bench.start()
+    bench.write_rate = 0.8
+    bench.read_rate = 0.5
+    await bench.pkt_wait(2000)
+    await bench.drain()
+    lane_hits = [0] * LANES
+    for s in range(NUM_STREAMS):
+        bench.check_order(s)
+        for seq, word in bench.read[s]:
+            switch = word >> SWITCH_LSB & 0xF
+            sof = word >> SOF_LSB & 0xF
+            assert switch == flag_lanes(seq), f"stream {s} word {seq}: switch lanes {switch:04b}"
+            assert sof == flag_lanes(seq), f"stream {s} word {seq}: start of frame lanes {sof:04b}"
+            for lane in range(LANES):
+                lane_hits[lane] += switch >> lane & 1
+    assert min(lane_hits) > 50, f"switch flags per lane {lane_hits}"
+    bench.final_checks()
+
+
+async def arm_level(bench, pattern):
+    """Drive the packet side's arm levels, keeping every fall low for the minimum time."""
+    dut = bench.dut
+    await FallingEdge(dut.clk_pkt_i)
+    dut.switch_arm_pkt_i.value = pattern
+    await bench.pkt_wait(ARM_LOW_MIN + 2)
+
+
+async def radio_arm_follows(bench, pattern, limit=6):
+    """Radio cycles until the radio side shows the pattern, failing past the limit."""
+    dut = bench.dut
+    for wait in range(limit + 1):
+        await FallingEdge(dut.clk_radio_i)
+        if int(dut.switch_arm_radio_o.value) == pattern:
+            return wait
+    level = int(dut.switch_arm_radio_o.value)
+    raise AssertionError(f"arm level {level:02x}, expected {pattern:02x}")
+
+
+async def radio_arm_stays_low(bench, radio_cycles):
+    dut = bench.dut
+    for _ in range(radio_cycles):
+        await FallingEdge(dut.clk_radio_i)
+        assert int(dut.switch_arm_radio_o.value) == 0, "arm level high on the radio side"
+
+
+@cocotb.test()
+async def test_switch_arm_level(dut):
+    """The arm level crosses both ways per stream, and either reset clears it until a new arm."""
+    bench = CdcBench(dut, 27)
+    bench.watchdog = 8000
+    await bench.start()
+    assert int(dut.switch_arm_radio_o.value) == 0, "arm level high after reset"
+
+    # Rises and falls per stream, each through the synchronizer
+    for pattern in (0xA5, 0x5A, 0xFF, 0x00, 0x81):
+        dut.switch_arm_pkt_i.value = pattern
+        wait = await radio_arm_follows(bench, pattern)
+        assert wait >= 1, "arm level crossed without synchronizer delay"
+        await bench.pkt_wait(ARM_LOW_MIN + 2)
+
+    for domain in ("radio", "pkt"):
+        await arm_level(bench, 0x00)
+        await arm_level(bench, 0xFF)
+        await radio_arm_follows(bench, 0xFF)
+
+        # The reset clears the level within four radio cycles and holds it low
+        await FallingEdge(dut.clk_pkt_i)
+        getattr(dut, f"rst_{domain}_ni").value = 0
+        await radio_arm_follows(bench, 0x00, limit=4)
+        await radio_arm_stays_low(bench, 20)
+        getattr(dut, f"rst_{domain}_ni").value = 1
+
+        # A level left high across the reset is not a new arm
+        await radio_arm_stays_low(bench, 60)
+        assert not int(dut.u_cdc.radio_block.value), f"radio side blocked after the {domain} reset"
+
+        # A new arm after a fall crosses again
+        await arm_level(bench, 0x00)
+        await arm_level(bench, 0x3C)
+        await radio_arm_follows(bench, 0x3C)
+        dut._log.info(f"arm level cleared by the {domain} reset and armed again")
+    await arm_level(bench, 0x00)
     bench.final_checks()

@@ -39,24 +39,29 @@ def unpack_fields(fields, word):
 
 
 CHAIN = (("head", 13), ("tail", 13), ("length", 5))
-RUN_CMD = (("kind", 1), ("sof", 1), ("count", 12), ("packing", 2), ("chain", 31))
+RUN_CMD = (("kind", 1), ("sof", 1), ("switch", 1), ("count", 12), ("packing", 2),
+           ("chain", 31))
 
 
 def word_lanes(word):
-    """(I, Q, sof) of the four lanes of a sample_word_t, lane 0 first."""
+    """(I, Q, sof, switch) of the four lanes of a sample_word_t, lane 0 first."""
     lanes = []
     for lane in range(LANES):
         q = (word >> (16 * lane)) & 0xFFFF
         i = (word >> (64 + 16 * lane)) & 0xFFFF
-        sof = (word >> (128 + lane)) & 1
-        lanes.append((i - (1 << 16) if i >> 15 else i, q - (1 << 16) if q >> 15 else q, sof))
+        switch = (word >> (128 + lane)) & 1
+        sof = (word >> (132 + lane)) & 1
+        lanes.append((i - (1 << 16) if i >> 15 else i, q - (1 << 16) if q >> 15 else q, sof,
+                      switch))
     return lanes
 
 
 class Command:
-    def __init__(self, kind, sof, count, packing=0, cells=None, samples=None, zeroed=None):
+    def __init__(self, kind, sof, count, packing=0, cells=None, samples=None, zeroed=None,
+                 switch=0):
         self.kind = kind
         self.sof = sof
+        self.switch = switch
         self.count = count
         self.packing = packing
         self.cells = cells or []
@@ -70,8 +75,8 @@ class Command:
         return {"head": self.cells[0], "tail": self.cells[-1], "length": len(self.cells) & 31}
 
     def word(self):
-        return pack_fields(RUN_CMD, {"kind": self.kind, "sof": self.sof, "count": self.count,
-                                     "packing": self.packing,
+        return pack_fields(RUN_CMD, {"kind": self.kind, "sof": self.sof, "switch": self.switch,
+                                     "count": self.count, "packing": self.packing,
                                      "chain": pack_fields(CHAIN, self.chain())})
 
 
@@ -103,6 +108,7 @@ class Bench:
         self.returns = 0
         self.underflow = [0] * NUM_STREAMS
         self.starve_check = False
+        self.switch_words = [[] for _ in range(NUM_STREAMS)]
 
     def check(self, condition, message):
         assert condition, f"cycle {self.cycle}: {message}"
@@ -112,7 +118,7 @@ class Bench:
     # Poison names the uncorrectable words of the message as (cell, word)
     # pairs, cell 0 holding payload bytes 0 to 63. A poison rate instead marks
     # each word of the message at random.
-    def data_command(self, stream, packing, count, sof=0, poison=(), poison_rate=0.0):
+    def data_command(self, stream, packing, count, sof=0, poison=(), poison_rate=0.0, switch=0):
         payload = encode(self.rng, packing, count)
         self.check(len(payload) == message_bytes(packing, count), "encoder length")
         padded = payload + bytes(self.rng.randrange(256) for _ in range(-len(payload) % CELL_BYTES))
@@ -133,22 +139,24 @@ class Bench:
                                 marks]
         for cell, following in zip(cells, cells[1:]):
             self.cells[cell][1] = following
-        command = Command(RUN_DATA, sof, count, packing, cells, samples, zeroed)
+        command = Command(RUN_DATA, sof, count, packing, cells, samples, zeroed, switch)
         self.plans[stream].append(command)
         return command
 
-    def zero_command(self, stream, count, sof=0):
-        command = Command(RUN_ZERO, sof, count, samples=[(0, 0)] * count)
+    def zero_command(self, stream, count, sof=0, switch=0):
+        command = Command(RUN_ZERO, sof, count, samples=[(0, 0)] * count, switch=switch)
         self.plans[stream].append(command)
         return command
 
-    def random_commands(self, stream, number, packings=(0, 1, 2), zero_rate=0.3, poison_rate=0.0):
+    def random_commands(self, stream, number, packings=(0, 1, 2), zero_rate=0.3, poison_rate=0.0,
+                        switch_rate=0.0):
         for _ in range(number):
             sof = int(self.rng.random() < 0.2)
+            switch = int(sof and switch_rate > 0 and self.rng.random() < switch_rate)
             if self.rng.random() < zero_rate:
                 count = self.rng.choice([1, 2, 3, self.rng.randrange(1, 64),
                                          self.rng.randrange(1, 1025)])
-                self.zero_command(stream, count, sof)
+                self.zero_command(stream, count, sof, switch)
                 continue
             packing = self.rng.choice(packings)
             if packing == PACK_16BIT:
@@ -157,7 +165,7 @@ class Bench:
                 count = 12 * self.rng.randrange(1, 53)
             else:
                 count = 12 * self.rng.randrange(1, 40)
-            self.data_command(stream, packing, count, sof, poison_rate=poison_rate)
+            self.data_command(stream, packing, count, sof, poison_rate=poison_rate, switch=switch)
 
     def pending_samples(self, stream):
         return len(self.expected[stream])
@@ -195,9 +203,10 @@ class Bench:
                 self.drop_pushes[stream] -= 1
             if command.kind == RUN_DATA:
                 self.active[stream].append(command)
-            for lane, (sample, zeroed) in enumerate(zip(command.samples, command.zeroed)):
-                self.expected[stream].append((sample[0], sample[1], int(command.sof and lane == 0),
-                                              zeroed))
+            for index, (sample, zeroed) in enumerate(zip(command.samples, command.zeroed)):
+                first = index == 0
+                self.expected[stream].append((sample[0], sample[1], int(command.sof and first),
+                                              int(command.switch and first), zeroed))
             if command.kind == RUN_DATA:
                 self.owner[command.cells[0]] = (stream, command)
             dut.cmd_stream_i.value = stream
@@ -293,9 +302,11 @@ class Bench:
         for lane, got in enumerate(word_lanes(word)):
             self.check(self.expected[stream], f"stream {stream} lane {lane}: extra sample {got}")
             want = self.expected[stream].pop(0)
-            self.check(got == want[:3], f"stream {stream} lane {lane} sample {self.words[stream]}: "
-                       f"got {got}, expected {want[:3]}")
-            zeroed += want[3]
+            self.check(got == want[:4], f"stream {stream} lane {lane} word {self.words[stream]}: "
+                       f"got {got}, expected {want[:4]}")
+            zeroed += want[4]
+            if got[3]:
+                self.switch_words[stream].append((self.words[stream], lane))
         want_output = (1, stream, zeroed) if zeroed else (0,)
         got_output = zeroed_output if zeroed_output[0] else (0,)
         self.check(got_output == want_output, f"stream {stream} word {self.words[stream]}: zeroed "
@@ -353,7 +364,7 @@ def flush(bench, stream):
     bench.zero_command(stream, LANES)
 
 
-async def stop_rounds(dut, bench, rounds, poison_rate=0.0):
+async def stop_rounds(dut, bench, rounds, poison_rate=0.0, switch_rate=0.0):
     """Stops of two random streams at random points, each stream restarting with new work."""
     for round_number in range(rounds):
         for _ in range(bench.rng.randrange(50, 400)):
@@ -379,7 +390,7 @@ async def stop_rounds(dut, bench, rounds, poison_rate=0.0):
             bench.drop[stream] = 0
             bench.active[stream].clear()
             bench.expected[stream].clear()
-            bench.random_commands(stream, 4, poison_rate=poison_rate)
+            bench.random_commands(stream, 4, poison_rate=poison_rate, switch_rate=switch_rate)
         dut._log.info("round %d dropped %s after %d cycles", round_number, victims, waited)
 
 
@@ -622,3 +633,107 @@ async def poison_with_stops(dut):
     await run_until_done(bench, 60000)
     check_finished(bench)
     bench.check(sum(bench.zeroed) > 0, "no sample was zeroed")
+
+
+# Flagged runs by stream: (kind, packing, counts)
+SWITCH_RUNS = [
+    (RUN_DATA, PACK_16BIT, (1, 2, 3, 5, 22)),
+    (RUN_DATA, PACK_16BIT, (369, 250)),
+    (RUN_DATA, PACK_BFP9, (12, 36)),
+    (RUN_DATA, PACK_BFP9, (624, 300)),
+    (RUN_DATA, PACK_BFP12, (12, 24)),
+    (RUN_DATA, PACK_BFP12, (288, 468)),
+    (RUN_ZERO, None, (1, 2, 3, 7)),
+    (RUN_ZERO, None, (1024, 700)),
+]
+
+
+def flagged_run(bench, stream, kind, packing, count):
+    if kind == RUN_ZERO:
+        return bench.zero_command(stream, count, sof=1, switch=1)
+    return bench.data_command(stream, packing, count, sof=1, switch=1)
+
+
+@cocotb.test()
+async def switch_flag_every_offset(dut):
+    """A flagged run puts its flag on the lane of its first sample after 0 to 3 residual samples."""
+    bench = await start(dut, 14)
+    offsets = [[] for _ in range(NUM_STREAMS)]
+    for stream, (kind, packing, counts) in enumerate(SWITCH_RUNS):
+        total = 0
+        for offset in [0, 1, 2, 3, 3, 2, 1, 0]:
+            # Lead-in that leaves the wanted residual, by zeros or by a 16-bit message
+            lead = (offset - total) % LANES + LANES * bench.rng.randrange(2)
+            if lead:
+                if bench.rng.randrange(2):
+                    bench.zero_command(stream, lead, sof=int(bench.rng.random() < 0.5))
+                else:
+                    bench.data_command(stream, PACK_16BIT, lead, sof=int(bench.rng.random() < 0.5))
+                total += lead
+            offsets[stream].append(total % LANES)
+            count = bench.rng.choice(counts)
+            flagged_run(bench, stream, kind, packing, count)
+            total += count
+            # A frame start without a switch right behind it
+            tail = bench.rng.randrange(1, 6)
+            bench.data_command(stream, PACK_16BIT, tail, sof=1)
+            total += tail
+        flush(bench, stream)
+    await run_until_done(bench, 80000)
+    check_finished(bench)
+    for stream in range(NUM_STREAMS):
+        lanes = [lane for _, lane in bench.switch_words[stream]]
+        bench.check(lanes == offsets[stream],
+                    f"stream {stream}: flags on lanes {lanes}, expected {offsets[stream]}")
+
+
+@cocotb.test()
+async def switch_flag_dropped_in_residual(dut):
+    """A flag still in the residual is lost with a stop and never reaches a later run."""
+    bench = await start(dut, 15)
+    bench.zero_command(0, 2, sof=1, switch=1)
+    bench.data_command(1, PACK_16BIT, 3, sof=1, switch=1)
+    bench.zero_command(2, 1, sof=1, switch=1)
+    bench.data_command(3, PACK_16BIT, 3, sof=1, switch=1)
+    for _ in range(300):
+        await FallingEdge(dut.clk_i)
+        bench.step()
+    idle = int(dut.idle_o.value)
+    for stream in range(4):
+        bench.check(not idle >> stream & 1, f"stream {stream} holds no residual")
+        bench.check(bench.words[stream] == 0, f"stream {stream} wrote a word early")
+
+    # Stop streams 0 and 1, keep 2 and 3 as the control
+    bench.drop[0] = bench.drop[1] = 1
+    for _ in range(50):
+        await FallingEdge(dut.clk_i)
+        bench.step()
+    idle = int(dut.idle_o.value)
+    bench.check(idle & 0x3 == 0x3, "stopped streams not idle")
+    bench.drop[0] = bench.drop[1] = 0
+    for stream in range(4):
+        if stream < 2:
+            bench.expected[stream].clear()
+        bench.data_command(stream, PACK_16BIT, 9)
+        bench.zero_command(stream, 7)
+    await run_until_done(bench, 5000)
+    check_finished(bench)
+    for stream in range(2):
+        bench.check(not bench.switch_words[stream], f"stream {stream}: flag after the stop")
+    for stream in (2, 3):
+        bench.check(bench.switch_words[stream] == [(0, 0)],
+                    f"stream {stream}: flags {bench.switch_words[stream]}, expected word 0 lane 0")
+
+
+@cocotb.test()
+async def switch_flag_random_with_stops(dut):
+    """Random flagged runs of every kind while streams are stopped mid-message."""
+    bench = await start(dut, 16)
+    for stream in range(NUM_STREAMS):
+        bench.random_commands(stream, 16, switch_rate=0.6)
+    await stop_rounds(dut, bench, 6, switch_rate=0.6)
+    await run_until_done(bench, 80000)
+    check_finished(bench)
+    flags = sum(len(words) for words in bench.switch_words)
+    dut._log.info("switch flags seen %d", flags)
+    bench.check(flags >= 5, f"only {flags} switch flags written")
