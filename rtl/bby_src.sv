@@ -5,8 +5,8 @@
 // round-robin scheduler grants one stream per cycle while its output buffer
 // has room for L more outputs. The engine returns the block of L exact sums
 // SRC_LATENCY cycles after the grant, and every grant of a block or a skip is
-// also told to the aligner. A skip for less than a block of debt is only taken
-// while the engine is full.
+// also told to the aligner. Across a hitless switch every block carries its own
+// L, M and coefficient set from its first input on.
 
 `include "bby_assert.svh"
 
@@ -22,6 +22,8 @@ module bby_src
     input  stream_cfg_t  [NUM_STREAMS-1:0]               stream_cfg_i,
     input  logic         [NUM_STREAMS-1:0]               stream_run_i,
     input  logic         [NUM_STREAMS-1:0]               stream_clear_i,
+    input  switch_cfg_t  [NUM_STREAMS-1:0]               switch_cfg_i,
+    input  logic         [NUM_STREAMS-1:0]               switch_armed_i,
     input  coef_t        [  COEF_SETS-1:0][TAPS_MAX-1:0] coef_i,
     input  logic         [  COEF_SETS-1:0][     TAP_W:0] tap_count_i,
     output logic                                         block_valid_o,
@@ -30,15 +32,18 @@ module bby_src
     input  logic         [NUM_STREAMS-1:0]               skip_req_i,
     input  logic         [NUM_STREAMS-1:0]               skip_short_i,
     output logic         [NUM_STREAMS-1:0]               skip_done_o,
-    output logic         [NUM_STREAMS-1:0]               grant_notice_o
+    output logic         [NUM_STREAMS-1:0]               grant_notice_o,
+    output logic         [NUM_STREAMS-1:0]               grant_switched_o
 );
 
   // Cycles of back-to-back grants or skips that make the engine full
   localparam int unsigned FULL_CYCLES = 8;
 
   ratio_t [NUM_STREAMS-1:0] interp;
+  ratio_t [NUM_STREAMS-1:0] next_interp;
   ratio_t [NUM_STREAMS-1:0] decim;
   logic [NUM_STREAMS-1:0][COEF_SET_W-1:0] coef_set;
+  logic [NUM_STREAMS-1:0] switched;
   logic [NUM_STREAMS-1:0] request;
   logic [NUM_STREAMS-1:0] start_tag;
   logic [NUM_STREAMS-1:0] grant;
@@ -52,14 +57,6 @@ module bby_src
   logic engine_full_q;
   logic engine_busy;
   logic [NUM_STREAMS-1:0] skip_take;
-
-  always_comb begin
-    for (int s = 0; s < NUM_STREAMS; s++) begin
-      interp[s]   = stream_cfg_i[s].interp;
-      decim[s]    = stream_cfg_i[s].decim;
-      coef_set[s] = stream_cfg_i[s].coef_set;
-    end
-  end
 
   // A skip is taken only for a block that has waited for the engine since
   // the stream's last grant. A stream that the engine serves as soon as it is
@@ -89,28 +86,40 @@ module bby_src
   // Short skips wait for a full engine
   assign skip_take = skip_req_i & waited_q & (~skip_short_i | {NUM_STREAMS{engine_full_q}});
   assign grant_notice_o = grant | skip_done_o;
+  assign grant_switched_o = grant_notice_o & switched;
 
-  // Staging and history
+  // Staging, history and block configuration
   for (genvar s = 0; s < NUM_STREAMS; s++) begin : g_stream
     bby_src_history #(
         .WINDOW(WINDOW)
     ) u_history (
-        .clk_i       (clk_i),
-        .rst_ni      (rst_ni),
-        .run_i       (stream_run_i[s]),
-        .clear_i     (stream_clear_i[s]),
-        .decim_i     (decim[s]),
-        .fifo_valid_i(fifo_valid_i[s]),
-        .fifo_word_i (fifo_word_i[s]),
-        .fifo_ready_o(fifo_ready_o[s]),
-        .skip_req_i  (skip_take[s]),
-        .skip_done_o (skip_done_o[s]),
-        .request_o   (request[s]),
-        .start_tag_o (start_tag[s]),
-        .grant_i     (grant[s]),
-        .window_i_o  (window_i[s]),
-        .window_q_o  (window_q[s]),
-        .fill_o      (fill[s])
+        .clk_i           (clk_i),
+        .rst_ni          (rst_ni),
+        .run_i           (stream_run_i[s]),
+        .clear_i         (stream_clear_i[s]),
+        .stream_interp_i (stream_cfg_i[s].interp),
+        .stream_decim_i  (stream_cfg_i[s].decim),
+        .stream_set_i    (stream_cfg_i[s].coef_set),
+        .switch_armed_i  (switch_armed_i[s]),
+        .switch_interp_i (switch_cfg_i[s].interp),
+        .switch_decim_i  (switch_cfg_i[s].decim),
+        .switch_set_i    (switch_cfg_i[s].coef_set),
+        .fifo_valid_i    (fifo_valid_i[s]),
+        .fifo_word_i     (fifo_word_i[s]),
+        .fifo_ready_o    (fifo_ready_o[s]),
+        .skip_req_i      (skip_take[s]),
+        .skip_done_o     (skip_done_o[s]),
+        .request_o       (request[s]),
+        .start_tag_o     (start_tag[s]),
+        .grant_i         (grant[s]),
+        .block_interp_o  (interp[s]),
+        .block_decim_o   (decim[s]),
+        .block_set_o     (coef_set[s]),
+        .block_switched_o(switched[s]),
+        .next_interp_o   (next_interp[s]),
+        .window_i_o      (window_i[s]),
+        .window_q_o      (window_q[s]),
+        .fill_o          (fill[s])
     );
   end
 
@@ -120,6 +129,7 @@ module bby_src
       .rst_ni        (rst_ni),
       .request_i     (request),
       .interp_i      (interp),
+      .next_interp_i (next_interp),
       .clear_i       (stream_clear_i),
       .release_i     (obuf_release_i),
       .grant_o       (grant),
@@ -139,6 +149,7 @@ module bby_src
       .grant_i         (grant),
       .grant_stream_i  (grant_stream),
       .start_tag_i     (start_tag),
+      .switched_i      (switched),
       .interp_i        (interp),
       .decim_i         (decim),
       .clear_i         (stream_clear_i),
@@ -149,7 +160,8 @@ module bby_src
       .block_valid_o   (block_valid_o),
       .block_stream_o  (block_o.stream),
       .block_count_o   (block_o.count),
-      .block_tag_o     (block_o.start_of_frame)
+      .block_tag_o     (block_o.start_of_frame),
+      .block_switched_o(block_o.switched)
   );
 
   // Routing, multipliers and reduction tree

@@ -2,9 +2,9 @@
 //
 // A grant starts a block down the engine pipeline: routing, multipliers and
 // the reduction trees, each a module of its own. This module carries the block's
-// stream, ratio and frame tag alongside the data and drops every block of a
-// stream that is cleared. The block leaves exactly LATENCY cycles after its
-// grant.
+// stream, ratio, frame tag and switch bit alongside the data and drops every
+// block of a stream that is cleared. The block leaves exactly LATENCY cycles
+// after its grant.
 
 `include "bby_assert.svh"
 
@@ -17,6 +17,7 @@ module bby_src_engine
     input  logic    [NUM_STREAMS-1:0] grant_i,
     input  stream_t                   grant_stream_i,
     input  logic    [NUM_STREAMS-1:0] start_tag_i,
+    input  logic    [NUM_STREAMS-1:0] switched_i,
     input  ratio_t  [NUM_STREAMS-1:0] interp_i,
     input  ratio_t  [NUM_STREAMS-1:0] decim_i,
     input  logic    [NUM_STREAMS-1:0] clear_i,
@@ -29,7 +30,8 @@ module bby_src_engine
     output logic                      block_valid_o,
     output stream_t                   block_stream_o,
     output ratio_t                    block_count_o,
-    output logic                      block_tag_o
+    output logic                      block_tag_o,
+    output logic                      block_switched_o
 );
 
   // Grant to block_valid_o, in cycles
@@ -45,18 +47,21 @@ module bby_src_engine
   ratio_t granted_interp;
   ratio_t granted_decim;
   logic   granted_tag;
+  logic   granted_switched;
 
   always_comb begin
-    granted        = 1'b0;
-    granted_interp = '0;
-    granted_decim  = '0;
-    granted_tag    = 1'b0;
+    granted          = 1'b0;
+    granted_interp   = '0;
+    granted_decim    = '0;
+    granted_tag      = 1'b0;
+    granted_switched = 1'b0;
     for (int s = 0; s < NUM_STREAMS; s++) begin
       if (grant_i[s]) begin
         granted |= !clear_i[s];
         granted_interp |= interp_i[s];
         granted_decim |= decim_i[s];
         granted_tag |= start_tag_i[s];
+        granted_switched |= switched_i[s];
       end
     end
   end
@@ -67,25 +72,29 @@ module bby_src_engine
   ratio_t [LATENCY:1] interp_q;
   ratio_t [STAGE_PARTS:1] decim_q;
   logic [LATENCY:1] start_q;
+  logic [LATENCY:1] switched_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      valid_q  <= '0;
+      valid_q <= '0;
       stream_q <= '0;
       interp_q <= '0;
-      decim_q  <= '0;
-      start_q  <= '0;
+      decim_q <= '0;
+      start_q <= '0;
+      switched_q <= '0;
     end else begin
-      valid_q[1]  <= granted;
+      valid_q[1] <= granted;
       stream_q[1] <= grant_stream_i;
       interp_q[1] <= granted_interp;
-      decim_q[1]  <= granted_decim;
-      start_q[1]  <= granted_tag;
+      decim_q[1] <= granted_decim;
+      start_q[1] <= granted_tag;
+      switched_q[1] <= granted_switched;
       for (int k = 2; k <= LATENCY; k++) begin
-        valid_q[k]  <= valid_q[k-1] && !clear_i[stream_q[k-1]];
+        valid_q[k] <= valid_q[k-1] && !clear_i[stream_q[k-1]];
         stream_q[k] <= stream_q[k-1];
         interp_q[k] <= interp_q[k-1];
-        start_q[k]  <= start_q[k-1];
+        start_q[k] <= start_q[k-1];
+        switched_q[k] <= switched_q[k-1];
       end
       for (int k = 2; k <= STAGE_PARTS; k++) begin
         decim_q[k] <= decim_q[k-1];
@@ -103,6 +112,7 @@ module bby_src_engine
   assign block_stream_o   = stream_q[LATENCY];
   assign block_count_o    = interp_q[LATENCY];
   assign block_tag_o      = start_q[LATENCY];
+  assign block_switched_o = switched_q[LATENCY];
 
   // Assertions
   // verilog_format: off

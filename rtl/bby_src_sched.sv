@@ -1,10 +1,11 @@
 // Round-robin block scheduler of the resampler with output buffer credit
 //
-// Each cycle one stream with a ready block and room for L more outputs in its
-// output buffer is granted, starting the search after the last granted stream.
-// Outstanding outputs count up by L on a grant and down by the releases. The
-// room is decided a cycle ahead from the next outstanding count, so the grant
-// cycle only masks the requests and picks the first one.
+// Each cycle one stream with a ready block and room for the block's L outputs
+// in its output buffer is granted, starting the search after the last granted
+// stream. Outstanding outputs count up by L on a grant and down by the
+// releases. The room is decided a cycle ahead from the next outstanding count
+// and the next cycle's block L, so the grant cycle only masks the requests and
+// picks the first one.
 `include "bby_assert.svh"
 
 module bby_src_sched
@@ -14,6 +15,7 @@ module bby_src_sched
     input  logic                                   rst_ni,
     input  logic    [NUM_STREAMS-1:0]              request_i,
     input  ratio_t  [NUM_STREAMS-1:0]              interp_i,
+    input  ratio_t  [NUM_STREAMS-1:0]              next_interp_i,
     input  logic    [NUM_STREAMS-1:0]              clear_i,
     input  logic    [NUM_STREAMS-1:0][RATIO_W-1:0] release_i,
     output logic    [NUM_STREAMS-1:0]              grant_o,
@@ -54,9 +56,9 @@ module bby_src_sched
   // Outstanding outputs and room for the next block
   //
   // The room for the next cycle is found for both outcomes of the grant, and
-  // the grant only picks one. It is taken with this cycle's L, so L must hold
-  // while the stream has outputs outstanding. The aligner changes the
-  // configuration only while it clears the stream.
+  // the grant only picks one. It is taken with the L of the stream's block in
+  // the next cycle, which differs from this cycle's L only in the cycle in
+  // which the first input of a block enters.
   always_comb begin
     for (int s = 0; s < NUM_STREAMS; s++) begin
       credit_t kept;
@@ -65,14 +67,14 @@ module bby_src_sched
       added = kept + CREDIT_W'(interp_i[s]);
       if (grant_o[s]) begin
         outstanding_d[s] = added;
-        room_d[s]        = fits(added, interp_i[s]);
+        room_d[s]        = fits(added, next_interp_i[s]);
       end else begin
         outstanding_d[s] = kept;
-        room_d[s]        = fits(kept, interp_i[s]);
+        room_d[s]        = fits(kept, next_interp_i[s]);
       end
       if (clear_i[s]) begin
         outstanding_d[s] = '0;
-        room_d[s]        = fits('0, interp_i[s]);
+        room_d[s]        = fits('0, next_interp_i[s]);
       end
     end
   end
@@ -98,7 +100,7 @@ module bby_src_sched
         $sformatf("sched: output buffer credit exceeded on stream %0d", s))
 
     `BBY_ASSERT_MESSAGE(a_room, room_q[s] == fits(outstanding_q[s], interp_i[s]),
-        $sformatf("sched: stream %0d changed L with outputs outstanding", s))
+        $sformatf("sched: room of stream %0d does not match its block's L", s))
 
     `BBY_ASSERT_MESSAGE(a_release_bound,
         !clear_i[s] |-> CREDIT_W'(release_i[s]) <= outstanding_q[s],

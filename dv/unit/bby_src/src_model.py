@@ -24,8 +24,10 @@ CFG_FIELDS = [("rate", 2), ("packing", 2), ("interp", 4), ("decim", 4), ("coef_s
               ("delay_drop", 6), ("early_limit", 24), ("late_limit", 24),
               ("timing_advance", 24), ("arm_frame", 16), ("gain", 18)]
 CFG_W = sum(width for _, width in CFG_FIELDS)
-WORD_W = LANES + 2 * LANES * SAMPLE_W
-BLOCK_W = 3 + RATIO_W + 1 + 2 * RATIO_MAX * ACC_W
+WORD_W = 2 * LANES + 2 * LANES * SAMPLE_W
+BLOCK_W = 3 + RATIO_W + 2 + 2 * RATIO_MAX * ACC_W
+SWITCH_FIELDS = [("rate", 2), ("interp", 4), ("decim", 4), ("coef_set", 3), ("gain", 18)]
+SWITCH_W = sum(width for _, width in SWITCH_FIELDS)
 
 COPRIME_PAIRS = [(l, m) for l in range(1, RATIO_MAX + 1) for m in range(1, RATIO_MAX + 1)
                  if gcd(l, m) == 1]
@@ -40,12 +42,23 @@ def pack_cfg(interp, decim, coef_set, rate=0):
     return word
 
 
-def pack_word(i_samples, q_samples, tags):
+def pack_switch_cfg(interp, decim, coef_set, rate=0, gain=0x20000):
+    values = {"rate": rate, "interp": interp, "decim": decim, "coef_set": coef_set, "gain": gain}
     word = 0
+    for name, width in SWITCH_FIELDS:
+        word = (word << width) | (values[name] & ((1 << width) - 1))
+    return word
+
+
+def pack_word(i_samples, q_samples, tags, flags=None):
+    flags = flags or [False] * LANES
+    word = 0
+    flag_base = 2 * LANES * SAMPLE_W
     for lane in range(LANES):
         word |= (int(q_samples[lane]) & 0xFFFF) << (SAMPLE_W * lane)
         word |= (int(i_samples[lane]) & 0xFFFF) << (LANES * SAMPLE_W + SAMPLE_W * lane)
-        word |= (1 if tags[lane] else 0) << (2 * LANES * SAMPLE_W + lane)
+        word |= (1 if flags[lane] else 0) << (flag_base + lane)
+        word |= (1 if tags[lane] else 0) << (flag_base + LANES + lane)
     return word
 
 
@@ -58,10 +71,11 @@ def unpack_block(word):
     q_sum = [signed(word >> (ACC_W * l), ACC_W) for l in range(RATIO_MAX)]
     i_sum = [signed(word >> (RATIO_MAX * ACC_W + ACC_W * l), ACC_W) for l in range(RATIO_MAX)]
     base = 2 * RATIO_MAX * ACC_W
-    start = (word >> base) & 1
-    count = (word >> (base + 1)) & 0xF
-    stream = (word >> (base + 1 + RATIO_W)) & 0x7
-    return stream, count, start, i_sum, q_sum
+    switched = (word >> base) & 1
+    start = (word >> (base + 1)) & 1
+    count = (word >> (base + 2)) & 0xF
+    stream = (word >> (base + 2 + RATIO_W)) & 0x7
+    return stream, count, start, switched, i_sum, q_sum
 
 
 def pack_coefs(sets):
@@ -99,3 +113,15 @@ def resample(x, taps, interp, decim, outputs):
     if len(exact) < outputs:
         exact = np.concatenate([exact, np.zeros(outputs - len(exact), dtype=np.int64)])
     return [int(v) for v in exact[:outputs]]
+
+
+def switch_outputs(x, taps, interp, decim, first, outputs):
+    """y2 of a switch at input `first`: the new blocks from the flagged sample on.
+
+    With z = (-first) mod M and x' = x behind z zeros, u = upfirdn(h', x', L, M)
+    under the new configuration, and y2[m] = u[m + L (first + z) / M].
+    """
+    pad = (-first) % decim
+    x_prime = [0] * pad + list(x)
+    start = interp * (first + pad) // decim
+    return resample(x_prime, taps, interp, decim, start + outputs)[start:]

@@ -9,8 +9,9 @@ from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly
 
 from src_model import (COEF_SETS, COPRIME_PAIRS, CFG_W, FIFO_WORDS, LANES, LATENCY, NUM_STREAMS,
-                       OBUF_DEPTH, RATIO_MAX, TAPS_MAX, WORD_W, extra_delay, pack_cfg,
-                       pack_coefs, pack_tap_counts, pack_word, resample, unpack_block)
+                       OBUF_DEPTH, RATIO_MAX, SWITCH_W, TAPS_MAX, WORD_W, extra_delay, pack_cfg,
+                       pack_coefs, pack_switch_cfg, pack_tap_counts, pack_word, resample,
+                       switch_outputs, unpack_block)
 
 COEF_MIN = -(1 << 17)
 COEF_MAX = (1 << 17) - 1
@@ -52,16 +53,39 @@ class Stream:
         self.short = False
         self.held_short_grants = []
         self.clear = False
+        self.release_force = None
+        self.push_limit = None
+        # Configuration on the ports, and a switch that an unarmed stream must ignore
+        self.cfg_now = (1, 1, 0)
+        self.switch_cfg = (7, 5, (index + 3) % COEF_SETS)
+        self.switch_at = None
+        self.armed = False
+        self.take_delay = 0
+        self.take_at = None
+        self.notices = {}
 
-    def load(self, interp, decim, coef_set, x_i, x_q, tags):
+    def load(self, interp, decim, coef_set, x_i, x_q, tags, switch=None):
+        """Input and configuration of a run, with an optional switch (sample, L, M, set)."""
         assert len(x_i) % LANES == 0
         self.interp = interp
         self.decim = decim
         self.coef_set = coef_set
+        self.cfg_now = (interp, decim, coef_set)
         self.x_i = list(x_i)
         self.x_q = list(x_q)
         self.tags = list(tags)
-        self.words = [pack_word(self.x_i[n:n + LANES], self.x_q[n:n + LANES], self.tags[n:n + LANES])
+        flags = [False] * len(self.x_i)
+        self.switch_at = None
+        self.armed = False
+        self.take_at = None
+        self.notices = {}
+        if switch is not None:
+            self.switch_at = switch[0]
+            self.switch_cfg = tuple(switch[1:])
+            self.armed = True
+            flags[self.switch_at] = True
+        self.words = [pack_word(self.x_i[n:n + LANES], self.x_q[n:n + LANES], self.tags[n:n + LANES],
+                                flags[n:n + LANES])
                       for n in range(0, len(self.x_i), LANES)]
         self.next_word = 0
         self.fifo.clear()
@@ -77,7 +101,9 @@ class Stream:
 
     @property
     def block_count(self):
-        return len(self.x_i) // self.decim
+        if self.switch_at is None:
+            return len(self.x_i) // self.decim
+        return self.switch_at // self.decim + (len(self.x_i) - self.switch_at) // self.switch_cfg[1]
 
 
 class Bench:
@@ -103,6 +129,8 @@ class Bench:
         dut.stream_cfg_i.value = 0
         dut.stream_run_i.value = 0
         dut.stream_clear_i.value = 0
+        dut.switch_cfg_i.value = 0
+        dut.switch_armed_i.value = 0
         dut.coef_i.value = 0
         dut.tap_count_i.value = 0
         dut.obuf_release_i.value = 0
@@ -125,22 +153,42 @@ class Bench:
         self.coefs[coef_set] = values
         self.tap_counts[coef_set] = taps
 
-    def taps_of(self, stream):
-        return self.coefs[stream.coef_set][:self.tap_counts[stream.coef_set]]
-
     def write_config(self):
         cfg = 0
+        switch_cfg = 0
+        armed = 0
         for s, stream in enumerate(self.streams):
-            cfg |= pack_cfg(stream.interp, stream.decim, stream.coef_set) << (s * CFG_W)
+            cfg |= pack_cfg(*stream.cfg_now) << (s * CFG_W)
+            switch_cfg |= pack_switch_cfg(*stream.switch_cfg) << (s * SWITCH_W)
+            armed |= int(stream.armed) << s
         self.pending["stream_cfg_i"] = cfg
+        self.pending["switch_cfg_i"] = switch_cfg
+        self.pending["switch_armed_i"] = armed
+
+    def take_switches(self):
+        """Take a switch as the aligner does: new values and armed low in the same cycle."""
+        taken = False
+        for stream in self.streams:
+            if stream.take_at is not None and stream.take_at <= self.cycle and stream.armed:
+                stream.cfg_now = stream.switch_cfg
+                stream.armed = False
+                taken = True
+        if taken:
+            self.write_config()
 
     def release_count(self, stream):
+        if stream.release_force is not None:
+            count = min(stream.held, stream.release_force)
+            stream.release_force = None
+            return count
         if stream.held == 0 or self.rng.random() >= stream.release_chance:
             return 0
         return min(stream.held, self.rng.randint(1, 3))
 
     def push(self, stream):
         if not stream.running or stream.next_word >= len(stream.words):
+            return
+        if stream.push_limit is not None and stream.next_word >= stream.push_limit:
             return
         if stream.push_period:
             if self.cycle % stream.push_period != stream.push_phase:
@@ -157,6 +205,7 @@ class Bench:
     async def step(self):
         dut = self.dut
         await FallingEdge(dut.clk_i)
+        self.take_switches()
         for name, value in self.pending.items():
             getattr(dut, name).value = value
         self.pending = {}
@@ -219,15 +268,24 @@ class Bench:
         if notice != grant | skips:
             self.errors.append(f"grant notice {notice:#x} at cycle {self.cycle}, grants {grant:#x}"
                                f" and skips {skips:#x}")
+        switched = int(dut.grant_switched_o.value)
+        if switched & ~notice:
+            self.errors.append(f"grant switched {switched:#x} without a notice at cycle {self.cycle}")
+        for s, stream in enumerate(self.streams):
+            if (notice >> s) & 1:
+                bit = (switched >> s) & 1
+                stream.notices[self.cycle] = (bit, stream.armed)
+                if bit and stream.armed and stream.take_at is None:
+                    stream.take_at = self.cycle + 1 + stream.take_delay
         # A skip request takes a ready block only once it has waited since the stream's last grant
         request = int(dut.u_sched.request_i.value)
         for s, stream in enumerate(self.streams):
             waiting = (request >> s) & 1 and not (grant >> s) & 1
             stream.waited = (stream.waited or waiting) and not (grant >> s) & 1 and not stream.clear
         if int(dut.block_valid_o.value):
-            stream_index, count, start, i_sum, q_sum = unpack_block(int(dut.block_o.value))
+            stream_index, count, start, block_switched, i_sum, q_sum = unpack_block(int(dut.block_o.value))
             stream = self.streams[stream_index]
-            stream.blocks.append((self.cycle, count, start, i_sum, q_sum))
+            stream.blocks.append((self.cycle, count, start, i_sum, q_sum, block_switched))
             stream.held += count
             if stream.held > OBUF_DEPTH:
                 self.errors.append(f"stream {stream_index}: {stream.held} outputs held, credit exceeded")
@@ -244,38 +302,62 @@ class Bench:
     def finished(self, streams):
         return all(len(st.blocks) + len(st.skips) >= st.block_count and st.held == 0 for st in streams)
 
-    def check(self, stream, taps=None):
+    def plan(self, stream):
+        """First input, L and expected sums of every block, across the switch if there is one."""
+        if stream.switch_at is None:
+            old_blocks = len(stream.x_i) // stream.decim
+        else:
+            first = stream.switch_at
+            assert first % stream.decim == 0, "switch flag off the old block grid"
+            old_blocks = first // stream.decim
+        old_taps = self.coefs[stream.coef_set][:self.tap_counts[stream.coef_set]]
+        old_i = resample(stream.x_i, old_taps, stream.interp, stream.decim, old_blocks * stream.interp)
+        old_q = resample(stream.x_q, old_taps, stream.interp, stream.decim, old_blocks * stream.interp)
+        blocks = []
+        for b in range(old_blocks):
+            outputs = slice(b * stream.interp, (b + 1) * stream.interp)
+            blocks.append((b * stream.decim, stream.interp, old_i[outputs], old_q[outputs], False))
+        if stream.switch_at is not None:
+            interp, decim, coef_set = stream.switch_cfg
+            new_blocks = (len(stream.x_i) - first) // decim
+            new_taps = self.coefs[coef_set][:self.tap_counts[coef_set]]
+            new_i = switch_outputs(stream.x_i, new_taps, interp, decim, first, new_blocks * interp)
+            new_q = switch_outputs(stream.x_q, new_taps, interp, decim, first, new_blocks * interp)
+            for b in range(new_blocks):
+                outputs = slice(b * interp, (b + 1) * interp)
+                blocks.append((first + b * decim, interp, new_i[outputs], new_q[outputs], True))
+        return blocks
+
+    def check(self, stream):
         """Put grants and skips in block order and compare every block with the model."""
-        taps = self.taps_of(stream) if taps is None else taps
-        interp = stream.interp
+        plan = self.plan(stream)
         events = sorted([(c, "grant") for c in stream.grants] + [(c, "skip") for c in stream.skips])
-        assert len(events) == stream.block_count, \
-            f"stream {stream.index}: {len(events)} blocks for {stream.block_count} expected"
+        assert len(events) == len(plan), \
+            f"stream {stream.index}: {len(events)} blocks for {len(plan)} expected"
         assert len(stream.blocks) == len(stream.grants), f"stream {stream.index}: blocks lost"
-        y_i = resample(stream.x_i, taps, interp, stream.decim, stream.block_count * interp)
-        y_q = resample(stream.x_q, taps, interp, stream.decim, stream.block_count * interp)
         outputs = iter(stream.blocks)
         compared = 0
         for block_index, (cycle, kind) in enumerate(events):
-            first_input = block_index * stream.decim
+            first_input, interp, expect_i, expect_q, new = plan[block_index]
+            name = f"stream {stream.index} block {block_index} L{interp} ({kind} at cycle {cycle})"
+            # The flagged block and the blocks before the switch is taken report the switch
+            noticed, armed = stream.notices[cycle]
+            expect_switched = int(new and (first_input == stream.switch_at or armed))
+            assert noticed == expect_switched, f"{name}: grant switched {noticed}, expected {expect_switched}"
             if kind == "skip":
-                assert not stream.tags[first_input], f"stream {stream.index}: tagged block {block_index} skipped"
+                assert not stream.tags[first_input], f"{name}: tagged block skipped"
                 continue
-            arrival, count, start, i_sum, q_sum = next(outputs)
+            arrival, count, start, i_sum, q_sum, block_switched = next(outputs)
             if cycle in stream.waited_skip_grants:
-                assert stream.tags[first_input], \
-                    f"stream {stream.index}: untagged block {block_index} granted during skip"
-            assert arrival - cycle == LATENCY, \
-                f"stream {stream.index}: block {block_index} took {arrival - cycle} cycles"
-            assert count == interp, f"stream {stream.index}: count {count}, L {interp}"
-            assert start == int(stream.tags[first_input]), \
-                f"stream {stream.index}: block {block_index} start_of_frame {start}"
-            expect_i = y_i[block_index * interp:(block_index + 1) * interp] + [0] * (RATIO_MAX - interp)
-            expect_q = y_q[block_index * interp:(block_index + 1) * interp] + [0] * (RATIO_MAX - interp)
-            assert i_sum == expect_i, \
-                f"stream {stream.index} L{interp} M{stream.decim} T{len(taps)} block {block_index} I: {i_sum} != {expect_i}"
-            assert q_sum == expect_q, \
-                f"stream {stream.index} L{interp} M{stream.decim} T{len(taps)} block {block_index} Q: {q_sum} != {expect_q}"
+                assert stream.tags[first_input], f"{name}: untagged block granted during skip"
+            assert arrival - cycle == LATENCY, f"{name}: took {arrival - cycle} cycles"
+            assert count == interp, f"{name}: count {count}"
+            assert start == int(stream.tags[first_input]), f"{name}: start_of_frame {start}"
+            assert block_switched == expect_switched, f"{name}: switched {block_switched}"
+            expect_i = expect_i + [0] * (RATIO_MAX - interp)
+            expect_q = expect_q + [0] * (RATIO_MAX - interp)
+            assert i_sum == expect_i, f"{name} I: {i_sum} != {expect_i}"
+            assert q_sum == expect_q, f"{name} Q: {q_sum} != {expect_q}"
             compared += 1
         return compared
 
@@ -665,3 +747,231 @@ async def test_clear_on_output(dut):
         bench.check(stream)
     assert dropped >= LATENCY
 
+
+def switch_input(bench, old_decim, new_decim, switch_block, new_blocks, old_frame, new_frame):
+    """Random input with a switch flag on the first input of block `switch_block`.
+
+    Frame tags fall every old_frame inputs before the flag and every new_frame
+    inputs from it on, so the flagged sample is also sample 0 of a frame.
+    """
+    first = switch_block * old_decim
+    samples = first + new_blocks * new_decim
+    samples += -samples % LANES
+    x_i, x_q, _ = bench.random_input(samples)
+    tags = [False] * samples
+    for n in range(0, first, old_frame):
+        tags[n] = True
+    for n in range(first, samples, new_frame):
+        tags[n] = True
+    return x_i, x_q, tags, first
+
+
+def assert_history_used(bench, stream):
+    """With 48 taps the first new block reads old inputs, so a fresh history gives other sums."""
+    interp, decim, coef_set = stream.switch_cfg
+    taps = bench.coefs[coef_set][:bench.tap_counts[coef_set]]
+    first = stream.switch_at
+    kept = switch_outputs(stream.x_i, taps, interp, decim, first, interp)
+    fresh = resample(stream.x_i[first:], taps, interp, decim, interp)
+    assert kept != fresh, f"stream {stream.index}: switch block does not depend on the old inputs"
+
+
+@cocotb.test()
+async def test_switch_ratios(dut):
+    """Coefficient-only, 3/2 to 3/1, 4/1 to 3/2 and 3/2 to 4/1 switches, bit-exact across the switch."""
+    bench = Bench(dut, 21)
+    await bench.start()
+    rng = bench.rng
+    switches = [((3, 2), (3, 2)), ((3, 2), (3, 1)), ((4, 1), (3, 2)), ((3, 2), (4, 1))]
+    delays = [0, 1, 3, 40, 200]
+    reported = {"before": 0, "after": 0}
+    for round_index in range(4):
+        for c in range(COEF_SETS):
+            bench.random_set(c, TAPS_MAX if round_index == 0 else rng.randint(1, TAPS_MAX))
+        bench.write_coefs()
+        active = []
+        for s, ((old_interp, old_decim), (new_interp, new_decim)) in enumerate(switches):
+            stream = bench.streams[s]
+            switch_block = rng.randint(4, 16)
+            x_i, x_q, tags, first = switch_input(bench, old_decim, new_decim, switch_block,
+                                                 rng.randint(20, 40), old_decim * rng.randint(3, 6),
+                                                 new_decim * rng.randint(3, 6))
+            stream.load(old_interp, old_decim, s, x_i, x_q, tags,
+                        switch=(first, new_interp, new_decim, s + NUM_STREAMS // 2))
+            stream.take_delay = delays[(s + round_index) % len(delays)]
+            active.append(stream)
+        # Neighbours: one with a switch value it must ignore, one armed whose flag never comes
+        plain = bench.streams[4]
+        plain.load(3, 2, 0, *bench.random_input(blocks_for(2, 40), 2 * 5))
+        plain.switch_cfg = (4, 1, 5)
+        waiting = bench.streams[5]
+        waiting.load(4, 1, 1, *bench.random_input(blocks_for(1, 40), 4))
+        waiting.switch_cfg = (3, 2, 6)
+        waiting.armed = True
+        active += [plain, waiting]
+        for stream in active:
+            stream.push_chance = rng.choice([1.0, 0.6])
+            stream.release_chance = rng.choice([1.0, 0.5, 0.2])
+        bench.write_config()
+        await bench.step()
+        for stream in active:
+            stream.running = True
+        await bench.run_until(lambda: bench.finished(active), 20000)
+        await bench.run_until(lambda: not any(st.armed for st in active[:len(switches)]), 400)
+        for stream in active:
+            bench.check(stream)
+        for stream in active[:len(switches)]:
+            if round_index == 0:
+                assert_history_used(bench, stream)
+            assert not stream.armed, f"stream {stream.index}: switch never taken"
+            bits = [bit for bit, _ in stream.notices.values()]
+            assert sum(bits) >= 1, f"stream {stream.index}: no notice reported the switch"
+            reported["before"] += sum(bits)
+            reported["after"] += sum(1 for cycle, (bit, armed) in stream.notices.items()
+                                     if cycle > stream.take_at and not bit)
+        for stream in (plain, waiting):
+            assert not any(bit for bit, _ in stream.notices.values()), \
+                f"stream {stream.index}: switch reported without a flag"
+            assert not any(blk[5] for blk in stream.blocks), f"stream {stream.index}: switched block"
+        assert waiting.armed
+        await bench.clear(active)
+    dut._log.info("%d notices reported the switch before it was taken, %d came after it",
+                  reported["before"], reported["after"])
+    assert reported["after"] > 0
+
+
+@cocotb.test()
+async def test_switch_neighbour(dut):
+    """One stream switches 3/2 to 4/1 while its neighbour, on the same input, runs on unchanged."""
+    bench = Bench(dut, 22)
+    await bench.start()
+    rng = bench.rng
+    for c in range(COEF_SETS):
+        bench.random_set(c, TAPS_MAX)
+    bench.write_coefs()
+    x_i, x_q, tags, first = switch_input(bench, 2, 1, 30, 60, 10, 5)
+    switching = bench.streams[0]
+    switching.load(3, 2, 0, x_i, x_q, tags, switch=(first, 4, 1, 1))
+    switching.take_delay = 30
+    neighbour = bench.streams[1]
+    neighbour.load(3, 2, 0, x_i, x_q, [n % 10 == 0 for n in range(len(x_i))])
+    neighbour.switch_cfg = switching.switch_cfg
+    for stream in (switching, neighbour):
+        stream.release_chance = 0.7
+    bench.write_config()
+    await bench.step()
+    switching.running = True
+    neighbour.running = True
+    await bench.run_until(lambda: bench.finished([switching, neighbour]), 5000)
+    bench.check(switching)
+    bench.check(neighbour)
+    # Same input and set up to the switch, so the same sums up to the switch block
+    old_blocks = first // 2
+    assert [b[3:5] for b in switching.blocks[:old_blocks]] == [b[3:5] for b in neighbour.blocks[:old_blocks]]
+    assert all(b[1] == 3 and not b[5] for b in neighbour.blocks), "neighbour block changed"
+    assert len(neighbour.blocks) == len(x_i) // 2
+    assert any(b[1] == 4 and b[5] for b in switching.blocks)
+    # Both streams were ready together, so the engine was shared around the switch
+    close = [g for g in switching.grants if any(abs(g - h) <= 2 for h in neighbour.grants)]
+    assert len(close) > 10, f"streams seldom met at the engine ({len(close)} grants)"
+
+
+@cocotb.test()
+async def test_switch_skipped(dut):
+    """The flagged block and the next one are skipped, and later blocks still use the new history."""
+    bench = Bench(dut, 23)
+    await bench.start()
+    for c in range(COEF_SETS):
+        bench.random_set(c, TAPS_MAX)
+    bench.write_coefs()
+    # A skip never takes a tagged block, so this flag goes without a frame tag. Eight
+    # 4/1 blocks fill the output buffer, so the flagged ninth waits for room.
+    stream = bench.streams[0]
+    switch_block = OBUF_DEPTH // 4
+    x_i, x_q, _ = bench.random_input(blocks_for(2, 40))
+    tags = [n == 0 for n in range(len(x_i))]
+    stream.load(4, 1, 0, x_i, x_q, tags, switch=(switch_block, 3, 2, 1))
+    stream.take_delay = 100
+    stream.release_chance = 0.0
+    bench.write_config()
+    await bench.step()
+    stream.running = True
+    start = bench.cycle
+    while not (len(stream.grants) == switch_block and int(dut.u_sched.request_i.value) & 1):
+        assert bench.cycle - start < 500, "flagged block never waited for room"
+        await bench.step()
+    stream.skip = True
+    while len(stream.skips) < 2:
+        assert bench.cycle - start < 1000, "flagged block not skipped"
+        await bench.step()
+    stream.skip = False
+    stream.release_chance = 1.0
+    await bench.run_until(lambda: bench.finished([stream]), 5000)
+    assert not bench.errors, bench.errors[:5]
+    skipped = [stream.notices[c] for c in stream.skips]
+    assert skipped == [(1, True), (1, True)], f"skip notices {skipped}"
+    assert sum(1 for c in stream.grants if c < stream.skips[0]) == switch_block
+    bench.check(stream)
+
+
+@cocotb.test()
+async def test_switch_room(dut):
+    """Room for the flagged block is checked with its own L on a nearly full buffer."""
+    bench = Bench(dut, 24)
+    await bench.start()
+    for c in range(COEF_SETS):
+        bench.random_set(c, TAPS_MAX)
+    bench.write_coefs()
+    # Stream 0 grows from L = 3 to 4 and stream 1 shrinks from 4 to 3. Either
+    # flagged block finds 29 outputs outstanding, room for 3 but not for 4.
+    # The flagged word is held back until then, so that the 4/1 block is ready
+    # in the cycle after its first input enters.
+    cases = [(bench.streams[0], (3, 2), (4, 1), 10, 1), (bench.streams[1], (4, 1), (3, 2), 8, 3)]
+    for stream, (old_interp, old_decim), (new_interp, new_decim), switch_block, release in cases:
+        x_i, x_q, tags, first = switch_input(bench, old_decim, new_decim, switch_block, 30,
+                                             old_decim * 5, new_decim * 4)
+        stream.load(old_interp, old_decim, stream.index, x_i, x_q, tags,
+                    switch=(first, new_interp, new_decim, stream.index + 2))
+        stream.take_delay = 60
+        stream.release_chance = 0.0
+        stream.push_limit = first // LANES
+        stream.expect = (switch_block, release)
+    active = [case[0] for case in cases]
+    growing, shrinking = active
+    bench.write_config()
+    await bench.step()
+    for stream in active:
+        stream.running = True
+    start = bench.cycle
+
+    # Both streams stall on a full buffer, then come down to 29 outstanding
+    while not all(len(st.blocks) == st.expect[0] and not st.fifo for st in active):
+        assert bench.cycle - start < 500, "streams never filled their buffers"
+        await bench.step()
+    for _ in range(4):
+        await bench.step()
+    for stream in active:
+        stream.release_force = stream.expect[1]
+    await bench.step()
+    for stream in active:
+        stream.push_limit = None
+    pushed = bench.cycle
+    for _ in range(30):
+        await bench.step()
+    assert len(growing.grants) == growing.expect[0], "L = 4 block granted with room for 3 only"
+    assert len(shrinking.grants) == shrinking.expect[0] + 1, "L = 3 block not granted"
+    assert shrinking.grants[-1] - pushed < 8, f"L = 3 block granted {shrinking.grants[-1] - pushed} cycles late"
+
+    # One more output leaves room for four
+    growing.release_force = 1
+    await bench.step()
+    released = bench.cycle - 1
+    await bench.step()
+    await bench.step()
+    assert growing.grants[-1] == released + 1, \
+        f"L = 4 block granted at cycle {growing.grants[-1]}, room came at {released + 1}"
+    for stream in active:
+        stream.release_chance = 1.0
+    await bench.run_until(lambda: bench.finished(active), 5000)
+    for stream in active:
+        bench.check(stream)
