@@ -5,7 +5,8 @@
 // buffer and cadence. Skip notices of the resampler are delayed to stay in
 // order with its blocks, and its grant notices let each stream count the
 // outputs still in flight. Every stream also captures its configuration at
-// run rise and controls its FIFO and resampler state.
+// run rise, controls its FIFO and resampler state, and keeps the radio side's
+// state of a hitless switch.
 
 `include "bby_assert.svh"
 
@@ -23,6 +24,12 @@ module bby_align
     input  logic         [NUM_STREAMS-1:0]               run_i,
     output logic         [NUM_STREAMS-1:0]               run_ack_o,
     output stream_cfg_t  [NUM_STREAMS-1:0]               shadow_cfg_o,
+    // Hitless switch
+    input  logic         [NUM_STREAMS-1:0]               switch_arm_i,
+    input  switch_cfg_t  [NUM_STREAMS-1:0]               switch_cfg_i,
+    input  frame_t       [NUM_STREAMS-1:0]               switch_frame_i,
+    output switch_cfg_t  [NUM_STREAMS-1:0]               switch_cfg_o,
+    output logic         [NUM_STREAMS-1:0]               switch_armed_o,
     output logic         [NUM_STREAMS-1:0]               src_run_o,
     output logic         [NUM_STREAMS-1:0]               src_clear_o,
     output logic         [NUM_STREAMS-1:0]               fifo_flush_o,
@@ -38,6 +45,7 @@ module bby_align
     output logic         [NUM_STREAMS-1:0]               skip_short_o,
     input  logic         [NUM_STREAMS-1:0]               skip_done_i,
     input  logic         [NUM_STREAMS-1:0]               grant_notice_i,
+    input  logic         [NUM_STREAMS-1:0]               grant_switched_i,
     // Up-converter
     output logic         [NUM_STREAMS-1:0]               duc_valid_o,
     output logic         [NUM_STREAMS-1:0][SAMPLE_W-1:0] duc_i_o,
@@ -53,7 +61,10 @@ module bby_align
   logic [RATIO_MAX-1:0] lane_used;
   logic [RATIO_MAX-1:0] lane_free;
 
-  assign gain = shadow_cfg_o[block_i.stream].gain;
+  // A block computed with the switch configuration takes the switch gain,
+  // which the shadow only holds once the switch is taken
+  assign gain = block_i.switched ? switch_cfg_o[block_i.stream].gain
+      : shadow_cfg_o[block_i.stream].gain;
 
   // A gain instance loads its inputs only for a block that uses its output.
   // The Q instances also load between blocks, which does no harm and keeps
@@ -123,14 +134,19 @@ module bby_align
     pipe_tag_q    <= {pipe_tag_q[PIPE_DEPTH-2:0], block_i.start_of_frame};
   end
 
-  // Skip notices delayed to the block they replace
+  // Skip notices delayed to the block they replace. Whether a skip used the
+  // switch configuration is read two stages before it lands.
+  localparam int unsigned SWITCHED_DELAY = SKIP_DELAY - 2;
   logic [SKIP_DELAY-1:0][NUM_STREAMS-1:0] skip_pipe_q;
+  logic [SWITCHED_DELAY-1:0][NUM_STREAMS-1:0] skip_switched_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      skip_pipe_q <= '0;
+      skip_pipe_q     <= '0;
+      skip_switched_q <= '0;
     end else begin
-      skip_pipe_q <= {skip_pipe_q[SKIP_DELAY-2:0], skip_done_i};
+      skip_pipe_q     <= {skip_pipe_q[SKIP_DELAY-2:0], skip_done_i};
+      skip_switched_q <= {skip_switched_q[SWITCHED_DELAY-2:0], skip_done_i & grant_switched_i};
     end
   end
 
@@ -138,6 +154,47 @@ module bby_align
   logic [NUM_STREAMS-1:0] stream_valid;
 
   for (genvar s = 0; s < NUM_STREAMS; s++) begin : g_stream
+    logic   active;
+    logic   window_start;
+    logic   switch_window;
+    logic   switch_take;
+    rate_e  cadence_rate;
+    ratio_t cadence_interp;
+    ratio_t cadence_decim;
+    ratio_t block_interp;
+    ratio_t skip_interp;
+    ratio_t skip_interp_next;
+
+    bby_align_switch #(
+        .GRANT_LATENCY(SKIP_DELAY)
+    ) u_switch (
+        .clk_i                (clk_i),
+        .rst_ni               (rst_ni),
+        .active_i             (active),
+        .shadow_rate_i        (shadow_cfg_o[s].rate),
+        .shadow_interp_i      (shadow_cfg_o[s].interp),
+        .shadow_decim_i       (shadow_cfg_o[s].decim),
+        .arm_i                (switch_arm_i[s]),
+        .cfg_i                (switch_cfg_i[s]),
+        .frame_i              (switch_frame_i[s]),
+        .frame_start_i        (frame_start_i),
+        .frame_now_i          (frame_i),
+        .window_start_i       (window_start),
+        .window_switch_o      (switch_window),
+        .cadence_rate_o       (cadence_rate),
+        .cadence_interp_o     (cadence_interp),
+        .cadence_decim_o      (cadence_decim),
+        .notice_i             (grant_notice_i[s]),
+        .notice_switched_i    (grant_switched_i[s]),
+        .skip_later_switched_i(skip_switched_q[SWITCHED_DELAY-1][s]),
+        .block_interp_o       (block_interp),
+        .skip_interp_o        (skip_interp),
+        .skip_interp_next_o   (skip_interp_next),
+        .cfg_o                (switch_cfg_o[s]),
+        .armed_o              (switch_armed_o[s]),
+        .take_o               (switch_take)
+    );
+
     bby_align_stream #(
         .GRANT_LATENCY(SKIP_DELAY)
     ) u_stream (
@@ -148,9 +205,20 @@ module bby_align
         .run_i            (run_i[s]),
         .run_ack_o        (run_ack_o[s]),
         .shadow_cfg_o     (shadow_cfg_o[s]),
+        .active_o         (active),
+        .window_start_o   (window_start),
         .src_run_o        (src_run_o[s]),
         .src_clear_o      (src_clear_o[s]),
         .fifo_flush_o     (fifo_flush_o[s]),
+        .switch_cfg_i     (switch_cfg_o[s]),
+        .switch_window_i  (switch_window),
+        .switch_take_i    (switch_take),
+        .cadence_rate_i   (cadence_rate),
+        .cadence_interp_i (cadence_interp),
+        .cadence_decim_i  (cadence_decim),
+        .block_interp_i   (block_interp),
+        .skip_interp_i    (skip_interp),
+        .upcoming_interp_i(skip_interp_next),
         .frame_start_i    (frame_start_i),
         .frame_i          (frame_i),
         .period_i         (period_i),
@@ -163,6 +231,7 @@ module bby_align
         .skip_i           (skip_pipe_q[SKIP_DELAY-1][s]),
         .skip_issue_i     (skip_done_i[s]),
         .grant_notice_i   (grant_notice_i[s]),
+        .grant_switched_i (grant_switched_i[s]),
         .skip_req_o       (skip_req_o[s]),
         .skip_short_o     (skip_short_o[s]),
         .release_o        (obuf_release_o[s]),
@@ -191,6 +260,10 @@ module bby_align
 `ifndef SYNTHESIS
   for (genvar s = 0; s < NUM_STREAMS; s++) begin : g_check
     `BBY_ASSERT_MESSAGE(a_skip_known, !$isunknown(skip_done_i[s]), "align: skip done unknown")
+
+    `BBY_ASSERT_MESSAGE(a_switched_notice_known,
+        grant_notice_i[s] |-> !$isunknown(grant_switched_i[s]),
+        "align: grant notice without a known configuration bit")
   end
 `endif
   // verilog_format: on

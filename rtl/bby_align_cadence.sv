@@ -3,9 +3,11 @@
 // The stream captures its configuration at run rise, arms for its frame and
 // runs until run falls or the packet side resets. From each frame pulse we
 // count TA + D_ALIGN cycles to output 0 and strobe output k on cycle
-// ceil(k x M x cps / L), for one period. The countdown load, the frame window
-// and the state flags are prepared a cycle ahead, so the strobe comes from
-// registers through a short compare.
+// ceil(k x M x cps / L), for one period. Each frame window takes its ratio at
+// its first strobe, so a switched frame changes the spacing there and not at
+// its pulse. The countdown load, the frame window, the window's ratio and the
+// state flags are prepared ahead, so the strobe comes from registers through a
+// short compare.
 
 `include "bby_assert.svh"
 
@@ -27,8 +29,10 @@ module bby_align_cadence
     output logic        capture_o,
     output logic        arm_missed_o,
     output logic        state_change_o,
-    output ratio_t      interp_o,
-    output ratio_t      interp_next_o,
+    // Hitless switch
+    input  switch_cfg_t switch_cfg_i,
+    input  logic        switch_window_i,
+    input  logic        switch_take_i,
     // Time base
     input  logic        frame_start_i,
     input  frame_t      frame_i,
@@ -67,10 +71,13 @@ module bby_align_cadence
   ratio_t interp_d, interp_q;
   logic [CADENCE_W-1:0] cadence_d, cadence_q;
   logic [START_W-1:0] start_load_d, start_load_q;
-  logic   active_q;
-  logic   running_q;
-  logic   capture;
-  logic   arm_missed;
+  ratio_t window_interp_q;
+  logic [CADENCE_W-1:0] window_cadence_q;
+  logic [CADENCE_W-1:0] window_phase_q;
+  logic active_q;
+  logic running_q;
+  logic capture;
+  logic arm_missed;
   frame_t arm_distance;
 
   // Cadence state
@@ -106,8 +113,6 @@ module bby_align_cadence
       ST_IDLE: begin
         if (capture) begin
           shadow_d     = cfg_i;
-          interp_d     = cfg_i.interp;
-          cadence_d    = CADENCE_W'(cfg_i.decim) << rate_shift(cfg_i.rate);
           start_load_d = START_W'(cfg_i.timing_advance) + START_W'(START_OFFSET);
           state_d      = arm_missed ? ST_MISSED : ST_ARMED;
         end
@@ -129,6 +134,43 @@ module bby_align_cadence
     if ((state_q != ST_IDLE) && (state_q != ST_CLEAR) && (!run_i || clear_i)) begin
       state_d       = ST_CLEAR;
       clear_count_d = CLEAR_W'(CLEAR_CYCLES - 1);
+    end
+
+    if (switch_take_i) begin
+      shadow_d.rate     = switch_cfg_i.rate;
+      shadow_d.interp   = switch_cfg_i.interp;
+      shadow_d.decim    = switch_cfg_i.decim;
+      shadow_d.coef_set = switch_cfg_i.coef_set;
+      shadow_d.gain     = switch_cfg_i.gain;
+    end
+
+    if (window_q) begin
+      interp_d  = window_interp_q;
+      cadence_d = window_cadence_q;
+    end
+  end
+
+  // Ratio for the next frame window. Its inputs settle at a frame start or
+  // earlier, at least START_OFFSET cycles before the window opens, so two
+  // register stages are enough.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      window_interp_q  <= ratio_t'(1);
+      window_cadence_q <= CADENCE_RESET;
+      window_phase_q   <= CADENCE_W'(1);
+    end else begin
+      if (switch_window_i) begin
+        window_interp_q  <= switch_cfg_i.interp;
+        window_cadence_q <= CADENCE_W'(switch_cfg_i.decim) << rate_shift(switch_cfg_i.rate);
+      end else begin
+        window_interp_q  <= shadow_q.interp;
+        window_cadence_q <= CADENCE_W'(shadow_q.decim) << rate_shift(shadow_q.rate);
+      end
+      if (CADENCE_W'(window_interp_q) >= window_cadence_q) begin
+        window_phase_q <= CADENCE_W'(window_interp_q) - window_cadence_q;
+      end else begin
+        window_phase_q <= CADENCE_W'(window_interp_q);
+      end
     end
   end
 
@@ -166,6 +208,8 @@ module bby_align_cadence
       counting_d = 1'b0;
     end
 
+    // Accumulator of L modulo M x cps, which starts each window from the
+    // window's own ratio
     if (window_start) begin
       strobe   = 1'b1;
       early    = !first_q && open_q;
@@ -173,19 +217,15 @@ module bby_align_cadence
       first_d  = 1'b0;
       open_d   = (period_i > period_t'(1));
       remain_d = period_i - period_t'(1);
-      phase_d  = '0;
+      phase_d  = window_phase_q;
     end else if (open_q) begin
       strobe   = (phase_q < CADENCE_W'(interp_q));
       open_d   = (remain_q > period_t'(1));
       remain_d = remain_q - period_t'(1);
-    end
-
-    // Next accumulator value, L added modulo M x cps
-    if (window_start || open_q) begin
-      if ((window_start ? '0 : phase_q) + CADENCE_W'(interp_q) >= cadence_q) begin
-        phase_d = (window_start ? '0 : phase_q) + CADENCE_W'(interp_q) - cadence_q;
+      if (phase_q + CADENCE_W'(interp_q) >= cadence_q) begin
+        phase_d = phase_q + CADENCE_W'(interp_q) - cadence_q;
       end else begin
-        phase_d = (window_start ? '0 : phase_q) + CADENCE_W'(interp_q);
+        phase_d = phase_q + CADENCE_W'(interp_q);
       end
     end
 
@@ -257,8 +297,6 @@ module bby_align_cadence
   assign capture_o      = capture;
   assign arm_missed_o   = arm_missed;
   assign state_change_o = (state_d != state_q);
-  assign interp_o       = interp_q;
-  assign interp_next_o  = interp_d;
   assign strobe_o       = strobe;
   assign window_start_o = window_start;
   assign early_o        = early;
@@ -278,6 +316,9 @@ module bby_align_cadence
 
   `BBY_ASSERT_MESSAGE(a_window_at_zero, window_q == (counting_q && (countdown_q == '0)),
       "align_cadence: frame window out of step with its countdown")
+
+  `BBY_ASSERT_MESSAGE(a_one_output_per_cycle, open_q |-> CADENCE_W'(interp_q) <= cadence_q,
+      "align_cadence: cadence ratio gives more than one output per cycle")
 
   // Frame pulses
   `BBY_COVER(c_early_pulse, window_start && early)

@@ -1,8 +1,9 @@
 // Skip requests and buffer credit of one stream
 //
 // The resampler sends a notice on every grant of a block or a skip, and we
-// count those outputs until they reach the buffer. A skip is asked for while
-// the debt exceeds the buffer fill plus the outputs in flight, less the
+// count those outputs until they reach the buffer. Around a switch every
+// notice and every landing counts the L of its own block. A skip is asked for
+// while the debt exceeds the buffer fill plus the outputs in flight, less the
 // strobes due before a newly granted block could land. Head moves go back to
 // the resampler's scheduler as released buffer credit.
 
@@ -20,10 +21,13 @@ module bby_align_credit
     input  logic                rst_ni,
     input  logic                active_i,
     input  logic                state_change_i,
-    input  rate_e               rate_i,
-    input  ratio_t              shadow_interp_i,
-    input  ratio_t              shadow_decim_i,
+    // Ratios of the cadence in force, the next block and both configurations
+    input  rate_e               cadence_rate_i,
+    input  ratio_t              cadence_interp_i,
+    input  ratio_t              cadence_decim_i,
     input  ratio_t              interp_i,
+    input  ratio_t              shadow_interp_i,
+    input  ratio_t              switch_interp_i,
     // Buffer state
     input  logic                flushing_i,
     input  logic   [DEBT_W-1:0] debt_i,
@@ -32,8 +36,10 @@ module bby_align_credit
     // Resampler
     input  logic                starve_i,
     input  logic                notice_i,
+    input  logic                notice_switched_i,
     input  logic                skip_issue_i,
     input  logic                arrive_i,
+    input  ratio_t              arrive_count_i,
     output logic                skip_req_o,
     output logic                skip_short_o,
     output ratio_t              release_o
@@ -79,25 +85,28 @@ module bby_align_credit
   logic [OWED_W-1:0] owed_d, owed_q;
   ratio_t release_d, release_q;
 
-  // Due strobes of the captured ratio, registered once the shadow settles
+  // Due strobes of the cadence in force
   always_comb begin
     logic [$clog2(DUE_ENTRIES)-1:0] index;
     index = {
-        rate_i,
-        RATIO_INDEX_W'(shadow_interp_i - ratio_t'(1)),
-        RATIO_INDEX_W'(shadow_decim_i - ratio_t'(1))
+        cadence_rate_i,
+        RATIO_INDEX_W'(cadence_interp_i - ratio_t'(1)),
+        RATIO_INDEX_W'(cadence_decim_i - ratio_t'(1))
     };
     due_d = DUE_TABLE[index*DUE_W+:DUE_W];
   end
 
-  // Outputs in flight
+  // Outputs in flight. The notice's configuration bit only selects between
+  // two sums, which keeps it off the adders.
   always_comb begin
-    inflight_d = inflight_q;
-    if (notice_i) begin
-      inflight_d = inflight_d + INFLIGHT_W'(interp_i);
-    end
-    if (arrive_i) begin
-      inflight_d = inflight_d - INFLIGHT_W'(interp_i);
+    logic [INFLIGHT_W-1:0] landed;
+    landed = inflight_q - (arrive_i ? INFLIGHT_W'(arrive_count_i) : '0);
+    if (!notice_i) begin
+      inflight_d = landed;
+    end else if (notice_switched_i) begin
+      inflight_d = landed + INFLIGHT_W'(switch_interp_i);
+    end else begin
+      inflight_d = landed + INFLIGHT_W'(shadow_interp_i);
     end
     if (!active_i) begin
       inflight_d = '0;
@@ -115,17 +124,26 @@ module bby_align_credit
   //
   // A request is marked short when the margin is below L, or when only a
   // starved strobe holds it. The resampler takes a short skip only on a full
-  // engine, because elsewhere a short wait pays the debt by dropping.
+  // engine, because elsewhere a short wait pays the debt by dropping. Here L
+  // is that of the next block, which a switch changes at the flagged grant.
+  // A notice adds its own L to the cover, and both of its possible values are
+  // compared before the notice's configuration bit picks one.
   always_comb begin
     logic signed [MARGIN_W-1:0] margin;
     logic short;
     logic whole;
     logic near;
+    logic [1:0] notice_short;
+    logic [1:0] notice_near;
     margin = $signed(MARGIN_W'(debt_i)) + $signed(MARGIN_W'(due_q)) - $signed(MARGIN_W'(fill_i)) -
         $signed(MARGIN_W'(inflight_q));
+    notice_short[0] = margin > $signed(MARGIN_W'(shadow_interp_i));
+    notice_short[1] = margin > $signed(MARGIN_W'(switch_interp_i));
+    notice_near[0] = margin < $signed(MARGIN_W'(shadow_interp_i) + MARGIN_W'(interp_i));
+    notice_near[1] = margin < $signed(MARGIN_W'(switch_interp_i) + MARGIN_W'(interp_i));
     if (notice_i) begin
-      short = (margin > $signed(MARGIN_W'(interp_i))) && (debt_i != '0);
-      near  = margin < $signed(MARGIN_W'({interp_i, 1'b0}));
+      short = notice_short[notice_switched_i] && (debt_i != '0);
+      near  = notice_near[notice_switched_i];
     end else begin
       short = (margin > 0) && (debt_i != '0);
       near  = margin < $signed(MARGIN_W'(interp_i));
@@ -206,11 +224,13 @@ module bby_align_credit
 
   // verilog_format: off
   // Assertions
-  `BBY_ASSERT_MESSAGE(a_inflight_underflow, arrive_i && active_i |-> inflight_q >= INFLIGHT_W'(interp_i),
+  `BBY_ASSERT_MESSAGE(a_inflight_underflow,
+      arrive_i && active_i |-> inflight_q >= INFLIGHT_W'(arrive_count_i),
       "align_credit: block or skip arrived that was never granted")
 
   `BBY_ASSERT_MESSAGE(a_inflight_bound,
-      inflight_q <= INFLIGHT_W'(GRANT_LATENCY) * INFLIGHT_W'(interp_i),
+      inflight_q <= INFLIGHT_W'(GRANT_LATENCY) * INFLIGHT_W'(
+          (shadow_interp_i > switch_interp_i) ? shadow_interp_i : switch_interp_i),
       "align_credit: more outputs in flight than the grant latency allows")
 
   `BBY_ASSERT_MESSAGE(a_arrival_latency, arrive_i && active_i |-> notice_history[GRANT_LATENCY-1],

@@ -8,6 +8,7 @@
 // resampler skips. Each strobe is decided from registered state alone. Owed
 // samples are dropped in the cycle they become available, so a strobe only
 // reads the head entry, and the flush search runs a cycle ahead of its use.
+// Across a hitless switch every skip pays with the L of its own block.
 
 `include "bby_assert.svh"
 
@@ -25,9 +26,21 @@ module bby_align_stream
     input  logic                         run_i,
     output logic                         run_ack_o,
     output stream_cfg_t                  shadow_cfg_o,
+    output logic                         active_o,
+    output logic                         window_start_o,
     output logic                         src_run_o,
     output logic                         src_clear_o,
     output logic                         fifo_flush_o,
+    // Hitless switch, and the L of blocks and skips
+    input  switch_cfg_t                  switch_cfg_i,
+    input  logic                         switch_window_i,
+    input  logic                         switch_take_i,
+    input  rate_e                        cadence_rate_i,
+    input  ratio_t                       cadence_interp_i,
+    input  ratio_t                       cadence_decim_i,
+    input  ratio_t                       block_interp_i,
+    input  ratio_t                       skip_interp_i,
+    input  ratio_t                       upcoming_interp_i,
     // Time base
     input  logic                         frame_start_i,
     input  frame_t                       frame_i,
@@ -43,6 +56,7 @@ module bby_align_stream
     // Grants of blocks and skips as the resampler makes them
     input  logic                         skip_issue_i,
     input  logic                         grant_notice_i,
+    input  logic                         grant_switched_i,
     output logic                         skip_req_o,
     output logic                         skip_short_o,
     output ratio_t                       release_o,
@@ -60,12 +74,9 @@ module bby_align_stream
   localparam logic [DEBT_W-1:0] DEBT_MAX = '1;
   localparam int unsigned PAY_W = PTR_W + 1;
   localparam int unsigned GAP_W = 6;
-  localparam int unsigned SEARCH_W = ADDR_W + 1;
 
   // Control and cadence
   stream_cfg_t shadow;
-  ratio_t interp;
-  ratio_t interp_next;
   logic active;
   logic capture;
   logic arm_missed;
@@ -78,27 +89,28 @@ module bby_align_stream
   bby_align_cadence #(
       .CLEAR_CYCLES(CLEAR_CYCLES)
   ) u_cadence (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .clear_i       (clear_i),
-      .cfg_i         (cfg_i),
-      .run_i         (run_i),
-      .run_ack_o     (run_ack_o),
-      .shadow_cfg_o  (shadow),
-      .fifo_flush_o  (fifo_flush_o),
-      .active_o      (active),
-      .capture_o     (capture),
-      .arm_missed_o  (arm_missed),
-      .state_change_o(state_change),
-      .interp_o      (interp),
-      .interp_next_o (interp_next),
-      .frame_start_i (frame_start_i),
-      .frame_i       (frame_i),
-      .period_i      (period_i),
-      .strobe_o      (strobe),
-      .window_start_o(window_start),
-      .early_o       (early),
-      .late_o        (late)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .clear_i        (clear_i),
+      .cfg_i          (cfg_i),
+      .run_i          (run_i),
+      .run_ack_o      (run_ack_o),
+      .shadow_cfg_o   (shadow),
+      .fifo_flush_o   (fifo_flush_o),
+      .active_o       (active),
+      .capture_o      (capture),
+      .arm_missed_o   (arm_missed),
+      .state_change_o (state_change),
+      .switch_cfg_i   (switch_cfg_i),
+      .switch_window_i(switch_window_i),
+      .switch_take_i  (switch_take_i),
+      .frame_start_i  (frame_start_i),
+      .frame_i        (frame_i),
+      .period_i       (period_i),
+      .strobe_o       (strobe),
+      .window_start_o (window_start),
+      .early_o        (early),
+      .late_o         (late)
   );
 
   // Buffer state
@@ -194,63 +206,20 @@ module bby_align_stream
   assign skip = skip_i;
   assign written = write ? PTR_W'(block_count_i) : '0;
 
-  // Index of the lowest set bit, found by halving
-  function automatic logic [SEARCH_W-1:0] lowest_set(logic [2*OBUF_DEPTH-1:0] bits);
-    logic [2*OBUF_DEPTH-1:0] any;
-    logic [2*OBUF_DEPTH-1:0][SEARCH_W-1:0] index;
-    any   = bits;
-    index = '0;
-    for (int level = 0; level < SEARCH_W; level++) begin
-      for (int node = 0; node < (OBUF_DEPTH >> level); node++) begin
-        index[node] = any[2*node] ? index[2*node] : (index[2*node+1] | SEARCH_W'(1 << level));
-        any[node]   = any[2*node] || any[2*node+1];
-      end
-    end
-    lowest_set = index[0];
-  endfunction
-
   // First mark from the head. The result is used one cycle later, when the
   // head may only have moved to the end of the searched entries or stayed,
-  // and the entries behind it have not changed. Marks at or above the head
-  // index come first, then those that wrapped below it. We search both the
-  // buffer within one lap and the wrapped buffer, and the wrap bits of the
-  // pointers only select at the end.
-  always_comb begin
-    logic [OBUF_DEPTH-1:0] from_head;
-    logic [OBUF_DEPTH-1:0] below_tail;
-    logic [OBUF_DEPTH-1:0] upper;
-    logic [OBUF_DEPTH-1:0] lower;
-    logic [SEARCH_W-1:0] lap_first;
-    logic [SEARCH_W-1:0] wrap_first;
-    logic [PTR_W-1:0] lap_ptr;
-    logic [PTR_W-1:0] wrap_ptr;
-    logic [PTR_W-1:0] fill_end;
-    logic [PTR_W-1:0] pay_end;
-    for (int e = 0; e < OBUF_DEPTH; e++) begin
-      from_head[e]  = ADDR_W'(e) >= head_index;
-      below_tail[e] = ADDR_W'(e) < tail_q[ADDR_W-1:0];
-    end
-    upper = entry_mark_q & from_head;
-    lower = entry_mark_q & below_tail;
-    lap_first = lowest_set({OBUF_DEPTH'(0), upper & below_tail});
-    wrap_first = lowest_set({lower, upper});
-    lap_ptr = {head_q[ADDR_W] ^ lap_first[ADDR_W], lap_first[ADDR_W-1:0]};
-    wrap_ptr = {head_q[ADDR_W] ^ wrap_first[ADDR_W], wrap_first[ADDR_W-1:0]};
-    fill_end = tail_q + written;
-    pay_end = tail_q + written + PTR_W'(interp_next);
-
-    if (head_q[ADDR_W] != tail_q[ADDR_W]) begin
-      found_d      = ((upper | lower) != '0);
-      found_ptr_d  = wrap_ptr;
-      found_fill_d = fill_end - wrap_ptr;
-      found_pay_d  = pay_end - wrap_ptr;
-    end else begin
-      found_d      = ((upper & below_tail) != '0);
-      found_ptr_d  = lap_ptr;
-      found_fill_d = fill_end - lap_ptr;
-      found_pay_d  = pay_end - lap_ptr;
-    end
-  end
+  // and the entries behind it have not changed.
+  bby_align_search u_search (
+      .mark_i       (entry_mark_q),
+      .head_i       (head_q),
+      .tail_i       (tail_q),
+      .written_i    (written),
+      .skip_interp_i(upcoming_interp_i),
+      .found_o      (found_d),
+      .found_ptr_o  (found_ptr_d),
+      .found_fill_o (found_fill_d),
+      .found_pay_o  (found_pay_d)
+  );
 
   // Marks of the incoming block
   always_comb begin
@@ -262,7 +231,7 @@ module bby_align_stream
     end
     mark_in_block = write && pending_now && (distance_now < (K_W + 1)'(block_count_i));
     // A skip never comes with a block, so its mark is the pending one
-    mark_in_skip = skip && mark_pending_q && (mark_distance_q < (K_W + 1)'(interp));
+    mark_in_skip = skip && mark_pending_q && (mark_distance_q < (K_W + 1)'(skip_interp_i));
 
     mark_pending_d = pending_now;
     mark_distance_d = distance_now;
@@ -271,7 +240,7 @@ module bby_align_stream
     end else if (write && pending_now) begin
       mark_distance_d = distance_now - (K_W + 1)'(block_count_i);
     end else if (skip && pending_now) begin
-      mark_distance_d = distance_now - (K_W + 1)'(interp);
+      mark_distance_d = distance_now - (K_W + 1)'(skip_interp_i);
     end
   end
 
@@ -326,7 +295,8 @@ module bby_align_stream
         q_d = jump ? entry_q_q[found_index] : entry_q_q[read_index];
       end
     end
-    event_d.arm_missed = capture && arm_missed;
+    event_d.arm_missed   = capture && arm_missed;
+    event_d.switch_taken = switch_take_i;
   end
 
   // Owed samples, with the strobe's own step, less a payment they cover. The
@@ -361,7 +331,7 @@ module bby_align_stream
   // owed become a gap of zeros before the next block.
   always_comb begin
     mark_pay = mark_in_skip ? mark_pay_q : '0;
-    skip_pay = skip ? interp : '0;
+    skip_pay = skip ? skip_interp_i : '0;
 
     // From registered state and the inputs alone. A written block pays from
     // its first sample outside a flush. Otherwise the entries from a found
@@ -513,25 +483,29 @@ module bby_align_stream
       .GRANT_LATENCY(GRANT_LATENCY),
       .DEBT_W       (DEBT_W)
   ) u_credit (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .active_i       (active),
-      .state_change_i (state_change),
-      .rate_i         (shadow.rate),
-      .shadow_interp_i(shadow.interp),
-      .shadow_decim_i (shadow.decim),
-      .interp_i       (interp),
-      .flushing_i     (flushing_q),
-      .debt_i         (debt_q),
-      .fill_i         (fill),
-      .head_i         (head_q),
-      .starve_i       (starve),
-      .notice_i       (grant_notice_i),
-      .skip_issue_i   (skip_issue_i),
-      .arrive_i       (write || skip),
-      .skip_req_o     (skip_req_o),
-      .skip_short_o   (skip_short_o),
-      .release_o      (release_o)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .active_i         (active),
+      .state_change_i   (state_change),
+      .cadence_rate_i   (cadence_rate_i),
+      .cadence_interp_i (cadence_interp_i),
+      .cadence_decim_i  (cadence_decim_i),
+      .interp_i         (block_interp_i),
+      .shadow_interp_i  (shadow.interp),
+      .switch_interp_i  (switch_cfg_i.interp),
+      .flushing_i       (flushing_q),
+      .debt_i           (debt_q),
+      .fill_i           (fill),
+      .head_i           (head_q),
+      .starve_i         (starve),
+      .notice_i         (grant_notice_i),
+      .notice_switched_i(grant_switched_i),
+      .skip_issue_i     (skip_issue_i),
+      .arrive_i         (write || skip),
+      .arrive_count_i   (write ? block_count_i : skip_interp_i),
+      .skip_req_o       (skip_req_o),
+      .skip_short_o     (skip_short_o),
+      .release_o        (release_o)
   );
 
   // Registers
@@ -573,7 +547,7 @@ module bby_align_stream
       found_ptr_q     <= found_ptr_d;
       found_fill_q    <= found_fill_d;
       found_pay_q     <= found_pay_d;
-      mark_pay_q      <= interp_next - ratio_t'(mark_distance_d);
+      mark_pay_q      <= upcoming_interp_i - ratio_t'(mark_distance_d);
       search_end_q    <= tail_q;
       debt_q          <= debt_d;
       gap_q           <= gap_d;
@@ -604,13 +578,15 @@ module bby_align_stream
     end
   end
 
-  assign shadow_cfg_o = shadow;
-  assign src_run_o    = active;
-  assign src_clear_o  = !active;
-  assign valid_o      = valid_q && !clear_i;
-  assign i_o          = i_q;
-  assign q_o          = q_q;
-  assign event_o      = event_q;
+  assign shadow_cfg_o   = shadow;
+  assign active_o       = active;
+  assign window_start_o = window_start;
+  assign src_run_o      = active;
+  assign src_clear_o    = !active;
+  assign valid_o        = valid_q && !clear_i;
+  assign i_o            = i_q;
+  assign q_o            = q_q;
+  assign event_o        = event_q;
 
   // verilog_format: off
   // Assertions
@@ -645,8 +621,8 @@ module bby_align_stream
       "align_stream: flush found a mark outside the buffer")
 
   `BBY_ASSERT_MESSAGE(a_prepared_pay,
-      (!found_q || (found_pay_q == found_fill_q + PTR_W'(interp)))
-      && (!mark_pending_q || (mark_pay_q == interp - ratio_t'(mark_distance_q))),
+      (!found_q || (found_pay_q == found_fill_q + PTR_W'(skip_interp_i)))
+      && (!mark_pending_q || (mark_pay_q == skip_interp_i - ratio_t'(mark_distance_q))),
       "align_stream: prepared skip payment out of step")
 
   `BBY_ASSERT_MESSAGE(a_payment_bound,

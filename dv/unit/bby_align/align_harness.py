@@ -1,6 +1,7 @@
 """Testbench pieces for the aligner: field packing, a resampler stand-in and the output checker."""
 
 import random
+from collections import namedtuple
 
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, RisingEdge
@@ -19,8 +20,16 @@ CPS = {0: 4, 1: 8, 2: 16}
 CFG_FIELDS = ("rate", 2), ("packing", 2), ("interp", 4), ("decim", 4), ("coef_set", 3), \
     ("delay_drop", 6), ("early", 24), ("late", 24), ("ta", 24), ("arm", 16), ("gain", 18)
 CFG_W = sum(w for _, w in CFG_FIELDS)
-EVENT_LAST_GUARD, EVENT_SATURATED, EVENT_ALIGN_ERROR, EVENT_ARM_MISSED = range(4)
+SWITCH_FIELDS = ("rate", 2), ("interp", 4), ("decim", 4), ("coef_set", 3), ("gain", 18)
+SWITCH_W = sum(w for _, w in SWITCH_FIELDS)
+FRAME_W = 16
+EVENT_LAST_GUARD, EVENT_SATURATED, EVENT_ALIGN_ERROR, EVENT_ARM_MISSED, EVENT_SWITCH_TAKEN = range(5)
+RADIO_EVENTS = 5
+GRANT_LATENCY = 16
 CLOCK_PS = 2034
+
+# One block of the stand-in's plan
+Block = namedtuple("Block", "frame within interp decim cadence segment first tagged")
 
 
 def to_signed(value, width):
@@ -35,8 +44,27 @@ def pack_cfg(cfg):
     return value
 
 
-def pack_block(stream, count, tag, i_sums, q_sums):
-    value = (stream << (RATIO_W + 1)) | (count << 1) | int(tag)
+def pack_switch(values):
+    value = 0
+    for name, width in SWITCH_FIELDS:
+        value = (value << width) | (values.get(name, 0) & ((1 << width) - 1))
+    return value
+
+
+def unpack_fields(value, fields):
+    result = {}
+    for name, width in reversed(fields):
+        result[name] = value & ((1 << width) - 1)
+        value >>= width
+    return result
+
+
+def ceil_div(a, b):
+    return -(-a // b)
+
+
+def pack_block(stream, count, tag, i_sums, q_sums, switched=False):
+    value = (stream << (RATIO_W + 2)) | (count << 2) | (int(tag) << 1) | int(switched)
     for sums in (i_sums, q_sums):
         for lane in reversed(range(RATIO_MAX)):
             word = sums[lane] if lane < len(sums) else 0
@@ -45,7 +73,11 @@ def pack_block(stream, count, tag, i_sums, q_sums):
 
 
 class StreamSource:
-    """One stream of the resampler stand-in: its y sequence cut into blocks of L."""
+    """One stream of the resampler stand-in: its output sequence cut into blocks.
+
+    Every frame from the arm frame on has N_in / M blocks of L outputs with the configuration of
+    that frame, so a switch at frame S starts new blocks at the flagged block, sample 0 of S.
+    """
 
     def __init__(self, index, rate, interp, decim, delay_drop, ta, gain, arm, y_i, y_q, period,
                  lead=None):
@@ -67,6 +99,8 @@ class StreamSource:
         self.blocks_per_frame = self.n_out // interp
         self.lead = lead
         self.hold_until = {}
+        self.switches = []
+        self._plan = None
         self.reset()
 
     def reset(self):
@@ -75,31 +109,92 @@ class StreamSource:
         self.next_action = 0
         self.skipped = 0
         self.granted = 0
+        self.taken = 0
+        self.notices = []
+        self.skips = []
+
+    def add_switch(self, frame, rate, interp, decim, gain, coef_set=0):
+        """Frame S and the values of a switch, in the order they are taken."""
+        self.switches.append({"frame": frame, "rate": rate, "interp": interp, "decim": decim,
+                              "gain": gain, "coef_set": coef_set})
+        self._plan = None
+
+    def setting(self, frame):
+        """Segment number and values in force for a frame, 0 before the first switch."""
+        segment, values = 0, {"rate": self.rate, "interp": self.interp, "decim": self.decim,
+                              "gain": self.gain}
+        for number, switch in enumerate(self.switches, 1):
+            if frame >= switch["frame"]:
+                segment, values = number, switch
+        return segment, values
+
+    def frame_ratio(self, frame):
+        values = self.setting(frame)[1]
+        return values["interp"], values["decim"], CPS[values["rate"]]
+
+    def frame_outputs(self, frame):
+        interp, decim, cps = self.frame_ratio(frame)
+        return self.period * interp // (decim * cps)
+
+    def frame_base(self, frame):
+        """Index in the output sequence of output 0 of the frame, before the delay drop."""
+        return sum(self.frame_outputs(f) for f in range(self.arm, frame))
+
+    def gain_at(self, index):
+        """Gain of the block that computed an output, from its segment."""
+        gain = self.gain
+        for switch in self.switches:
+            if index >= self.frame_base(switch["frame"]):
+                gain = switch["gain"]
+        return gain
+
+    def plan(self):
+        if self._plan is None:
+            blocks = []
+            first = 0
+            frame = self.arm
+            while True:
+                segment, values = self.setting(frame)
+                cadence = values["decim"] * CPS[values["rate"]]
+                for within in range(self.period // cadence):
+                    if first + values["interp"] > len(self.y_i):
+                        self._plan = blocks
+                        return blocks
+                    blocks.append(Block(frame, within, values["interp"], values["decim"], cadence,
+                                        segment, first, within == 0))
+                    first += values["interp"]
+                frame += 1
+        return self._plan
+
+    def current(self):
+        plan = self.plan()
+        return plan[self.block] if self.block < len(plan) else None
+
+    def switched(self, block, armed):
+        """The real resampler marks blocks of a pending switch only while the aligner is armed."""
+        return armed and block.segment > self.taken
 
     def cfg(self):
         return {"rate": self.rate, "interp": self.interp, "decim": self.decim,
                 "delay_drop": self.delay_drop, "ta": self.ta, "arm": self.arm, "gain": self.gain}
 
-    def tagged(self, block):
-        return block % self.blocks_per_frame == 0
-
     def block_sums(self, block):
-        first = block * self.interp
-        return self.y_i[first:first + self.interp], self.y_q[first:first + self.interp]
+        return self.y_i[block.first:block.first + block.interp], \
+            self.y_q[block.first:block.first + block.interp]
 
     def available(self, cycle, timing):
         """Inputs of a block arrive a fixed lead ahead of their air time, judged on the latest pulse."""
         if cycle < self.hold_until.get(self.block, 0):
             return False
-        if self.block * self.interp + self.interp > len(self.y_i):
+        block = self.current()
+        if block is None:
             return False
         if self.lead is None:
             return True
-        frame_offset, within = divmod(self.block, self.blocks_per_frame)
-        air = timing.frame_air(self.arm + frame_offset)
+        air = timing.frame_air(block.frame)
         if air is None:
             return False
-        air += within * self.cadence + self.ta
+        air += block.within * block.cadence + self.ta
         return cycle >= air - self.lead
 
 
@@ -122,6 +217,21 @@ class PulseTiming:
         return last_cycle + (frame - last_frame) * period
 
 
+class ArmDropper:
+    """Lowers a stream's arm a few cycles after its switch is taken, as the registers would."""
+
+    def __init__(self, bench, delay=12):
+        self.bench = bench
+        self.delay = delay
+        bench.probes.append(self)
+
+    def __call__(self):
+        for s in range(NUM_STREAMS):
+            taken = self.bench.events[s][EVENT_SWITCH_TAKEN]
+            if taken and self.bench.cycle == taken[-1] + self.delay:
+                self.bench.set_arm(s, 0)
+
+
 class AlignBench:
     """Clock, reset, pulses, resampler stand-in and output capture around tb_align."""
 
@@ -137,7 +247,14 @@ class AlignBench:
         self.pipe = []
         self.round_robin = 0
         self.strobes = {s: [] for s in range(NUM_STREAMS)}
-        self.events = {s: [[] for _ in range(4)] for s in range(NUM_STREAMS)}
+        self.events = {s: [[] for _ in range(RADIO_EVENTS)] for s in range(NUM_STREAMS)}
+        self.switch_inputs = {"arm": 0, "cfg": {}, "frame": {}}
+        self.shadow_changes = {s: [] for s in range(NUM_STREAMS)}
+        self.armed_changes = {s: [] for s in range(NUM_STREAMS)}
+        self.watch_shadow = False
+        self.probes = []
+        self.last_shadow = None
+        self.last_armed = 0
         self.run = 0
         self.pulse_at = set()
         self.pkt_reset_cycles = set()
@@ -176,6 +293,8 @@ class AlignBench:
         dut.block_i.value = 0
         dut.skip_done_i.value = 0
         dut.grant_notice_i.value = 0
+        dut.grant_switched_i.value = 0
+        self.reset_switch_inputs()
         for _ in range(3):
             await RisingEdge(dut.clk_i)
         dut.rst_ni.value = 1
@@ -185,9 +304,58 @@ class AlignBench:
         await FallingEdge(dut.clk_i)
         dut.period_valid_i.value = 0
         self.driven = {"pkt_in_reset_i": 0, "frame_pulse_i": 0, "stream_cfg_i": 0, "run_i": 0,
-                       "block_valid_i": 0, "block_i": 0, "skip_done_i": 0, "grant_notice_i": 0}
+                       "block_valid_i": 0, "block_i": 0, "skip_done_i": 0, "grant_notice_i": 0,
+                       "grant_switched_i": 0, "switch_arm_i": 0, "switch_cfg_i": 0,
+                       "switch_frame_i": 0}
         self.cycle = self.read("cycle_o")
         self.src_latency = self.read("src_latency_o")
+
+    def reset_switch_inputs(self):
+        for name in ("switch_arm_i", "switch_cfg_i", "switch_frame_i"):
+            self.handle(name).value = 0
+
+    def set_switch(self, stream, frame, values):
+        """Switch values and frame S of a stream, held while its arm is high."""
+        self.switch_inputs["cfg"][stream] = pack_switch(values)
+        self.switch_inputs["frame"][stream] = frame & 0xFFFF
+        cfg = 0
+        frames = 0
+        for s in reversed(range(NUM_STREAMS)):
+            cfg = (cfg << SWITCH_W) | self.switch_inputs["cfg"].get(s, 0)
+            frames = (frames << FRAME_W) | self.switch_inputs["frame"].get(s, 0)
+        self.drive("switch_cfg_i", cfg)
+        self.drive("switch_frame_i", frames)
+
+    def set_arm(self, stream, level):
+        if level:
+            self.switch_inputs["arm"] |= 1 << stream
+        else:
+            self.switch_inputs["arm"] &= ~(1 << stream)
+        self.drive("switch_arm_i", self.switch_inputs["arm"])
+
+    def shadow_of(self, stream):
+        value = int(self.dut.shadow_cfg_o.value) >> (CFG_W * stream)
+        return unpack_fields(value & ((1 << CFG_W) - 1), CFG_FIELDS)
+
+    def switch_cfg_of(self, stream):
+        value = int(self.dut.switch_cfg_o.value) >> (SWITCH_W * stream)
+        return unpack_fields(value & ((1 << SWITCH_W) - 1), SWITCH_FIELDS)
+
+    def _watch_switch(self):
+        """Cycles in which a stream's shadow or armed state changes."""
+        if not self.watch_shadow:
+            return
+        shadow = int(self.dut.shadow_cfg_o.value)
+        armed = self.read("switch_armed_o")
+        mask = (1 << CFG_W) - 1
+        for s in range(NUM_STREAMS):
+            if self.last_shadow is not None and \
+                    (shadow >> (CFG_W * s)) & mask != (self.last_shadow >> (CFG_W * s)) & mask:
+                self.shadow_changes[s].append(self.cycle)
+            if (armed ^ self.last_armed) >> s & 1:
+                self.armed_changes[s].append((self.cycle, armed >> s & 1))
+        self.last_shadow = shadow
+        self.last_armed = armed
 
     def add_stream(self, source):
         self.streams[source.index] = source
@@ -215,7 +383,10 @@ class AlignBench:
             raise AssertionError(f"watchdog: cycle {self.cycle} passed the budget {self.max_cycles}")
         self.frame = self.read("frame_o")
         self._capture()
+        self._watch_switch()
         self._source()
+        for probe in self.probes:
+            probe()
         self.drive("frame_pulse_i", int(self.cycle in self.pulse_at))
         self.drive("pkt_in_reset_i", int(self.cycle in self.pkt_reset_cycles))
 
@@ -239,21 +410,25 @@ class AlignBench:
                 if valid >> s & 1:
                     i_val = to_signed(i_all >> (SAMPLE_W * s), SAMPLE_W)
                     q_val = to_signed(q_all >> (SAMPLE_W * s), SAMPLE_W)
-                    guard = bool(events >> (4 * s + EVENT_LAST_GUARD) & 1)
-                    sat = bool(events >> (4 * s + EVENT_SATURATED) & 1)
+                    guard = bool(events >> (RADIO_EVENTS * s + EVENT_LAST_GUARD) & 1)
+                    sat = bool(events >> (RADIO_EVENTS * s + EVENT_SATURATED) & 1)
                     self.strobes[s].append((self.cycle, i_val, q_val, guard, sat))
         if events:
             for s in range(NUM_STREAMS):
-                for kind in range(4):
-                    if events >> (4 * s + kind) & 1:
+                for kind in range(RADIO_EVENTS):
+                    if events >> (RADIO_EVENTS * s + kind) & 1:
                         self.events[s][kind].append(self.cycle)
+                if events >> (RADIO_EVENTS * s + EVENT_SWITCH_TAKEN) & 1 and s in self.streams:
+                    self.streams[s].taken += 1
 
     def _source(self):
         release = self.read("obuf_release_o")
         skip_req = self.read("skip_req_o")
         src_run = self.read("src_run_o")
         src_clear = self.read("src_clear_o")
+        armed = self.read("switch_armed_o")
         skip_done = 0
+        switched = 0
         candidates = []
         for s, src in self.streams.items():
             released = (release >> (RATIO_W * s)) & ((1 << RATIO_W) - 1)
@@ -268,13 +443,18 @@ class AlignBench:
                 continue
             if not src.available(self.cycle, self.timing):
                 continue
-            if skip_req >> s & 1 and not src.tagged(src.block):
+            block = src.current()
+            if skip_req >> s & 1 and not block.tagged:
                 skip_done |= 1 << s
+                if src.switched(block, armed >> s & 1):
+                    switched |= 1 << s
+                src.notices.append((self.cycle, block.interp, src.block))
+                src.skips.append((self.cycle, block.segment))
                 src.block += 1
                 src.skipped += 1
-                src.next_action = self.cycle + src.decim
+                src.next_action = self.cycle + block.decim
                 continue
-            if src.outstanding + src.interp <= OBUF_DEPTH:
+            if src.outstanding + block.interp <= OBUF_DEPTH:
                 candidates.append(s)
         grant = None
         for offset in range(NUM_STREAMS):
@@ -285,15 +465,21 @@ class AlignBench:
         if grant is not None:
             src = self.streams[grant]
             self.round_robin = (grant + 1) % NUM_STREAMS
-            i_sums, q_sums = src.block_sums(src.block)
-            word = pack_block(grant, src.interp, src.tagged(src.block), i_sums, q_sums)
+            block = src.current()
+            flag = src.switched(block, armed >> grant & 1)
+            i_sums, q_sums = src.block_sums(block)
+            word = pack_block(grant, block.interp, block.tagged, i_sums, q_sums, flag)
             self.pipe.append((self.cycle + self.src_latency, word))
-            src.outstanding += src.interp
+            src.notices.append((self.cycle, block.interp, src.block))
+            src.outstanding += block.interp
             src.block += 1
             src.granted += 1
-            src.next_action = self.cycle + src.decim
+            src.next_action = self.cycle + block.decim
+            if flag:
+                switched |= 1 << grant
         self.drive("skip_done_i", skip_done)
         self.drive("grant_notice_i", skip_done | (0 if grant is None else 1 << grant))
+        self.drive("grant_switched_i", switched)
         if self.pipe and self.pipe[0][0] == self.cycle:
             self.drive("block_valid_i", 1)
             self.drive("block_i", self.pipe.pop(0)[1])
@@ -303,7 +489,12 @@ class AlignBench:
     # Expected outputs
 
     def expected(self, stream, frames):
-        """Strobe cycle -> (i, q, saturated) for every frame of the list, from the pulses seen."""
+        """Strobe cycle -> (i, q, saturated, frame, k) for every frame of the list.
+
+        Strobe k of frame f comes on pulse(f) + TA + D_ALIGN + ceil(k M cps / L) with the L, M
+        and cps of frame f, and carries output n(f) + k + K, scaled by the gain of the block that
+        computed it.
+        """
         src = self.streams[stream]
         result = {}
         for frame in frames:
@@ -313,14 +504,33 @@ class AlignBench:
             following = self.timing.pulses.get(frame + 1)
             if following is not None:
                 stop = min(stop, following + src.ta + D_ALIGN)
-            base = (frame - src.arm) * src.n_out + src.delay_drop
-            for k in range(src.n_out):
-                cycle = start + model.output_offset(k, src.interp, src.decim, src.cps)
+            interp, decim, cps = src.frame_ratio(frame)
+            base = src.frame_base(frame) + src.delay_drop
+            for k in range(src.frame_outputs(frame)):
+                cycle = start + model.output_offset(k, interp, decim, cps)
                 if cycle >= stop:
                     break
-                i_val, i_sat = model.align(src.y_i[base + k], src.gain)
-                q_val, q_sat = model.align(src.y_q[base + k], src.gain)
+                gain = src.gain_at(base + k)
+                i_val, i_sat = model.align(src.y_i[base + k], gain)
+                q_val, q_sat = model.align(src.y_q[base + k], gain)
                 result[cycle] = (i_val, q_val, i_sat or q_sat, frame, k)
+        return result
+
+    def inflight_model(self, stream, cycles):
+        """Outputs granted to a stream in the grant latency before each cycle, as the credit counts
+        them: every notice adds the L of its own block, and it lands GRANT_LATENCY cycles later."""
+        notices = self.streams[stream].notices
+        result = []
+        low = high = 0
+        total = 0
+        for cycle in cycles:
+            while high < len(notices) and notices[high][0] < cycle:
+                total += notices[high][1]
+                high += 1
+            while low < high and notices[low][0] < cycle - GRANT_LATENCY:
+                total -= notices[low][1]
+                low += 1
+            result.append(total)
         return result
 
     def check_stream(self, stream, frames, first_cycle, last_cycle, exact_after=None, log=None):

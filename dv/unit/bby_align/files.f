@@ -7,7 +7,9 @@
 ../../../rtl/bby_timebase.sv
 ../../../rtl/bby_align_cadence.sv
 ../../../rtl/bby_align_gain.sv
+../../../rtl/bby_align_search.sv
 ../../../rtl/bby_align_credit.sv
 ../../../rtl/bby_align_stream.sv
+../../../rtl/bby_align_switch.sv
 ../../../rtl/bby_align.sv
 tb_align.sv

@@ -11,6 +11,11 @@ module tb_radio
     input  logic    [ NUM_STREAMS*$bits(stream_cfg_t)-1:0] stream_cfg_i,
     input  logic    [                     NUM_STREAMS-1:0] run_i,
     output logic    [                     NUM_STREAMS-1:0] run_ack_o,
+    input  logic    [                     NUM_STREAMS-1:0] switch_arm_i,
+    input  logic    [ NUM_STREAMS*$bits(switch_cfg_t)-1:0] switch_cfg_i,
+    input  logic    [             NUM_STREAMS*FRAME_W-1:0] switch_frame_i,
+    output logic    [                     NUM_STREAMS-1:0] switch_armed_o,
+    output logic    [                     NUM_STREAMS-1:0] grant_switched_o,
     input  logic    [                     NUM_STREAMS-1:0] fifo_valid_i,
     input  logic    [NUM_STREAMS*$bits(sample_word_t)-1:0] fifo_word_i,
     output logic    [                     NUM_STREAMS-1:0] fifo_ready_o,
@@ -26,6 +31,7 @@ module tb_radio
     output logic    [            NUM_STREAMS*SAMPLE_W-1:0] duc_i_o,
     output logic    [            NUM_STREAMS*SAMPLE_W-1:0] duc_q_o,
     output logic    [        NUM_STREAMS*RADIO_EVENTS-1:0] event_o,
+    output logic    [ NUM_STREAMS*$bits(stream_cfg_t)-1:0] shadow_cfg_o,
     output time_t                                          cycle_o,
     output frame_t                                         frame_o
 );
@@ -37,6 +43,7 @@ module tb_radio
   block_out_t block;
   logic [NUM_STREAMS-1:0][RATIO_W-1:0] obuf_release;
   logic [NUM_STREAMS-1:0] grant_notice;
+  switch_cfg_t [NUM_STREAMS-1:0] src_switch_cfg;
 
   bby_timebase u_timebase (
       .clk_i             (clk_i),
@@ -53,51 +60,62 @@ module tb_radio
   );
 
   bby_src u_src (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .fifo_valid_i  (fifo_valid_i),
-      .fifo_word_i   (fifo_word_i),
-      .fifo_ready_o  (fifo_ready_o),
-      .stream_cfg_i  (shadow_cfg),
-      .stream_run_i  (src_run_o),
-      .stream_clear_i(src_clear_o),
-      .coef_i        (coef_i),
-      .tap_count_i   (tap_count_i),
-      .block_valid_o (block_valid),
-      .block_o       (block),
-      .obuf_release_i(obuf_release),
-      .skip_req_i    (skip_req_o),
-      .skip_short_i  (skip_short_o),
-      .skip_done_o   (skip_done_o),
-      .grant_notice_o(grant_notice)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .fifo_valid_i    (fifo_valid_i),
+      .fifo_word_i     (fifo_word_i),
+      .fifo_ready_o    (fifo_ready_o),
+      .stream_cfg_i    (shadow_cfg),
+      .stream_run_i    (src_run_o),
+      .stream_clear_i  (src_clear_o),
+      .switch_cfg_i    (src_switch_cfg),
+      .switch_armed_i  (switch_armed_o),
+      .coef_i          (coef_i),
+      .tap_count_i     (tap_count_i),
+      .block_valid_o   (block_valid),
+      .block_o         (block),
+      .obuf_release_i  (obuf_release),
+      .skip_req_i      (skip_req_o),
+      .skip_short_i    (skip_short_o),
+      .skip_done_o     (skip_done_o),
+      .grant_notice_o  (grant_notice),
+      .grant_switched_o(grant_switched_o)
   );
 
   bby_align u_align (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .pkt_in_reset_i(pkt_in_reset_i),
-      .stream_cfg_i  (stream_cfg_i),
-      .run_i         (run_i),
-      .run_ack_o     (run_ack_o),
-      .shadow_cfg_o  (shadow_cfg),
-      .src_run_o     (src_run_o),
-      .src_clear_o   (src_clear_o),
-      .fifo_flush_o  (fifo_flush_o),
-      .frame_start_i (frame_start),
-      .frame_i       (frame_o),
-      .period_i      (period),
-      .block_valid_i (block_valid),
-      .block_i       (block),
-      .obuf_release_o(obuf_release),
-      .skip_req_o    (skip_req_o),
-      .skip_short_o  (skip_short_o),
-      .skip_done_i   (skip_done_o),
-      .grant_notice_i(grant_notice),
-      .duc_valid_o   (duc_valid_o),
-      .duc_i_o       (duc_i_o),
-      .duc_q_o       (duc_q_o),
-      .event_o       (event_o)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .pkt_in_reset_i  (pkt_in_reset_i),
+      .stream_cfg_i    (stream_cfg_i),
+      .run_i           (run_i),
+      .run_ack_o       (run_ack_o),
+      .shadow_cfg_o    (shadow_cfg),
+      .switch_arm_i    (switch_arm_i),
+      .switch_cfg_i    (switch_cfg_i),
+      .switch_frame_i  (switch_frame_i),
+      .switch_cfg_o    (src_switch_cfg),
+      .switch_armed_o  (switch_armed_o),
+      .src_run_o       (src_run_o),
+      .src_clear_o     (src_clear_o),
+      .fifo_flush_o    (fifo_flush_o),
+      .frame_start_i   (frame_start),
+      .frame_i         (frame_o),
+      .period_i        (period),
+      .block_valid_i   (block_valid),
+      .block_i         (block),
+      .obuf_release_o  (obuf_release),
+      .skip_req_o      (skip_req_o),
+      .skip_short_o    (skip_short_o),
+      .skip_done_i     (skip_done_o),
+      .grant_notice_i  (grant_notice),
+      .grant_switched_i(grant_switched_o),
+      .duc_valid_o     (duc_valid_o),
+      .duc_i_o         (duc_i_o),
+      .duc_q_o         (duc_q_o),
+      .event_o         (event_o)
   );
+
+  assign shadow_cfg_o = shadow_cfg;
 
 `ifndef SYNTHESIS
   // Assertions

@@ -3,10 +3,12 @@
 import random
 
 import cocotb
+from cocotb.triggers import FallingEdge
 
 import resampler as model
 from align_harness import (CFG_W, CPS, D_ALIGN, EVENT_ALIGN_ERROR, EVENT_ARM_MISSED, EVENT_LAST_GUARD,
-                           EVENT_SATURATED, NUM_STREAMS, AlignBench, StreamSource, pack_cfg)
+                           EVENT_SATURATED, EVENT_SWITCH_TAKEN, GRANT_LATENCY, NUM_STREAMS,
+                           AlignBench, ArmDropper, StreamSource, ceil_div, pack_cfg)
 
 FIRST_PULSE = 200
 
@@ -333,3 +335,394 @@ async def test_arm_missed(dut):
     assert int(dut.shadow_cfg_o.value) == captured, "shadow followed a configuration write"
     assert (captured >> (CFG_W * 7)) & ((1 << CFG_W) - 1) == pack_cfg(
         dict(bench.streams[7].cfg(), gain=0x20000)), "shadow differs from the enabled configuration"
+
+
+# Hitless switching
+
+SWITCH_FRAME = 4
+
+
+def switch_source(rng, index, old, new, delay_drop, ta, period, frames):
+    """A stream whose stand-in outputs cover enough frames at the larger of its two ratios."""
+    rate, interp, decim, gain = old
+    most = max(period * L // (M * CPS[r]) for r, L, M, _ in (old, new))
+    count = (frames + 2) * most + delay_drop + 64
+    y_i, y_q = model_sequence(rng, interp, decim, count)
+    return StreamSource(index, rate, interp, decim, delay_drop, ta, gain, 2, y_i, y_q, period)
+
+
+def plan_switch(bench, stream, frame, new):
+    """Puts a switch in the stand-in's plan and on the aligner's switch inputs."""
+    rate, interp, decim, gain = new
+    bench.streams[stream].add_switch(frame, rate, interp, decim, gain, coef_set=stream)
+    bench.set_switch(stream, frame, {"rate": rate, "interp": interp, "decim": decim,
+                                     "coef_set": stream, "gain": gain})
+
+
+def first_strobe(bench, stream, frame):
+    return bench.timing.pulses[frame] + bench.streams[stream].ta + D_ALIGN
+
+
+def due_strobes(rate, interp, decim):
+    return ceil_div(GRANT_LATENCY * interp, decim * CPS[rate])
+
+
+def credit_of(dut, stream):
+    return dut.u_align.g_stream[stream].u_stream.u_credit
+
+
+class CreditProbe:
+    """Samples the credit's outputs in flight and due strobes of some streams every cycle."""
+
+    def __init__(self, bench, streams):
+        self.bench = bench
+        self.streams = streams
+        self.inflight = {s: [] for s in streams}
+        self.due = {s: {} for s in streams}
+        bench.probes.append(self)
+
+    def __call__(self):
+        run = self.bench.read("src_run_o")
+        for s in self.streams:
+            unit = credit_of(self.bench.dut, s)
+            self.due[s][self.bench.cycle] = int(unit.due_q.value)
+            if run >> s & 1:
+                self.inflight[s].append((self.bench.cycle, int(unit.inflight_q.value)))
+
+    def check_inflight(self, stream):
+        cycles = [c for c, _ in self.inflight[stream]]
+        want = self.bench.inflight_model(stream, cycles)
+        wrong = [(c, seen, w) for (c, seen), w in zip(self.inflight[stream], want) if seen != w]
+        assert not wrong, f"stream {stream}: outputs in flight differ from the notices, first" \
+                          f" (cycle, seen, model) {wrong[0]}, {len(wrong)} cycles"
+        assert len(cycles) > 1000
+
+
+def check_switch_taken(bench, stream, arm_cycle, new):
+    """One event, the shadow and the armed state change on its cycle, and the new fields."""
+    taken = bench.events[stream][EVENT_SWITCH_TAKEN]
+    assert len(taken) == 1, f"stream {stream}: switch taken {len(taken)} times"
+    changed = [c for c in bench.shadow_changes[stream] if c > arm_cycle]
+    assert changed == taken, f"stream {stream}: shadow changed on {changed}, event on {taken}"
+    changes = [change for change in bench.armed_changes[stream] if change[0] > arm_cycle]
+    assert len(changes) == 2 and changes[0][1] == 1 and changes[1] == (taken[0], 0), \
+        f"stream {stream}: armed state changed {changes}, event on {taken[0]}"
+    assert arm_cycle < changes[0][0] <= arm_cycle + 2, f"stream {stream}: armed late, {changes}"
+    shadow = bench.shadow_of(stream)
+    rate, interp, decim, gain = new
+    assert (shadow["rate"], shadow["interp"], shadow["decim"], shadow["coef_set"], shadow["gain"]) \
+        == (rate, interp, decim, stream, gain), f"stream {stream}: shadow after the switch {shadow}"
+    return taken[0]
+
+
+# Stream: old (rate, L, M, gain), new (rate, L, M, gain), K, TA
+SWITCH_PLANS = [
+    ((2, 4, 1, 0x20000), (0, 3, 2, 0x18000), 3, 500),
+    ((0, 3, 2, 0x20000), (1, 3, 1, 0x2A000), 0, 100),
+    ((1, 1, 1, 0x1C000), (1, 1, 1, 0x24000), 5, 300),
+    ((0, 2, 3, 0x20000), (2, 8, 1, 0x10000), 2, 40),
+    ((2, 7, 6, 0x20000), (0, 5, 4, 0x30000), 7, 900),
+    ((0, 1, 2, 0x20000), (0, 8, 3, 0x20000), 1, 0),
+]
+
+
+@cocotb.test()
+async def test_switch_cadence_gain_credit(dut):
+    """Six streams switch at frame S: spacing from the first strobe of S, gain per block, credit."""
+    rng = random.Random(21)
+    period = 1536
+    frames = 5
+    bench = AlignBench(dut, 21, period)
+    for s, (old, new, drop, ta) in enumerate(SWITCH_PLANS):
+        bench.add_stream(switch_source(rng, s, old, new, drop, ta, period, frames))
+    bench.max_cycles = FIRST_PULSE + (frames + 3) * period
+    await bench.start()
+    bench.watch_shadow = True
+    probe = CreditProbe(bench, list(range(len(SWITCH_PLANS))))
+    ArmDropper(bench)
+    pulses = await start_streams(bench, frames)
+    await bench.run_until(pulses[2] + 300)
+    for s, (_, new, _, _) in enumerate(SWITCH_PLANS):
+        plan_switch(bench, s, SWITCH_FRAME, new)
+    arm_cycle = pulses[2] + 310
+    await bench.run_until(arm_cycle)
+    for s in range(len(SWITCH_PLANS)):
+        bench.set_arm(s, 1)
+    await bench.run_until(pulses[frames + 1] + period)
+    assert not bench.violations, bench.violations[0]
+
+    for s, (old, new, drop, ta) in enumerate(SWITCH_PLANS):
+        src = bench.streams[s]
+        first = frame_span(bench, s, 2)[0]
+        last = frame_span(bench, s, SWITCH_FRAME + 1)[1]
+        guards = bench.check_stream(s, [2, 3, SWITCH_FRAME, SWITCH_FRAME + 1], first, last,
+                                    exact_after=0, log=dut._log)
+        assert guards == 0, f"stream {s}: {guards} guard zeros"
+        assert not bench.events[s][EVENT_ALIGN_ERROR]
+
+        # Taken at the first strobe of S, with the shadow and armed state on the event cycle
+        start = first_strobe(bench, s, SWITCH_FRAME)
+        taken = check_switch_taken(bench, s, arm_cycle, new)
+        assert start <= taken <= start + 3, f"stream {s}: taken on {taken}, first strobe {start}"
+
+        # Strobes of S - 1 after the pulse of S keep the old spacing
+        want = bench.expected(s, [SWITCH_FRAME - 1])
+        after_pulse = [c for c in want if c > bench.timing.pulses[SWITCH_FRAME]]
+        if ta >= 100:
+            assert len(after_pulse) >= ta // (old[2] * CPS[old[0]]), \
+                f"stream {s}: {len(after_pulse)} strobes of S - 1 after the pulse of S"
+
+        # The last K outputs of S - 1 come from new blocks and take the new gain
+        tail = sorted(want)[-drop:] if drop else []
+        for cycle in tail:
+            index = src.frame_base(SWITCH_FRAME - 1) + drop + want[cycle][4]
+            assert index >= src.frame_base(SWITCH_FRAME)
+            assert src.gain_at(index) == new[3]
+        if drop and old[3] != new[3]:
+            differs = [c for c in tail if model.align(src.y_i[src.frame_base(SWITCH_FRAME - 1) + drop
+                                                               + want[c][4]], old[3])[0] != want[c][0]]
+            assert differs, f"stream {s}: old and new gain give the same last outputs of S - 1"
+
+        # Credit counts each notice's own L, and the due count follows the cadence in force
+        probe.check_inflight(s)
+        due = probe.due[s]
+        before = [due[c] for c in range(start - 200, start)]
+        after = [due[c] for c in range(start + 4, start + 200)]
+        assert set(before) == {due_strobes(*old[:3])}, f"stream {s}: due before S {set(before)}"
+        assert set(after) == {due_strobes(*new[:3])}, f"stream {s}: due from S on {set(after)}"
+        assert bench.switch_cfg_of(s) == {"rate": new[0], "interp": new[1], "decim": new[2],
+                                          "coef_set": s, "gain": new[3]}
+        dut._log.info(f"stream {s}: taken {taken - start} cycles after the first strobe of S,"
+                      f" {len(after_pulse)} strobes of S - 1 after its pulse")
+
+
+@cocotb.test()
+async def test_switch_skips(dut):
+    """Skips around a switch pay with the L of their own block, old before the flag, new after."""
+    rng = random.Random(22)
+    period = 1536
+    frames = 5
+    # Stream 0 starves late in S - 1, stream 1 just after the first strobe of S. Stream 2 starves
+    # on the new blocks before S, whose outputs end S - 1, so it skips them before the switch.
+    plans = [((0, 3, 2, 0x20000), (0, 5, 4, 0x26000), 2, 200),
+             ((1, 1, 1, 0x20000), (0, 3, 2, 0x1A000), 4, 300),
+             ((0, 3, 2, 0x20000), (1, 2, 1, 0x22000), 24, 400)]
+    bench = AlignBench(dut, 22, period)
+    for s, (old, new, drop, ta) in enumerate(plans):
+        bench.add_stream(switch_source(rng, s, old, new, drop, ta, period, frames))
+    bench.max_cycles = FIRST_PULSE + (frames + 3) * period
+    await bench.start()
+    bench.watch_shadow = True
+    probe = CreditProbe(bench, [0, 1, 2])
+    ArmDropper(bench)
+    pulses = await start_streams(bench, frames)
+    await bench.run_until(pulses[2] + 300)
+    for s, (_, new, _, _) in enumerate(plans):
+        plan_switch(bench, s, SWITCH_FRAME, new)
+    arm_cycle = pulses[2] + 310
+    await bench.run_until(arm_cycle)
+    for s in range(len(plans)):
+        bench.set_arm(s, 1)
+
+    # Hold some blocks of each stream past their strobes
+    releases = {}
+    start = bench.timing.frame_air(SWITCH_FRAME)
+    for s, (offset, count) in enumerate(((-30, 20), (1, 20), (1, 8))):
+        src = bench.streams[s]
+        flagged = next(n for n, b in enumerate(src.plan()) if b.segment == 1)
+        if s == 2:
+            releases[s] = start + src.ta + D_ALIGN - 30
+        else:
+            held = src.plan()[flagged + offset]
+            air = bench.timing.frame_air(held.frame) + held.within * held.cadence + src.ta + D_ALIGN
+            releases[s] = air + 500
+        src.hold_until = {b: releases[s] for b in range(flagged + offset, flagged + offset + count)}
+    await bench.run_until(pulses[frames + 1] + period)
+    assert not bench.violations, bench.violations[0]
+
+    for s, (old, new, drop, ta) in enumerate(plans):
+        src = bench.streams[s]
+        guards = bench.check_stream(s, [2, 3, SWITCH_FRAME, SWITCH_FRAME + 1],
+                                    frame_span(bench, s, 2)[0],
+                                    frame_span(bench, s, SWITCH_FRAME + 1)[1],
+                                    exact_after=releases[s] + 400, log=dut._log)
+        old_skips = sum(1 for _, segment in src.skips if segment == 0)
+        new_skips = sum(1 for _, segment in src.skips if segment == 1)
+        assert guards > 0, f"stream {s}: no guard zero"
+        # Stream 0 skips old blocks and may go on into new ones, the others only skip new ones
+        assert (old_skips > 0) if s == 0 else (old_skips == 0 and new_skips > 0), \
+            f"stream {s}: {old_skips} old and {new_skips} new blocks skipped"
+        taken = check_switch_taken(bench, s, arm_cycle, new)
+        if s == 2:
+            early = [c for c, segment in src.skips if segment == 1 and c + GRANT_LATENCY < taken]
+            assert early, f"stream {s}: no new block skipped before the switch was taken"
+        probe.check_inflight(s)
+        dut._log.info(f"stream {s}: {guards} guard zeros, {old_skips} old and {new_skips} new"
+                      f" blocks skipped")
+
+
+@cocotb.test()
+async def test_switch_waits_for_flagged_block(dut):
+    """A flagged block granted after the first strobe of S delays the switch, not the cadence."""
+    rng = random.Random(23)
+    period = 1536
+    frames = 5
+    plans = [((2, 4, 1, 0x20000), (0, 3, 2, 0x18000), 0, 300),
+             ((0, 3, 2, 0x20000), (1, 5, 2, 0x28000), 3, 150)]
+    bench = AlignBench(dut, 23, period)
+    for s, (old, new, drop, ta) in enumerate(plans):
+        bench.add_stream(switch_source(rng, s, old, new, drop, ta, period, frames))
+    bench.max_cycles = FIRST_PULSE + (frames + 3) * period
+    await bench.start()
+    bench.watch_shadow = True
+    probe = CreditProbe(bench, [0, 1])
+    ArmDropper(bench)
+    pulses = await start_streams(bench, frames)
+    await bench.run_until(pulses[2] + 300)
+    flagged = {}
+    for s, (_, new, _, _) in enumerate(plans):
+        plan_switch(bench, s, SWITCH_FRAME, new)
+        src = bench.streams[s]
+        flagged[s] = next(n for n, b in enumerate(src.plan()) if b.segment == 1)
+        hold = bench.timing.frame_air(SWITCH_FRAME) + src.ta + D_ALIGN + 120 + 40 * s
+        src.hold_until = {flagged[s]: hold}
+    arm_cycle = pulses[2] + 310
+    await bench.run_until(arm_cycle)
+    for s in range(len(plans)):
+        bench.set_arm(s, 1)
+    await bench.run_until(pulses[frames + 1] + period)
+    assert not bench.violations, bench.violations[0]
+
+    for s, (old, new, drop, ta) in enumerate(plans):
+        src = bench.streams[s]
+        start = first_strobe(bench, s, SWITCH_FRAME)
+        grant = next(c for c, _, block in src.notices if block == flagged[s])
+        assert grant > start + 100, f"stream {s}: flagged block granted on {grant}, S starts {start}"
+        guards = bench.check_stream(s, [2, 3, SWITCH_FRAME, SWITCH_FRAME + 1],
+                                    frame_span(bench, s, 2)[0],
+                                    frame_span(bench, s, SWITCH_FRAME + 1)[1],
+                                    exact_after=grant + 400, log=dut._log)
+        assert guards > 0
+        taken = check_switch_taken(bench, s, arm_cycle, new)
+        assert grant < taken <= grant + GRANT_LATENCY + 4, \
+            f"stream {s}: flagged block granted on {grant}, switch taken on {taken}"
+        # The cadence in force changed at the first strobe of S, before the switch was taken
+        due = [probe.due[s][c] for c in range(start + 4, grant)]
+        assert set(due) == {due_strobes(*new[:3])}, f"stream {s}: due while waiting {set(due)}"
+        probe.check_inflight(s)
+        dut._log.info(f"stream {s}: flagged block granted {grant - start} cycles into S,"
+                      f" taken {taken - grant} cycles after, {guards} guard zeros")
+
+
+@cocotb.test()
+async def test_switch_cancel(dut):
+    """An armed switch is cancelled by a fall of the arm, a stop, a packet reset and a radio reset."""
+    rng = random.Random(24)
+    period = 1536
+    frames = 12
+    old = (0, 3, 2, 0x20000)
+    new = (1, 3, 1, 0x2C000)
+    bench = AlignBench(dut, 24, period)
+    for s in range(4):
+        bench.add_stream(switch_source(rng, s, old, new, s, 60 * s, period, frames))
+    bench.max_cycles = FIRST_PULSE + (frames + 3) * period
+    await bench.start()
+    bench.watch_shadow = True
+    ArmDropper(bench)
+    pulses = await start_streams(bench, frames)
+    await bench.run_until(pulses[2] + 300)
+    values = {"rate": new[0], "interp": new[1], "decim": new[2], "coef_set": 5, "gain": new[3]}
+    for s in range(4):
+        bench.set_switch(s, SWITCH_FRAME, values)
+    arm_cycle = pulses[2] + 310
+    await bench.run_until(arm_cycle)
+    for s in range(4):
+        bench.set_arm(s, 1)
+    await bench.run_until(arm_cycle + 10)
+    assert bench.read("switch_armed_o") & 0xF == 0xF
+    assert all(bench.switch_cfg_of(s) == values for s in range(4))
+    shadow_before = [bench.shadow_of(s) for s in range(4)]
+
+    # Stream 0 by a fall of its arm, stream 1 by a stop
+    cancel_at = pulses[3] + 200
+    await bench.run_until(cancel_at)
+    bench.set_arm(0, 0)
+    bench.set_run(1, 0)
+    await bench.run_until(cancel_at + 6)
+    assert bench.read("switch_armed_o") & 0xF == 0xC
+    for s in (0, 1):
+        falls = [c for c, level in bench.armed_changes[s] if level == 0]
+        assert falls and cancel_at < falls[0] <= cancel_at + 4, f"stream {s}: armed fell on {falls}"
+
+    # Streams 2 and 3 see no flagged block, so they stay armed past S until a packet reset
+    reset_at = pulses[SWITCH_FRAME + 2] + 500
+    await bench.run_until(reset_at - 1)
+    assert bench.read("switch_armed_o") & 0xF == 0xC, "switch left without its flagged block"
+    bench.pkt_reset_cycles = {reset_at}
+    for s in range(4):
+        bench.set_run(s, 0)
+    await bench.run_until(reset_at + 6)
+    assert bench.read("switch_armed_o") == 0
+    for s in (2, 3):
+        falls = [c for c, level in bench.armed_changes[s] if level == 0]
+        assert falls and reset_at < falls[0] <= reset_at + 3, f"stream {s}: armed fell on {falls}"
+    for s in range(4):
+        assert not bench.events[s][EVENT_SWITCH_TAKEN], f"stream {s}: cancelled switch taken"
+
+    # Stream 0 ran on the old configuration through S
+    assert bench.shadow_of(0) == shadow_before[0], "stream 0: shadow changed by a cancelled switch"
+    guards = bench.check_stream(0, [2, 3, SWITCH_FRAME, SWITCH_FRAME + 1], frame_span(bench, 0, 2)[0],
+                                frame_span(bench, 0, SWITCH_FRAME + 1)[1], exact_after=0,
+                                log=dut._log)
+    assert guards == 0
+
+    # Streams 1 and 2 restart with their arm still high: no capture without a new rising edge
+    restart = SWITCH_FRAME + 5
+    for s in (1, 2):
+        src = bench.streams[s]
+        src.arm = restart
+        src.reset()
+    bench.write_cfg()
+    await bench.run_until(reset_at + 60)
+    for s in (1, 2):
+        bench.set_run(s, 1)
+    await bench.run_until(reset_at + 100)
+    assert bench.read("run_ack_o") >> 1 & 0x3 == 0x3
+    assert bench.read("switch_armed_o") == 0, "armed again without a new rising edge"
+
+    # A new rising edge on stream 1 arms for frame restart + 2, and that switch is taken
+    switch_frame = restart + 2
+    plan_switch(bench, 1, switch_frame, new)
+    bench.set_arm(1, 0)
+    bench.set_arm(2, 0)
+    await bench.run_until(reset_at + 110)
+    arm_again = bench.cycle
+    bench.set_arm(1, 1)
+    await bench.run_until(pulses[switch_frame + 2] + 200)
+    assert not bench.violations, bench.violations[0]
+    taken = check_switch_taken(bench, 1, arm_again, new)
+    start = first_strobe(bench, 1, switch_frame)
+    assert start <= taken <= start + 3
+    bench.check_stream(1, [restart, switch_frame - 1, switch_frame, switch_frame + 1],
+                       frame_span(bench, 1, restart)[0], frame_span(bench, 1, switch_frame + 1)[1],
+                       exact_after=0, log=dut._log)
+
+    # Radio reset with stream 2 armed: the switch is gone, and a run after it needs a new edge
+    bench.set_arm(2, 1)
+    await bench.run_until(bench.cycle + 6)
+    assert bench.read("switch_armed_o") >> 2 & 1
+    dut.rst_ni.value = 0
+    await FallingEdge(dut.clk_i)
+    assert int(dut.switch_armed_o.value) == 0, "armed state survived the radio reset"
+    await FallingEdge(dut.clk_i)
+    dut.rst_ni.value = 1
+    for _ in range(20):
+        await FallingEdge(dut.clk_i)
+        assert int(dut.switch_armed_o.value) == 0
+    assert int(dut.run_ack_o.value) >> 2 & 1, "stream 2 did not restart after the reset"
+    dut.switch_arm_i.value = 0
+    await FallingEdge(dut.clk_i)
+    dut.switch_arm_i.value = 1 << 2
+    for _ in range(3):
+        await FallingEdge(dut.clk_i)
+    assert int(dut.switch_armed_o.value) == 1 << 2, "a new rising edge after the reset did not arm"

@@ -8,7 +8,8 @@ from cocotb.triggers import FallingEdge, RisingEdge
 
 import resampler as model
 from align_harness import (CLOCK_PS, CPS, D_ALIGN, EVENT_ALIGN_ERROR, EVENT_LAST_GUARD,
-                           EVENT_SATURATED, NUM_STREAMS, OBUF_DEPTH, AlignBench, StreamSource)
+                           EVENT_SATURATED, EVENT_SWITCH_TAKEN, NUM_STREAMS, OBUF_DEPTH, AlignBench,
+                           ArmDropper, StreamSource)
 
 FIRST_PULSE = 200
 LANES = 4
@@ -51,7 +52,7 @@ class FedStream(StreamSource):
                     tags |= 1 << lane
                 lanes_i |= (x_i[n] & SAMPLE_MASK) << (16 * lane)
                 lanes_q |= (x_q[n] & SAMPLE_MASK) << (16 * lane)
-            self.words.append((tags << 128) | (lanes_i << 64) | lanes_q)
+            self.words.append((tags << (128 + LANES)) | (lanes_i << 64) | lanes_q)
         self.next_word = 0
 
     def cfg(self):
@@ -65,12 +66,14 @@ class RadioBench(AlignBench):
         dut = self.dut
         Clock(dut.clk_i, CLOCK_PS, unit="ps").start()
         for name in ("pkt_in_reset_i", "frame_pulse_i", "period_i", "period_valid_i",
-                     "stream_cfg_i", "run_i", "fifo_valid_i", "fifo_word_i"):
+                     "stream_cfg_i", "run_i", "fifo_valid_i", "fifo_word_i", "switch_arm_i",
+                     "switch_cfg_i", "switch_frame_i"):
             getattr(dut, name).value = 0
         coef = 0
         counts = 0
+        extra_sets = getattr(self, "extra_sets", {})
         for c in reversed(range(NUM_STREAMS)):
-            taps = self.streams[c].taps if c in self.streams else []
+            taps = self.streams[c].taps if c in self.streams else extra_sets.get(c, [])
             counts = (counts << TAP_COUNT_W) | len(taps)
             for t in reversed(range(TAPS_MAX)):
                 coef = (coef << COEF_W) | ((taps[t] if t < len(taps) else 0) & ((1 << COEF_W) - 1))
@@ -86,7 +89,8 @@ class RadioBench(AlignBench):
         await FallingEdge(dut.clk_i)
         dut.period_valid_i.value = 0
         self.driven = {"pkt_in_reset_i": 0, "frame_pulse_i": 0, "stream_cfg_i": 0, "run_i": 0,
-                       "fifo_valid_i": 0, "fifo_word_i": 0}
+                       "fifo_valid_i": 0, "fifo_word_i": 0, "switch_arm_i": 0, "switch_cfg_i": 0,
+                       "switch_frame_i": 0}
         self.skips = {s: 0 for s in range(NUM_STREAMS)}
         self.ready_before = 0
         self.gaps = getattr(self, "gaps", {})
@@ -116,7 +120,7 @@ class RadioBench(AlignBench):
         self.ready_before = self.read("fifo_ready_o")
         skips = self.read("skip_done_o")
         word_all = self.driven["fifo_word_i"]
-        width = 4 + 128
+        width = 2 * LANES + 128
         for s, src in self.streams.items():
             self.skips[s] += skips >> s & 1
             if taken >> s & 1:
@@ -473,3 +477,151 @@ async def test_short_debt_spare_engine(dut):
     assert bench.held_short[0] > 0, "no waited block of stream 0 met a short skip request"
     assert zeros == owed, f"{len(zeros)} guard zeros for {len(owed)} owed samples"
     assert bench.check_stream(1, [2, 3, 4], *span(bench, 1, 2), log=dut._log) == 0
+
+
+# Hitless switching
+
+def switch_outputs(x, segments, flags, counts):
+    """Output sequence of a stream across switches, from the definition of y2.
+
+    Segment k starts at the flagged input j (0 for the first) and gives
+    y_k[m] = u[m + L j' / M], u = upfirdn(h', x', L, M), where x' is x after (-j) mod M zeros
+    and j' is j plus those zeros. Each segment runs for counts[k] outputs.
+    """
+    z = []
+    for (taps, interp, decim), first, count in zip(segments, flags, counts):
+        pad = (-first) % decim
+        shifted = [0] * pad + list(x)
+        offset = interp * (first + pad) // decim
+        u = model.upfirdn_int64(taps, shifted, interp, decim, offset + count)
+        z += [int(v) for v in u[offset:offset + count]]
+    return z
+
+
+class SwitchedStream(StreamSource):
+    """A stream fed through the resampler whose rate, ratio, taps and gain change at given frames.
+
+    Each setting is (first frame, rate, L, M, coefficient set, taps, gain), the first one at the
+    arm frame. Sample 0 of every frame is tagged and sample 0 of each later setting's first frame
+    carries the switch flag.
+    """
+
+    def __init__(self, rng, index, settings, delay_drop, ta, period, frames):
+        arm = settings[0][0]
+        last = arm + frames + 2
+        bounds = [s[0] for s in settings[1:]] + [last]
+        frame_inputs = {}
+        for (first, rate, _, _, _, _, _), end in zip(settings, bounds):
+            for frame in range(first, end):
+                frame_inputs[frame] = period // CPS[rate]
+        starts = {}
+        total = 0
+        for frame in range(arm, last):
+            starts[frame] = total
+            total += frame_inputs[frame]
+        x_i = [rng.randint(-30000, 30000) for _ in range(total)]
+        x_q = [rng.randint(-30000, 30000) for _ in range(total)]
+        flags = [starts[s[0]] for s in settings]
+        counts = [(end_flag - flag) * s[2] // s[3]
+                  for s, flag, end_flag in zip(settings, flags, flags[1:] + [total])]
+        filters = [(s[5], s[2], s[3]) for s in settings]
+        y_i = switch_outputs(x_i, filters, flags, counts)
+        y_q = switch_outputs(x_q, filters, flags, counts)
+        _, rate, interp, decim, first_set, taps, gain = settings[0]
+        super().__init__(index, rate, interp, decim, delay_drop, ta, gain, arm, y_i, y_q, period)
+        for first, rate, interp, decim, coef_set, _, gain in settings[1:]:
+            self.add_switch(first, rate, interp, decim, gain, coef_set)
+        self.coef_set = first_set
+        self.taps = taps
+        tags = {starts[frame] for frame in starts}
+        flagged = set(flags[1:])
+        self.words = []
+        for first in range(0, total - total % LANES, LANES):
+            tag_bits = flag_bits = lanes_i = lanes_q = 0
+            for lane in range(LANES):
+                n = first + lane
+                tag_bits |= int(n in tags) << lane
+                flag_bits |= int(n in flagged) << lane
+                lanes_i |= (x_i[n] & SAMPLE_MASK) << (16 * lane)
+                lanes_q |= (x_q[n] & SAMPLE_MASK) << (16 * lane)
+            self.words.append((tag_bits << (128 + LANES)) | (flag_bits << 128) | (lanes_i << 64)
+                              | lanes_q)
+        self.next_word = 0
+
+    def cfg(self):
+        return dict(super().cfg(), coef_set=self.coef_set)
+
+
+def spec_strobes(pulse, ta, interp, decim, cps, n_out, stop):
+    """Strobe cycles of one frame from pulse(f) + TA + D_align + ceil(k M cps / L)."""
+    cycles = []
+    for k in range(n_out):
+        cycle = pulse + ta + D_ALIGN + -(-k * decim * cps // interp)
+        if cycle >= stop:
+            break
+        cycles.append(cycle)
+    return cycles
+
+
+@cocotb.test()
+async def test_switch_4_1_to_3_2_and_back(dut):
+    """4/1 from 30.72 Msps switches to 3/2 from 122.88 Msps and back, beside a stream that stays."""
+    rng = random.Random(51)
+    period = 1536
+    frames = 8
+    first_switch, second_switch = 5, 8
+    taps = [[rng.randint(-12000, 12000) for _ in range(count)] for count in (48, 36, 40)]
+    settings = [(2, 2, 4, 1, 0, taps[0], 0x20000),
+                (first_switch, 0, 3, 2, 5, taps[1], 0x18000),
+                (second_switch, 2, 4, 1, 0, taps[0], 0x20000)]
+    bench = RadioBench(dut, 51, period)
+    bench.add_stream(SwitchedStream(rng, 0, settings, 3, 500, period, frames))
+    bench.add_stream(FedStream(rng, 1, 0, 3, 2, 2, 100, taps[2], period, frames))
+    bench.extra_sets = {5: taps[1]}
+    pulses = [FIRST_PULSE + n * period for n in range(frames + 3)]
+    bench.max_cycles = pulses[-1] + 2 * period
+    await bench.start()
+    bench.watch_shadow = True
+    ArmDropper(bench)
+    bench.pulse_at = set(pulses)
+    bench.write_cfg()
+    await bench.run_until(FIRST_PULSE + 20)
+    for s in bench.streams:
+        bench.set_run(s, 1)
+
+    arms = []
+    for (frame, rate, interp, decim, coef_set, _, gain) in settings[1:]:
+        await bench.run_until(pulses[frame - 2] + 100)
+        bench.set_switch(0, frame, {"rate": rate, "interp": interp, "decim": decim,
+                                    "coef_set": coef_set, "gain": gain})
+        await bench.run_until(pulses[frame - 2] + 110)
+        arms.append(bench.cycle)
+        bench.set_arm(0, 1)
+    await bench.run_until(pulses[frames + 1] + 1000)
+    assert not bench.violations, bench.violations[0]
+
+    # Every strobe on its cycle, frame by frame with that frame's configuration
+    src = bench.streams[0]
+    for frame in range(2, frames + 1):
+        interp, decim, cps = src.frame_ratio(frame)
+        stop = pulses[frame + 1] + src.ta + D_ALIGN
+        want = spec_strobes(pulses[frame], src.ta, interp, decim, cps,
+                            period * interp // (decim * cps), stop)
+        seen = [t[0] for t in bench.strobes[0] if pulses[frame] + src.ta + D_ALIGN <= t[0] < stop]
+        differ = [(a, b) for a, b in zip(seen, want) if a != b]
+        assert seen == want, f"frame {frame}: {len(seen)} strobes, {len(want)} from the formula," \
+                             f" first difference {differ[:1]}"
+
+    # Values of both streams, and one switch taken per arm at the first strobe of its frame
+    for s in (0, 1):
+        guards = bench.check_stream(s, list(range(2, frames + 1)), span(bench, s, 2)[0],
+                                    span(bench, s, frames)[1], exact_after=0, log=dut._log)
+        assert guards == 0 and not bench.events[s][EVENT_ALIGN_ERROR]
+    taken = bench.events[0][EVENT_SWITCH_TAKEN]
+    starts = [pulses[frame] + src.ta + D_ALIGN for frame in (first_switch, second_switch)]
+    assert len(taken) == 2 and all(start <= t <= start + 3 for t, start in zip(taken, starts)), \
+        f"switches taken on {taken}, frames start on {starts}"
+    assert [c for c in bench.shadow_changes[0] if c > arms[0]] == taken
+    assert not bench.events[1][EVENT_SWITCH_TAKEN] and not bench.shadow_changes[1][1:]
+    dut._log.info(f"switches taken {[t - start for t, start in zip(taken, starts)]} cycles after"
+                  f" the first strobe of their frames")
