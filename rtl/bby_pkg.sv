@@ -224,6 +224,7 @@ package bby_pkg;
   typedef struct packed {
     run_kind_e kind;
     logic      start_of_frame;
+    logic      switch_flag;
     count_t    count;
     packing_e  packing;
     chain_t    chain;
@@ -266,6 +267,7 @@ package bby_pkg;
   // Four samples across the crossing
   typedef struct packed {
     logic [LANES-1:0]               start_of_frame;
+    logic [LANES-1:0]               switch_flag;
     logic [LANES-1:0][SAMPLE_W-1:0] i_sample;
     logic [LANES-1:0][SAMPLE_W-1:0] q_sample;
   } sample_word_t;
@@ -275,6 +277,7 @@ package bby_pkg;
     stream_t                         stream;
     ratio_t                          count;
     logic                            start_of_frame;
+    logic                            switched;
     logic [RATIO_MAX-1:0][ACC_W-1:0] i_sum;
     logic [RATIO_MAX-1:0][ACC_W-1:0] q_sum;
   } block_out_t;
@@ -288,12 +291,13 @@ package bby_pkg;
 
   // Radio-side events counted by the registers, one bit per kind
   typedef struct packed {
+    logic switch_taken;
     logic arm_missed;
     logic align_error;
     logic saturated;
     logic last_guard;
   } radio_event_t;
-  localparam int unsigned RADIO_EVENTS = 4;
+  localparam int unsigned RADIO_EVENTS = 5;
 
   // Per-stream configuration held by the registers
   typedef struct packed {
@@ -309,6 +313,15 @@ package bby_pkg;
     frame_t                arm_frame;
     logic [GAIN_W-1:0]     gain;
   } stream_cfg_t;
+
+  // Fields that a hitless switch replaces
+  typedef struct packed {
+    rate_e                 rate;
+    ratio_t                interp;
+    ratio_t                decim;
+    logic [COEF_SET_W-1:0] coef_set;
+    logic [GAIN_W-1:0]     gain;
+  } switch_cfg_t;
 
   // Latest frame epoch as seen by the packet side
   typedef struct packed {

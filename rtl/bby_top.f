@@ -11,7 +11,9 @@ bby_align.sv
 bby_align_cadence.sv
 bby_align_credit.sv
 bby_align_gain.sv
+bby_align_search.sv
 bby_align_stream.sv
+bby_align_switch.sv
 bby_cdc.sv
 bby_cdc_event.sv
 bby_cdc_fifo.sv
@@ -23,6 +25,7 @@ bby_cellmgr_group.sv
 bby_cellmgr_link.sv
 bby_cellmgr_read.sv
 bby_csr.sv
+bby_csr_budget.sv
 bby_csr_coef.sv
 bby_csr_ecc.sv
 bby_csr_counter.sv
@@ -30,8 +33,10 @@ bby_csr_counters.sv
 bby_csr_enable_check.sv
 bby_csr_irq.sv
 bby_csr_streams.sv
+bby_csr_switch.sv
 bby_playout_decide.sv
 bby_playout_gate.sv
+bby_playout_rate.sv
 bby_playout_result.sv
 bby_playout.sv
 bby_ram_sp.sv
@@ -58,4 +63,5 @@ bby_unpack_merge.sv
 bby_unpack_queue.sv
 bby_unpack_read.sv
 bby_window.sv
+bby_window_rate.sv
 bby_top.sv

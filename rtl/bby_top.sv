@@ -85,6 +85,12 @@ module bby_top
   logic timebase_update_busy;
   logic high_water_clear;
 
+  // Switch armed by the registers
+  logic [NUM_STREAMS-1:0] switch_armed;
+  switch_cfg_t [NUM_STREAMS-1:0] switch_cfg;
+  frame_t [NUM_STREAMS-1:0] switch_frame;
+  logic [NUM_STREAMS-1:0] switch_taken;
+
   // Time base seen by the packet side
   time_t time_now;
   epoch_t epoch;
@@ -208,6 +214,12 @@ module bby_top
   logic [NUM_STREAMS-1:0] skip_done;
   logic [NUM_STREAMS-1:0] grant_notice;
 
+  // Switch on the radio side
+  logic [NUM_STREAMS-1:0] switch_arm_radio;
+  switch_cfg_t [NUM_STREAMS-1:0] src_switch_cfg;
+  logic [NUM_STREAMS-1:0] src_switch_armed;
+  logic [NUM_STREAMS-1:0] grant_switched;
+
   // MAC ports as arrays
   assign mac_tdata     = {mac1_tdata_i, mac0_tdata_i};
   assign mac_tkeep     = {mac1_tkeep_i, mac0_tkeep_i};
@@ -298,6 +310,10 @@ module bby_top
       .stream_cfg_i   (stream_cfg),
       .stream_active_i(stream_active),
       .epoch_i        (epoch),
+      .switch_armed_i (switch_armed),
+      .switch_cfg_i   (switch_cfg),
+      .switch_frame_i (switch_frame),
+      .switch_taken_i (switch_taken),
       .ins_valid_o    (ins_valid),
       .ins_o          (ins_req),
       .ins_ready_i    (ins_ready),
@@ -336,6 +352,9 @@ module bby_top
       .stream_enable_i (stream_enable),
       .epoch_i         (epoch),
       .time_now_i      (time_now),
+      .switch_armed_i  (switch_armed),
+      .switch_cfg_i    (switch_cfg),
+      .switch_frame_i  (switch_frame),
       .dec_valid_o     (dec_valid),
       .dec_o           (dec_req),
       .dec_ready_i     (dec_ready),
@@ -407,6 +426,8 @@ module bby_top
       .run_ack_pkt_o           (radio_run_ack),
       .run_radio_o             (run_radio),
       .run_ack_radio_i         (run_ack_radio),
+      .switch_arm_pkt_i        (switch_armed),
+      .switch_arm_radio_o      (switch_arm_radio),
       .radio_cycle_i           (radio_cycle),
       .radio_frame_i           (radio_frame),
       .radio_period_i          (radio_period),
@@ -449,51 +470,60 @@ module bby_top
 
   // Resampler
   bby_src u_src (
-      .clk_i         (clk_radio_i),
-      .rst_ni        (rst_radio_n),
-      .fifo_valid_i  (fifo_rd_valid),
-      .fifo_word_i   (fifo_rd_word),
-      .fifo_ready_o  (fifo_rd_ready),
-      .stream_cfg_i  (shadow_cfg),
-      .stream_run_i  (src_run),
-      .stream_clear_i(src_clear),
-      .coef_i        (coef),
-      .tap_count_i   (tap_count),
-      .block_valid_o (block_valid),
-      .block_o       (block),
-      .obuf_release_i(obuf_release),
-      .skip_req_i    (skip_req),
-      .skip_short_i  (skip_short),
-      .skip_done_o   (skip_done),
-      .grant_notice_o(grant_notice)
+      .clk_i           (clk_radio_i),
+      .rst_ni          (rst_radio_n),
+      .fifo_valid_i    (fifo_rd_valid),
+      .fifo_word_i     (fifo_rd_word),
+      .fifo_ready_o    (fifo_rd_ready),
+      .stream_cfg_i    (shadow_cfg),
+      .stream_run_i    (src_run),
+      .stream_clear_i  (src_clear),
+      .switch_cfg_i    (src_switch_cfg),
+      .switch_armed_i  (src_switch_armed),
+      .coef_i          (coef),
+      .tap_count_i     (tap_count),
+      .block_valid_o   (block_valid),
+      .block_o         (block),
+      .obuf_release_i  (obuf_release),
+      .skip_req_i      (skip_req),
+      .skip_short_i    (skip_short),
+      .skip_done_o     (skip_done),
+      .grant_notice_o  (grant_notice),
+      .grant_switched_o(grant_switched)
   );
 
   // Gain, cadence and alignment
   bby_align u_align (
-      .clk_i         (clk_radio_i),
-      .rst_ni        (rst_radio_n),
-      .pkt_in_reset_i(pkt_in_reset),
-      .stream_cfg_i  (stream_cfg),
-      .run_i         (run_radio),
-      .run_ack_o     (run_ack_radio),
-      .shadow_cfg_o  (shadow_cfg),
-      .src_run_o     (src_run),
-      .src_clear_o   (src_clear),
-      .fifo_flush_o  (fifo_flush),
-      .frame_start_i (radio_frame_start),
-      .frame_i       (radio_frame),
-      .period_i      (radio_period),
-      .block_valid_i (block_valid),
-      .block_i       (block),
-      .obuf_release_o(obuf_release),
-      .skip_req_o    (skip_req),
-      .skip_short_o  (skip_short),
-      .skip_done_i   (skip_done),
-      .grant_notice_i(grant_notice),
-      .duc_valid_o   (duc_valid_o),
-      .duc_i_o       (duc_i_o),
-      .duc_q_o       (duc_q_o),
-      .event_o       (radio_event)
+      .clk_i           (clk_radio_i),
+      .rst_ni          (rst_radio_n),
+      .pkt_in_reset_i  (pkt_in_reset),
+      .stream_cfg_i    (stream_cfg),
+      .run_i           (run_radio),
+      .run_ack_o       (run_ack_radio),
+      .shadow_cfg_o    (shadow_cfg),
+      .src_run_o       (src_run),
+      .src_clear_o     (src_clear),
+      .fifo_flush_o    (fifo_flush),
+      .switch_arm_i    (switch_arm_radio),
+      .switch_cfg_i    (switch_cfg),
+      .switch_frame_i  (switch_frame),
+      .switch_cfg_o    (src_switch_cfg),
+      .switch_armed_o  (src_switch_armed),
+      .frame_start_i   (radio_frame_start),
+      .frame_i         (radio_frame),
+      .period_i        (radio_period),
+      .block_valid_i   (block_valid),
+      .block_i         (block),
+      .obuf_release_o  (obuf_release),
+      .skip_req_o      (skip_req),
+      .skip_short_o    (skip_short),
+      .skip_done_i     (skip_done),
+      .grant_notice_i  (grant_notice),
+      .grant_switched_i(grant_switched),
+      .duc_valid_o     (duc_valid_o),
+      .duc_i_o         (duc_i_o),
+      .duc_q_o         (duc_q_o),
+      .event_o         (radio_event)
   );
 
   // Registers, counters and interrupts
@@ -521,6 +551,7 @@ module bby_top
       .frame_load_update_o   (frame_load_update),
       .timebase_update_busy_i(timebase_update_busy),
       .epoch_i               (epoch),
+      .time_now_i            (time_now),
       .tod_sec_i             (tod_sec_captured),
       .tod_nsec_i            (tod_nsec_captured),
       .stream_stopped_i      (stream_stopped),
@@ -550,6 +581,10 @@ module bby_top
       .inject_done_i         (inject_done),
       .inject_missed_i       (inject_missed),
       .radio_in_reset_i      (radio_in_reset),
+      .switch_armed_o        (switch_armed),
+      .switch_cfg_o          (switch_cfg),
+      .switch_frame_o        (switch_frame),
+      .switch_taken_o        (switch_taken),
       .irq_o                 (irq_o)
   );
 

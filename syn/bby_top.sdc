@@ -27,11 +27,11 @@ if {$design eq "bby_top"} {
 } elseif {$design eq "bby_cdc"} {
   set pkt_ports {rst_pkt_ni fifo_wr_* fifo_free_o run_pkt_i run_ack_pkt_o time_now_o epoch_o
     tod_sec_o tod_nsec_o period_value_i period_update_i frame_load_value_i frame_load_update_i
-    update_busy_o radio_event_o radio_in_reset_o}
+    update_busy_o radio_event_o radio_in_reset_o switch_arm_pkt_i}
   set radio_ports {rst_radio_ni fifo_rd_* fifo_flush_i run_radio_o run_ack_radio_i radio_cycle_i
     radio_frame_i radio_period_i radio_frame_start_i tod_sec_i tod_nsec_i radio_event_i
     pkt_in_reset_o period_radio_o period_radio_valid_o frame_load_radio_o
-    frame_load_radio_valid_o}
+    frame_load_radio_valid_o switch_arm_radio_o}
   set async_resets {}
 } elseif {[lsearch -exact {bby_timebase bby_src bby_align} $design] >= 0} {
   set pkt_ports {}
