@@ -1,14 +1,17 @@
 # Transaction-level model of the jitter buffer: frames in, timed samples and counters out
 
+from bisect import bisect_right
 from dataclasses import dataclass
+from fractions import Fraction
 
 import numpy as np
 
 import ecc
 from ecpri import RX_ACCEPTED, RX_NOT_ECPRI, parse_frame
-from playout import CLASS_DELAY, Message, StreamConfig, StreamState
-from resampler import D_ALIGN, OUT_MAX, OUT_MIN, block_load, output_offset, upfirdn_int64
-from timebase import TimeBase, frame_distance
+from playout import CLASS_DELAY, FrameLayout, Message, PendingConfig, StreamConfig, StreamState
+from resampler import D_ALIGN, OUT_MAX, OUT_MIN, output_offset, outputs_from_flag
+from switch import Switch, SwitchHistory, arm_refusals, boundary_dropped, stream_load
+from timebase import FRAME_RESET, TimeBase, frame_distance
 
 NUM_STREAMS = 8
 NUM_PORTS = 2
@@ -153,6 +156,9 @@ class BbyModel:
         self.injections = []
         self.bound = {}
         self.inject_outcomes = []
+        self.switch_arms = {}
+        self.radio_resets = []
+        self.histories = {}
 
     # Setup
     def set_eaxc(self, port, entry, eaxc_id, stream, valid=True):
@@ -167,6 +173,15 @@ class BbyModel:
 
     def stop(self, stream, time):
         self.stops[stream] = time
+
+    def arm_switch(self, stream, frame, pending: PendingConfig, time):
+        """An accepted write of SWITCH with ARM set that completed at radio cycle `time`."""
+        self.switch_arms.setdefault(stream, []).append((frame & 0xFFFF, pending, time))
+
+    def radio_reset(self, time):
+        """A radio reset from cycle `time`. It cancels every armed switch. The streams' own stop is not modelled
+        here, so a test gives the model a stop() where it needs one."""
+        self.radio_resets.append(time)
 
     def underrun(self, stream, start, end):
         """The stream's FIFO offers the resampler no input from cycle start to cycle end."""
@@ -214,12 +229,135 @@ class BbyModel:
         packing.update({s: cfg.packing for s, cfg in self.configs.items()})
         return packing
 
+    # Hitless switching
+    def _resolve_switches(self):
+        """Take, cancel and boundary drop of every accepted arm, and a warning for any arm the design should
+        have refused."""
+        self.histories = {}
+        self.switch_warnings = []
+        for stream, arms in self.switch_arms.items():
+            if stream not in self.configs:
+                self.switch_warnings.append(f"stream {stream}: switch armed on a stream never enabled")
+                continue
+            cfg = self.configs[stream]
+            cancels = sorted(t for t in [self.stops.get(stream)] + self.radio_resets
+                             if t is not None and t >= self.enables[stream])
+            switches = []
+            # arms before the latest enable belong to an earlier run of the stream
+            for frame, pending, time in sorted((arm for arm in arms if arm[2] >= self.enables[stream]),
+                                               key=lambda arm: arm[2]):
+                before = switches[-1].after if switches else cfg
+                if switches and frame_distance(frame, switches[-1].frame) <= 0:
+                    self.switch_warnings.append(f"stream {stream}: switch to frame {frame} does not follow the "
+                                                f"one to frame {switches[-1].frame}, left out")
+                    continue
+                switch = Switch(frame, pending, time, before, pending.applied_to(before))
+                pulse = self.timebase.pulse_of(frame, time)
+                take = None if pulse is None else pulse + cfg.ta + D_ALIGN
+                cancel = next((t for t in cancels if t >= time), None)
+                if cancel is not None and (take is None or cancel <= take):
+                    switch.cancel_time = cancel
+                elif take is not None:
+                    switch.take_time = take
+                    switch.drop_time = self._boundary_drop(frame, take)
+                switches.append(switch)
+            self.histories[stream] = SwitchHistory(cfg, switches, self.timebase)
+        for stream, history in self.histories.items():
+            for number, switch in enumerate(history.switches):
+                earlier = history.switches[number - 1] if number else None
+                # the write is checked a few cycles before it completes, on a lagging view of radio time
+                for t in (switch.arm_time - 64, switch.arm_time, switch.arm_time + 64):
+                    reasons = self._arm_reasons(stream, switch, earlier, t)
+                    if reasons:
+                        self.switch_warnings.append(f"stream {stream}: arm of frame {switch.frame} at "
+                                                    f"{switch.arm_time} is refused at {t}: {', '.join(reasons)}")
+                        break
+        return self.histories
+
+    def _boundary_drop(self, boundary, take):
+        seen = self.timebase.latest(take)
+        if seen is not None and boundary_dropped(boundary, seen[0]):
+            return take
+        k = bisect_right(self.timebase.pulses, take)
+        for cycle, number in zip(self.timebase.pulses[k:], self.timebase.frames[k:]):
+            if boundary_dropped(boundary, number):
+                return cycle
+        return None
+
+    def _running_at(self, stream, t):
+        enable = self.enables.get(stream)
+        if enable is None or t < enable:
+            return False
+        stop = self.stops.get(stream)
+        if stop is not None and enable <= stop <= t:
+            return False
+        return not any(enable <= reset <= t for reset in self.radio_resets)
+
+    def _load_of(self, stream, t):
+        """(configuration in force, pending values or None) of a stream for a budget check at cycle t."""
+        history = self.histories.get(stream)
+        if history is None:
+            return self.configs[stream], None
+        armed = history.armed_at(t)
+        return history.config_at(t), None if armed is None else armed.pending
+
+    def _arm_reasons(self, stream, switch, earlier, t):
+        # Only the view of radio time lags the write; the register state is the one at its completion
+        cfg = self.configs[stream]
+        done = switch.arm_time
+        seen = self.timebase.latest(t)
+        frame_now, epoch = (FRAME_RESET, None) if seen is None else seen
+        started = any(self.enables[stream] < cycle <= t and number == cfg.arm
+                      for cycle, number in zip(self.timebase.pulses, self.timebase.frames))
+        others = [self._load_of(s, done) for s in self.configs if s != stream and self._running_at(s, done)]
+        armed = earlier is not None and earlier.armed_at(done)
+        return arm_refusals(switch.before, switch.pending, [len(taps) for taps in self.coefs], self.timebase.period,
+                            frame_now, switch.frame, started, epoch, t, others, armed, self._running_at(stream, done))
+
+    def _history(self, stream):
+        if stream not in self.histories and stream in self.switch_arms:
+            self._resolve_switches()
+        return self.histories.get(stream)
+
+    def _layout(self, stream):
+        cfg = self.configs[stream]
+        history = self._history(stream)
+        switches = [] if history is None else [(frame_distance(sw.frame, cfg.arm), sw.after)
+                                                for sw in history.switches]
+        return FrameLayout(cfg, self.timebase.period, switches)
+
+    def switch_taken(self, stream):
+        """Radio cycles at which the stream's switches were taken. The registers follow within 64 cycles."""
+        history = self._resolve_switches().get(stream)
+        return [] if history is None else [sw.take_time for sw in history.switches if sw.take_time is not None]
+
+    def switch_cancelled(self, stream):
+        """Radio cycles of the stops and radio resets that cancelled an armed switch of the stream."""
+        history = self._resolve_switches().get(stream)
+        return [] if history is None else [sw.cancel_time for sw in history.switches if sw.cancel_time is not None]
+
+    def config_at(self, stream, t):
+        """CFG and GAIN of a stream at cycle t, as a StreamConfig."""
+        history = self._resolve_switches().get(stream)
+        return self.configs[stream] if history is None else history.config_at(t)
+
+    def frame_config(self, stream, rel):
+        """Configuration that frame arm + rel of a stream plays with."""
+        return self._layout(stream).config(rel)
+
+    def frame_outputs(self, stream, frames):
+        """N_out of each of the first `frames` frames from the arm frame on."""
+        layout = self._layout(stream)
+        return [layout.config(rel).n_out(self.timebase.period) for rel in range(frames)]
+
     # Run
     def run(self, until):
         """Plays every frame in. Playout is run twice, deciding each position at its gate and as late as the
         design may, and any arrival whose class differs between the two is reported in warnings."""
         self.until = until
         self._bind_injections()
+        self._resolve_switches()
+        self.warnings += self.switch_warnings
         self.streams = self._play(until, lagging=False)
         late = self._play(until, lagging=True)
         self.lagging_streams = late
@@ -234,7 +372,7 @@ class BbyModel:
         return self
 
     def _play(self, until, lagging):
-        streams = {s: StreamState(cfg, self.timebase, self.enables[s], lagging)
+        streams = {s: StreamState(cfg, self.timebase, self.enables[s], lagging, self.histories.get(s))
                    for s, cfg in self.configs.items()}
         # streams never configured keep the reset CFG, whose packing is 16-bit
         packing = {s: 0 for s in range(NUM_STREAMS)}
@@ -274,46 +412,60 @@ class BbyModel:
         """Expected strobes of stream for `frames` frames from its arm frame on."""
         cfg = self.configs[stream]
         state = self.streams[stream]
-        taps = self.coefs[cfg.coef_set]
+        layout = state.layout
         period = self.timebase.period
-        n_out = cfg.n_out(period)
-        total = frames * n_out + cfg.K
-        needed = (total * cfg.M) // cfg.L + 1
-        x_i, x_q = state.input_samples(needed)
-        y_i = upfirdn_int64(taps, x_i, cfg.L, cfg.M, total)
-        y_q = upfirdn_int64(taps, x_q, cfg.L, cfg.M, total)
-        out_i, sat_i = align_vector(y_i[cfg.K:], cfg.gain)
-        out_q, sat_q = align_vector(y_q[cfg.K:], cfg.gain)
-        offsets = [output_offset(k, cfg.L, cfg.M, cfg.cps) for k in range(n_out)]
+        total = layout.output_start(frames) + cfg.K
+        x_i, x_q = state.input_samples(layout.last_input(total))
+
+        # z is y1, then y2 and so on, each aligned with the gain of its own blocks
+        parts = []
+        for flag, _, count, segment in layout.segments(total):
+            taps = self.coefs[segment.coef_set]
+            y_i = outputs_from_flag(taps, x_i, segment.L, segment.M, flag, count)
+            y_q = outputs_from_flag(taps, x_q, segment.L, segment.M, flag, count)
+            parts.append(align_vector(y_i, segment.gain) + align_vector(y_q, segment.gain))
+        out_i, sat_i, out_q, sat_q = (np.concatenate([part[n] for part in parts])[cfg.K:] for n in range(4))
+
         strobes = []
         saturated = []
+        offsets = {}
         pulse = self.timebase.pulse_of(cfg.arm, self.enables[stream])
         for rel in range(frames):
+            frame_cfg = layout.config(rel)
+            n_out = frame_cfg.n_out(period)
+            shape = (frame_cfg.L, frame_cfg.M, frame_cfg.cps)
+            if shape not in offsets:
+                offsets[shape] = [output_offset(k, *shape) for k in range(n_out)]
             frame_pulse = None if pulse is None else self._pulse_after(pulse, rel)
             next_pulse = None if frame_pulse is None else self._pulse_after(pulse, rel + 1)
             # an early pulse ends the frame at the next frame's first strobe
             cut = None
-            if next_pulse is not None and cut_outputs(cfg, period, next_pulse - frame_pulse):
+            if next_pulse is not None and cut_outputs(frame_cfg, period, next_pulse - frame_pulse):
                 cut = next_pulse + cfg.ta + D_ALIGN
+            first = layout.output_start(rel)
             for k in range(n_out):
-                j = rel * n_out + k
-                cycle = None if frame_pulse is None else frame_pulse + cfg.ta + D_ALIGN + offsets[k]
+                j = first + k
+                cycle = None if frame_pulse is None else frame_pulse + cfg.ta + D_ALIGN + offsets[shape][k]
                 if cut is not None and cycle >= cut:
                     break
                 strobes.append(Strobe(cycle, int(out_i[j]), int(out_q[j])))
                 saturated.append(bool(sat_i[j] or sat_q[j]))
-        self._mark_guard(stream, cfg, pulse, frames, strobes)
+        self._mark_guard(stream, layout, pulse, frames, strobes)
         self.saturations[stream] = [strobe.cycle for strobe, flag in zip(strobes, saturated) if flag]
         # a last-guard zero sent in place of one of these is not counted as saturated
         self.saturations_guarded[stream] = [strobe.cycle for strobe, flag in zip(strobes, saturated)
                                             if flag and strobe.guard_allowed]
         return strobes
 
-    def _mark_guard(self, stream, cfg, arm_pulse, frames, strobes):
+    def _mark_guard(self, stream, layout, arm_pulse, frames, strobes):
         """Sets guard_allowed on the strobes that may carry last-guard zeros, span by span in time order.
-        An early pulse whose cut frame already allows a zero is never taken as the exact case."""
+        An early pulse whose cut frame already allows a zero is never taken as the exact case.
+
+        Around a switch each bound is taken with whichever configuration gives the later end, and an early pulse
+        between two frames of different configurations is never the exact case."""
+        cfg = self.configs[stream]
         period = self.timebase.period
-        spans = [GuardSpan("underrun", start, underrun_recovery_end(cfg, start, end), 1)
+        spans = [GuardSpan("underrun", start, self._underrun_end(layout, cfg, arm_pulse, start, end), 1)
                  for start, end in self.underruns.get(stream, [])]
         early = []
         cycles = [strobe.cycle for strobe in strobes]
@@ -324,7 +476,8 @@ class BbyModel:
             before = self._pulse_after(arm_pulse, rel - 1)
             if this is None:
                 break
-            cut = cut_outputs(cfg, period, this - before)
+            cut_cfg, new_cfg = layout.config(rel - 1), layout.config(rel)
+            cut = cut_outputs(cut_cfg, period, this - before)
             if cut == 0:
                 continue
             first_strobe = this + cfg.ta + D_ALIGN
@@ -332,13 +485,15 @@ class BbyModel:
             after = self._pulse_after(arm_pulse, rel + 1)
             zero_in_cut = any(span.first <= first_strobe and self._span_end(span, cycles) >= cut_start
                               for span in spans)
-            exact = (1 <= cut <= exact_reach(cfg) and not zero_in_cut and self._load_below_clock(this)
+            exact = (cut_cfg.pending() == new_cfg.pending() and 1 <= cut <= exact_reach(new_cfg)
+                     and not zero_in_cut and self._load_below_clock(this)
                      and (after is None or after > first_strobe))
             early.append(EarlyPulse(this, first_strobe, cut, exact))
             if exact:
                 continue
-            if cut * cfg.M <= FIFO_SAMPLES * cfg.L:
-                spans.append(GuardSpan("early pulse", first_strobe, early_recovery_end(cfg, first_strobe, cut), 1))
+            if cut * cut_cfg.M <= FIFO_SAMPLES * cut_cfg.L:
+                end = max(early_recovery_end(c, first_strobe, cut) for c in (cut_cfg, new_cfg))
+                spans.append(GuardSpan("early pulse", first_strobe, end, 1))
             else:
                 # too far to take the dropped inputs from the FIFO, so the bound does not hold and zeros are
                 # allowed up to the next frame's first strobe
@@ -352,6 +507,33 @@ class BbyModel:
         self.guard_spans[stream] = spans
         self.early_pulses[stream] = early
 
+    def _underrun_end(self, layout, cfg, arm_pulse, start, end):
+        """E of an underrun from cycle start to cycle end, with the configuration of every frame whose strobes
+        fall between start and E, whichever gives the latest."""
+        configs = self._frame_configs_between(layout, cfg, arm_pulse, start, end)
+        while True:
+            last = max(underrun_recovery_end(c, start, end) for c in configs)
+            more = [c for c in self._frame_configs_between(layout, cfg, arm_pulse, start, last) if c not in configs]
+            if not more:
+                return last
+            configs += more
+
+    def _frame_configs_between(self, layout, cfg, arm_pulse, first, last):
+        found = []
+        if arm_pulse is not None:
+            rel = 0
+            while True:
+                this = self._pulse_after(arm_pulse, rel)
+                if this is None or this + cfg.ta + D_ALIGN > last:
+                    break
+                after = self._pulse_after(arm_pulse, rel + 1)
+                if after is None or after + cfg.ta + D_ALIGN > first:
+                    frame_cfg = layout.config(rel)
+                    if frame_cfg not in found:
+                        found.append(frame_cfg)
+                rel += 1
+        return found or [layout.config(0)]
+
     @staticmethod
     def _span_strobes(span, cycles):
         inside = [k for k, cycle in enumerate(cycles) if cycle is not None and span.first <= cycle <= span.last]
@@ -363,9 +545,9 @@ class BbyModel:
         return max((cycles[k] for k in chosen), default=span.last)
 
     def _load_below_clock(self, cycle):
-        running = [(cfg.rate, cfg.M) for s, cfg in self.configs.items()
+        running = [self._load_of(s, cycle) for s, cfg in self.configs.items()
                    if self.enables[s] <= cycle and (self.stops.get(s) is None or self.stops[s] > cycle)]
-        return block_load(running) < 1
+        return sum((stream_load(cfg, pending) for cfg, pending in running), Fraction(0)) < 1
 
     def guard_most(self, stream, strobes, first=None, last=None):
         """Most last-guard zeros the stream may send on strobes from cycle first to cycle last."""
@@ -381,14 +563,17 @@ class BbyModel:
             return []
         stop = self.stops.get(stream)
         pulses = self.timebase.pulses
+        layout = self._layout(stream)
+        arm_index = pulses.index(arm_pulse)
         errors = []
-        for k in range(pulses.index(arm_pulse) + 1, len(pulses)):
+        for k in range(arm_index + 1, len(pulses)):
             cycle = pulses[k]
             if cycle > t or (stop is not None and cycle > stop):
                 break
             # a pulse so little early that the frame had all its strobes is not early
             gap = cycle - pulses[k - 1]
-            if gap > self.timebase.period or cut_outputs(cfg, self.timebase.period, gap):
+            cut_cfg = layout.config(k - 1 - arm_index)
+            if gap > self.timebase.period or cut_outputs(cut_cfg, self.timebase.period, gap):
                 errors.append(cycle)
         return errors
 
@@ -531,4 +716,4 @@ class BbyModel:
         return allowed
 
 
-__all__ = ["BbyModel", "StreamConfig", "Strobe", "FrameIn", "frame_distance"]
+__all__ = ["BbyModel", "PendingConfig", "StreamConfig", "Strobe", "FrameIn", "frame_distance"]

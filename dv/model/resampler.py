@@ -59,6 +59,28 @@ def upfirdn_int64(taps, x, L, M, n_out):
     return y
 
 
+def outputs_from_flag(taps, x, L, M, flag, count):
+    """y2[0] to y2[count - 1] of the blocks from the flagged input x[flag] on.
+
+    y2[m] = u[m + L j' / M] with u = upfirdn(h', x', L, M), where x' is x preceded by z = (-flag) mod M zeros
+    and j' = flag + z. Inputs older than the taps can reach are left out in whole blocks of x', which keeps
+    the block phase and saves computing u from the start."""
+    if flag == 0:
+        return upfirdn_int64(taps, x, L, M, count)
+    pad = (-flag) % M
+    shifted = flag + pad
+    reach = branch_delay(L, M) + (len(taps) - 1) // L + 1
+    start = shifted - -(-reach // M) * M
+    x = np.asarray(x, dtype=np.int64)
+    window = np.zeros(max(0, pad + len(x) - start), dtype=np.int64)
+    # window[i] is x'[start + i], and x'[i] is x[i - pad]
+    first = max(0, start - pad)
+    if first < len(x):
+        window[first + pad - start:] = x[first:]
+    skip = L * (shifted - start) // M
+    return upfirdn_int64(taps, window, L, M, skip + count)[skip:]
+
+
 def round_half_even_shift(value, shift):
     """value / 2**shift rounded to the nearest integer, ties to even."""
     quotient, remainder = divmod(value, 1 << shift)

@@ -903,3 +903,597 @@ def test_model_zeroed_tail_waits_for_next_run():
     stopped.stop(0, air(2, 102) + 64)
     stopped.run(until=1000 + 4 * P)
     assert stopped.ecc_zeroed_bounds(0) == (0, 2)
+
+
+# Hitless switching
+
+from fractions import Fraction  # noqa: E402
+
+import switch  # noqa: E402
+from playout import PendingConfig  # noqa: E402
+from switch import arm_refusals, boundary_dropped, budget_ok, largest_rate, message_rate  # noqa: E402
+
+SWITCH_P = 3360
+CPS_OF = {0: 4, 1: 8, 2: 16}
+
+
+def direct_sum(taps, x, L, M, flag, count):
+    """y2[m] = sum over taps t of h[t] x[flag + (m M - D - t) / L], for the t where L divides m M - D - t."""
+    delay = ((L - 1) * M // L) * L
+    out = []
+    for m in range(count):
+        acc = 0
+        for t, tap in enumerate(taps):
+            step = m * M - delay - t
+            if step % L == 0 and 0 <= flag + step // L < len(x):
+                acc += tap * x[flag + step // L]
+        out.append(acc)
+    return out
+
+
+def aligned(value, gain):
+    return max(-32768, min(32767, round(Fraction(value * gain, 1 << 34))))
+
+
+def switched_model(cfg, plan, frames, seed, taps, pulses=None):
+    """A stream with switches plan = [(frame S, pending, arm time)], fed with random samples on every position
+    of `frames` frames from the arm frame on. Returns the model and the input sequence, built here from the
+    frame sizes rather than by the model."""
+    rng = random.Random(seed)
+    model = BbyModel(SWITCH_P)
+    model.set_eaxc(0, 0, 0x100, 0)
+    for coef_set, values in taps.items():
+        model.set_coefficients(coef_set, values)
+    model.enable(0, cfg, 100)
+    for k in range(pulses or cfg.arm + frames + 3):
+        model.pulse(1000 + k * SWITCH_P)
+    for frame, pending, when in plan:
+        model.arm_switch(0, frame, pending, when)
+    x_i, x_q, seq = [], [], 0
+    for frame in range(cfg.arm, cfg.arm + frames):
+        rate = cfg.rate
+        for first, pending, _ in plan:
+            if frame >= first:
+                rate = pending.rate
+        cps = CPS_OF[rate]
+        for index in range(0, SWITCH_P // cps, 120):
+            count = min(120, SWITCH_P // cps - index)
+            samples = [(rng.randint(-3000, 3000), rng.randint(-3000, 3000)) for _ in range(count)]
+            x_i += [i for i, _ in samples]
+            x_q += [q for _, q in samples]
+            data = ether(IqMessage(0x100, seq & 0xFF, frame, index, count, 0, samples).ecpri_bytes())
+            model.add_frame(0, data, False, 1000 + frame * SWITCH_P + index * cps + cfg.ta - 6000)
+            seq += 1
+    model.run(until=1000 + (cfg.arm + frames + 2) * SWITCH_P)
+    return model, x_i, x_q
+
+
+def expected_strobes(cfg, plan, taps, frames, x_i, x_q):
+    """(cycle, I, Q) of every strobe from the cadence and the convolution sum, frame by frame."""
+    configs = [cfg] + [pending.applied_to(cfg) for _, pending, _ in plan]
+    firsts = [cfg.arm] + [frame for frame, _, _ in plan]
+    frame_cfgs = [configs[max(k for k, first in enumerate(firsts) if frame >= first)]
+                  for frame in range(cfg.arm, cfg.arm + frames)]
+    n_in = [SWITCH_P // CPS_OF[c.rate] for c in frame_cfgs]
+    n_out = [n * c.L // c.M for n, c in zip(n_in, frame_cfgs)]
+    total = sum(n_out) + cfg.K
+    z_i, z_q = [], []
+    for k, c in enumerate(configs):
+        flag = sum(n_in[:firsts[k] - cfg.arm])
+        end = sum(n_out[:firsts[k + 1] - cfg.arm]) if k + 1 < len(configs) else total
+        count = end - len(z_i)
+        z_i += [aligned(v, c.gain) for v in direct_sum(taps[c.coef_set], x_i, c.L, c.M, flag, count)]
+        z_q += [aligned(v, c.gain) for v in direct_sum(taps[c.coef_set], x_q, c.L, c.M, flag, count)]
+    strobes = []
+    for rel, c in enumerate(frame_cfgs):
+        pulse = 1000 + (cfg.arm + rel) * SWITCH_P
+        for k in range(n_out[rel]):
+            j = sum(n_out[:rel]) + k + cfg.K
+            strobes.append((pulse + cfg.ta + 64 + -(-k * c.M * c.cps // c.L), z_i[j], z_q[j]))
+    return strobes, n_out
+
+
+SWITCH_BASE = dict(packing=0, K=5, early=9000, late=4096, ta=300, arm=2)
+
+
+@pytest.mark.parametrize("old,new", [
+    ((0, 3, 2, 0), (1, 3, 1, 1)),
+    ((2, 4, 1, 0), (0, 3, 2, 1)),
+    ((0, 3, 2, 0), (2, 4, 1, 1)),
+    ((0, 3, 2, 0), (0, 3, 2, 1)),
+    ((2, 1, 1, 0), (0, 3, 8, 1)),
+], ids=["three_halves_to_three_at_61", "four_at_30_to_three_halves", "three_halves_to_four_at_30",
+        "coefficients_only", "flag_off_the_new_block_grid"])
+def test_switch_outputs_match_convolution_sum(old, new):
+    rng = random.Random(sum(old) * 10 + sum(new))
+    taps = {0: [rng.randint(-6000, 6000) for _ in range(37)], 1: [rng.randint(-6000, 6000) for _ in range(44)]}
+    rate, L, M, coef_set = old
+    cfg = StreamConfig(rate=rate, L=L, M=M, coef_set=coef_set, **SWITCH_BASE)
+    pending = PendingConfig(*new, gain=0x18000)
+    # armed while frame 1 runs, before the receive window of frame 4 opens at 5,740
+    plan = [(4, pending, 5000)]
+    model, x_i, x_q = switched_model(cfg, plan, 4, seed=3, taps=taps)
+    assert not model.warnings
+    want, n_out = expected_strobes(cfg, plan, taps, 4, x_i, x_q)
+    got = [(s.cycle, s.i, s.q) for s in model.outputs(0, 4)]
+    assert len(got) == len(want) == sum(n_out)
+    assert got == want
+    assert sum(1 for _, i, q in got if i or q) > 0.9 * len(got)
+    assert model.frame_outputs(0, 4) == n_out
+    assert model.switch_taken(0) == [1000 + 4 * SWITCH_P + 300 + 64]
+
+
+def test_switch_flag_position_off_the_new_block_grid():
+    # two frames of 210 inputs at 30.72 Msps put the flag on input 420, which is 4 past a block of 8
+    cfg = StreamConfig(rate=2, L=1, M=1, **SWITCH_BASE)
+    pending = PendingConfig(0, 3, 8, 1, 0x20000)
+    rng = random.Random(4)
+    taps = [rng.randint(-6000, 6000) for _ in range(40)]
+    x = [rng.randint(-3000, 3000) for _ in range(1000)]
+    from resampler import outputs_from_flag
+    assert 420 % 8 == 4
+    assert list(outputs_from_flag(taps, x, 3, 8, 420, 150)) == direct_sum(taps, x, 3, 8, 420, 150)
+    # the padded form of the specification, computed from the start with scipy
+    padded = [0] * 4 + x
+    u = upfirdn(np.concatenate([np.zeros(((3 - 1) * 8 // 3) * 3), np.asarray(taps, dtype=np.float64)]),
+                np.asarray(padded, dtype=np.float64), 3, 8)
+    assert [int(v) for v in u[3 * 424 // 8:3 * 424 // 8 + 150]] == direct_sum(taps, x, 3, 8, 420, 150)
+    assert pending.applied_to(cfg).n_out(SWITCH_P) == 315
+
+
+def test_chained_switches():
+    rng = random.Random(8)
+    taps = {c: [rng.randint(-6000, 6000) for _ in range(20 + 7 * c)] for c in range(4)}
+    cfg = StreamConfig(rate=0, L=3, M=2, coef_set=0, **SWITCH_BASE)
+    # each arm follows the previous take and comes before the window of its frame opens
+    plan = [(4, PendingConfig(1, 3, 1, 1, 0x1C000), 5000),
+            (7, PendingConfig(2, 4, 1, 2, 0x20000), 15000),
+            (10, PendingConfig(0, 5, 4, 3, 0x14000), 25000)]
+    model, x_i, x_q = switched_model(cfg, plan, 10, seed=5, taps=taps)
+    assert not model.warnings
+    want, n_out = expected_strobes(cfg, plan, taps, 10, x_i, x_q)
+    got = [(s.cycle, s.i, s.q) for s in model.outputs(0, 10)]
+    assert got == want
+    assert n_out == [1260] * 5 + [840] * 3 + [1050] * 2
+    assert model.switch_taken(0) == [1000 + f * SWITCH_P + 364 for f in (4, 7, 10)]
+
+
+def test_switch_cadence_of_frames_around_the_switch():
+    # 4/1 at 30.72 Msps has a strobe every 4 cycles, 3/2 at 122.88 Msps one at ceil(8k / 3)
+    cfg = StreamConfig(rate=2, L=4, M=1, **SWITCH_BASE)
+    taps = {0: [1 << 17], 1: [1 << 17]}
+    model, _, _ = switched_model(cfg, [(4, PendingConfig(0, 3, 2, 1), 5000)], 3, seed=6, taps=taps)
+    out = model.outputs(0, 3)
+    pulse_s = 1000 + 4 * SWITCH_P
+    before = [s.cycle for s in out if s.cycle < pulse_s + 364]
+    after = [s.cycle for s in out if s.cycle >= pulse_s + 364]
+    assert len(before) == 2 * 840 and len(after) == 1260
+    # frame S - 1 runs on past the pulse of S with its own spacing
+    last_old = before[840:]
+    assert [b - a for a, b in zip(last_old, last_old[1:])] == [4] * 839
+    assert last_old[-1] == pulse_s - SWITCH_P + 364 + 839 * 4 and last_old[-1] > pulse_s
+    assert after[:5] == [pulse_s + 364 + c for c in (0, 3, 6, 8, 11)]
+    assert after[-1] == pulse_s + 364 + -(-1259 * 8 // 3)
+
+
+def test_switch_gain_follows_the_block():
+    # an impulse at sample 0 of frame S: the K = 5 outputs at the end of frame S - 1 come from new blocks
+    cfg = StreamConfig(rate=0, L=1, M=1, gain=0x20000, **{**SWITCH_BASE, "K": 5})
+    taps = {0: [1 << 17] + [0] * 9, 1: [0] * 3 + [1 << 17] + [1 << 16] * 6}
+    model = BbyModel(SWITCH_P)
+    model.set_eaxc(0, 0, 0x100, 0)
+    for coef_set, values in taps.items():
+        model.set_coefficients(coef_set, values)
+    model.enable(0, cfg, 100)
+    for k in range(8):
+        model.pulse(1000 + k * SWITCH_P)
+    model.arm_switch(0, 4, PendingConfig(0, 1, 1, 1, 0x10000), 5000)
+    samples = [(1000, -1000)] * 8
+    for frame in (3, 4):
+        data = ether(IqMessage(0x100, frame, frame, 0, 8, 0, samples).ecpri_bytes())
+        model.add_frame(0, data, False, 1000 + frame * SWITCH_P + 300 - 6000)
+    model.run(until=1000 + 7 * SWITCH_P)
+    assert not model.warnings
+    out = model.outputs(0, 3)
+    n_out = SWITCH_P // 4
+    # old taps pass frame 3 at gain 1 from output 0 less K; new blocks start 5 outputs before frame S
+    frame3 = out[n_out:2 * n_out]
+    assert [(s.i, s.q) for s in frame3[:3]] == [(1000, -1000)] * 3
+    tail = [(s.i, s.q) for s in frame3[-5:]]
+    # y2[m] = sum of h[t] x[840 + m - t], so y2[3] = x[840] and the rest add halves, all at gain one half
+    assert tail == [(0, 0), (0, 0), (0, 0), (500, -500), (750, -750)]
+    assert [(s.i, s.q) for s in out[2 * n_out:2 * n_out + 4]] == [(v, -v) for v in (1000, 1250, 1500, 1750)]
+
+
+def send_at(model, seq, frame, index, count, arrival):
+    data = ether(IqMessage(0x100, seq, frame, index, count, 0, [(1, 1)] * count).ecpri_bytes())
+    model.add_frame(0, data, False, arrival)
+
+
+def classed(model):
+    return {seq: k for _, k, seq in model.classes(0)}
+
+
+def test_switch_classes_around_the_switch():
+    # 61.44 Msps (3,360 per frame) to 122.88 (6,720) at frame 5, to 30.72 (1,680) at 8 and back at 11;
+    # the rate of a message only shows in the misplaced check and its lead
+    cfg = StreamConfig(rate=1, packing=0, L=1, M=1, early=49152, late=12288, ta=300, arm=2)
+    model = BbyModel(P)
+    model.set_eaxc(0, 0, 0x100, 0)
+    model.set_coefficients(0, [1 << 17])
+    model.enable(0, cfg, 100)
+    for k in range(14):
+        model.pulse(1000 + k * P)
+
+    def epoch(frame):
+        return 1000 + frame * P
+
+    plan = [(5, PendingConfig(0), 59760), (8, PendingConfig(2), 140000), (11, PendingConfig(0), 220000)]
+    for frame, pending, when in plan:
+        model.arm_switch(0, frame, pending, when)
+    takes = [epoch(frame) + 364 for frame, _, _ in plan]
+    cases = [
+        # before the first arm, frame S is judged at 61.44
+        (100, 5, 4000, 50000, CLASS_MISPLACED),
+        (101, 5, 100, 50000, CLASS_EARLY),
+        # armed: S and later at 122.88, S - 1 still at 61.44
+        (11, 5, 4000, epoch(5) + 4000 * 4 + 300 - 30000, CLASS_ON_TIME),
+        (10, 4, 3000, epoch(4) + 3000 * 8 + 300 - 13000, CLASS_ON_TIME),
+        (12, 6, 3500, 130000, CLASS_ON_TIME),
+        # taken: S - 1 kept at 61.44 by the boundary
+        (102, 4, 3400, takes[0] + 1200, CLASS_MISPLACED),
+        (13, 6, 4000, takes[0] + 2200, CLASS_ON_TIME),
+        # second switch armed: frame 8 on at 30.72, frame 4 still at 61.44
+        (103, 8, 2000, 202000, CLASS_MISPLACED),
+        (104, 4, 3400, 150000, CLASS_MISPLACED),
+        # second switch taken: frame 4 at the rate before boundary 5, frame 6 at the rate before boundary 8
+        (105, 4, 3000, takes[1] + 1600, CLASS_LATE),
+        (106, 4, 3400, takes[1] + 1700, CLASS_MISPLACED),
+        (107, 6, 5000, takes[1] + 1800, CLASS_LATE),
+        # third switch taken: boundary 5 is dropped, frame 4 is older than both and judged at 122.88
+        (108, 4, 5000, takes[2] + 900, CLASS_LATE),
+        (109, 9, 3000, takes[2] + 1000, CLASS_MISPLACED),
+        (14, 12, 5000, epoch(12) + 5000 * 4 + 300 - 30000, CLASS_ON_TIME),
+    ]
+    for seq, frame, index, arrival, _ in cases:
+        send_at(model, seq, frame, index, 100, arrival)
+    model.run(until=epoch(13))
+    assert not model.warnings
+    assert model.switch_taken(0) == takes
+    assert classed(model) == {seq: klass for seq, _, _, _, klass in cases}
+    # the cases that tell the rates apart would go the other way at the other rate
+    history = model.histories[0]
+    assert history.rate_of(4, takes[1] + 1600) == 1 and history.rate_of(6, takes[1] + 1800) == 0
+    assert history.rate_of(4, takes[2] + 900) == 0 and history.rate_of(9, takes[2] + 1000) == 2
+
+
+def test_switch_class_near_the_arm_is_reported():
+    cfg = StreamConfig(rate=1, packing=0, L=1, M=1, early=49152, late=12288, ta=300, arm=2)
+    model = BbyModel(P)
+    model.set_eaxc(0, 0, 0x100, 0)
+    model.set_coefficients(0, [1 << 17])
+    model.enable(0, cfg, 100)
+    for k in range(8):
+        model.pulse(1000 + k * P)
+    model.arm_switch(0, 5, PendingConfig(0), 59760)
+    send_at(model, 1, 5, 4000, 100, 59760 + 20)
+    model.run(until=1000 + 7 * P)
+    assert any("switch registers" in w for w in model.warnings)
+
+
+def test_switch_boundary_dropped_far_back():
+    # P = 1,024: 128 inputs per frame at 61.44 Msps and 256 at 122.88; the switch is taken at frame 12
+    period = 1024
+    cfg = StreamConfig(rate=1, packing=0, L=1, M=1, early=8192, late=4096, ta=100, arm=2)
+    model = BbyModel(period)
+    model.set_eaxc(0, 0, 0x100, 0)
+    model.set_coefficients(0, [1 << 17])
+    model.enable(0, cfg, 100)
+    last = 12 + 40000 + 8
+    for k in range(last):
+        model.pulse(1000 + k * period)
+    model.arm_switch(0, 12, PendingConfig(0), 3000)
+
+    def pulse(frame):
+        return 1000 + frame * period
+
+    cases = [
+        # a message of frame 11 is misplaced at 61.44 and late at 122.88
+        (1, 11, pulse(12 + 16383) + 500, CLASS_MISPLACED),
+        (2, 11, pulse(12 + 16384) + 500, CLASS_LATE),
+        # from 32,769 frames on a boundary still kept would look ahead of every current frame
+        (3, 12 + 32768 + 5, pulse(12 + 32768) + 500, CLASS_ON_TIME),
+        (4, 12 + 32769 + 5, pulse(12 + 32769) + 500, CLASS_ON_TIME),
+        (5, 12 + 40000 + 5, pulse(12 + 40000) + 500, CLASS_ON_TIME),
+    ]
+    for seq, frame, arrival, _ in cases:
+        send_at(model, seq, frame & 0xFFFF, 200, 10, arrival)
+    model.run(until=pulse(last - 1))
+    assert not model.warnings
+    assert classed(model) == {seq: klass for seq, _, _, klass in cases}
+    [taken] = model.histories[0].switches
+    assert taken.drop_time == pulse(12 + 16384)
+
+
+def test_message_rate_rules():
+    # FRAME_NOW 100, CFG at rate 0, boundaries 90 (rate 2 before) and 95 (rate 1 before)
+    kept = [(90, 2), (95, 1)]
+    assert [message_rate(f, 100, 0, None, kept) for f in (80, 89, 90, 94, 95, 101)] == [2, 2, 1, 1, 0, 0]
+    assert [message_rate(f, 100, 0, (103, 1), kept) for f in (94, 102, 103, 200)] == [1, 0, 1, 1]
+    assert message_rate(0xFFFE, 3, 0, (2, 1)) == 0 and message_rate(4, 0xFFFE, 0, (2, 1)) == 1
+    assert [boundary_dropped(10, 10 + d) for d in (0, 16383, 16384, 32767, 32768)] == [False, False, True, True, False]
+    assert boundary_dropped(0xFFF0, 0xFFF0 + 20000 & 0xFFFF)
+
+
+def switch_plan_model(stop=None, reset=None):
+    cfg = StreamConfig(rate=0, packing=0, L=3, M=2, early=9000, late=4096, ta=300, arm=2)
+    model = BbyModel(SWITCH_P)
+    model.set_coefficients(0, [1 << 17])
+    model.set_coefficients(1, [1 << 16])
+    model.enable(0, cfg, 100)
+    for k in range(8):
+        model.pulse(1000 + k * SWITCH_P)
+    model.arm_switch(0, 4, PendingConfig(1, 3, 1, 1, 0x18000), 5000)
+    if stop is not None:
+        model.stop(0, stop)
+    if reset is not None:
+        model.radio_reset(reset)
+    return model
+
+
+def test_switch_taken_and_cancelled():
+    take = 1000 + 4 * SWITCH_P + 364
+    model = switch_plan_model()
+    assert model.switch_taken(0) == [take] and model.switch_cancelled(0) == []
+    assert model.config_at(0, take - 1).L == 3 and model.config_at(0, take - 1).M == 2
+    after = model.config_at(0, take)
+    assert (after.rate, after.L, after.M, after.coef_set, after.gain) == (1, 3, 1, 1, 0x18000)
+    assert (after.K, after.late, after.ta, after.arm) == (0, 4096, 300, 2)
+    # a stop or a radio reset up to the take cancels the switch, one after it does not
+    for stop in (6000, take):
+        model = switch_plan_model(stop=stop)
+        assert model.switch_taken(0) == [] and model.switch_cancelled(0) == [stop]
+        assert model.config_at(0, take + 100).L == 3 and model.config_at(0, take + 100).M == 2
+    model = switch_plan_model(reset=take - 200)
+    assert model.switch_taken(0) == [] and model.switch_cancelled(0) == [take - 200]
+    model = switch_plan_model(stop=take + 1)
+    assert model.switch_taken(0) == [take] and model.switch_cancelled(0) == []
+    # a radio reset before the arm cancels nothing
+    model = switch_plan_model(reset=4000)
+    assert model.switch_taken(0) == [take]
+    # after a new enable the arms of the earlier run are gone
+    model = switch_plan_model(reset=4000)
+    model.enable(0, model.configs[0], 6000)
+    assert model.switch_taken(0) == [] and model.histories[0].switches == []
+
+
+def test_switch_stop_drops_boundaries_and_disables():
+    model = switch_plan_model(stop=1000 + 5 * SWITCH_P)
+    model.set_eaxc(0, 0, 0x100, 0)
+    send_at(model, 1, 3, 500, 10, 1000 + 5 * SWITCH_P + 100)
+    model.run(until=1000 + 7 * SWITCH_P)
+    assert classed(model) == {1: CLASS_DISABLED}
+    assert model.switch_taken(0) == [1000 + 4 * SWITCH_P + 364]
+
+
+def test_switch_refused_arm_is_reported():
+    # frame 4 opens its receive window at 5,740, so an arm at 5,720 is accepted but too close to check
+    cfg = StreamConfig(rate=0, packing=0, L=3, M=2, early=9000, late=4096, ta=300, arm=2)
+    model = BbyModel(SWITCH_P)
+    model.set_coefficients(0, [1 << 17])
+    model.enable(0, cfg, 100)
+    for k in range(8):
+        model.pulse(1000 + k * SWITCH_P)
+    model.arm_switch(0, 4, PendingConfig(0, 3, 2, 0), 5720)
+    model.run(until=1000 + 7 * SWITCH_P)
+    assert any(switch.REFUSE_WINDOW in w for w in model.warnings)
+
+
+def test_switch_early_pulse_at_the_switch_is_never_exact():
+    # the pulse of frame S comes 16 cycles early: 6 outputs of frame S - 1 are cut, within B = 14 of
+    # either configuration, but the frames differ
+    cfg = StreamConfig(rate=0, packing=0, L=3, M=2, early=9000, late=4096, ta=300, arm=2)
+    pulses = [1000 + k * SWITCH_P for k in range(4)] + [1000 + k * SWITCH_P - 16 for k in range(4, 9)]
+    results = {}
+    for name, pending in (("switch", PendingConfig(1, 3, 1, 1)), ("same", PendingConfig(0, 3, 2, 0))):
+        model = BbyModel(SWITCH_P)
+        model.set_coefficients(0, [1 << 17])
+        model.set_coefficients(1, [1 << 17])
+        model.enable(0, cfg, 100)
+        for cycle in pulses:
+            model.pulse(cycle)
+        model.arm_switch(0, 4, pending, 5000)
+        model.run(until=pulses[-1])
+        model.outputs(0, 4)
+        results[name] = model
+    [early] = results["switch"].early_pulses[0]
+    assert (early.pulse, early.cut, early.exact) == (pulses[4], 6, False)
+    [span] = results["switch"].guard_spans[0]
+    # E = S0 + 2 (M + 1) ceil(C / L) + 160 with the old M = 2, which is later than with M = 1
+    assert span.last == pulses[4] + 364 + 2 * 3 * 2 + 160
+    [same] = results["same"].early_pulses[0]
+    assert same.exact
+    assert results["switch"].align_errors(0) == [pulses[4]]
+
+
+def test_switch_underrun_bound_takes_the_later_end():
+    # 60 cycles dry: 3/1 at 61.44 Msps gives E = b + ceil(60 x 2 / 6) + 160, 3/2 at 122.88 the later
+    # b + ceil(60 x 3 / 5) + 160
+    cfg = StreamConfig(rate=1, packing=0, L=3, M=1, early=9000, late=4096, ta=300, arm=2)
+    model = BbyModel(SWITCH_P)
+    model.set_coefficients(0, [1 << 17])
+    model.enable(0, cfg, 100)
+    for k in range(8):
+        model.pulse(1000 + k * SWITCH_P)
+    model.arm_switch(0, 4, PendingConfig(0, 3, 2, 0), 5000)
+    start = 1000 + 4 * SWITCH_P + 364 - 150
+    model.underrun(0, start, start + 60)
+    model.run(until=1000 + 7 * SWITCH_P)
+    model.outputs(0, 4)
+    [span] = model.guard_spans[0]
+    assert span.last == start + 60 + 36 + 160
+    alone = BbyModel(SWITCH_P)
+    alone.set_coefficients(0, [1 << 17])
+    alone.enable(0, cfg, 100)
+    for k in range(8):
+        alone.pulse(1000 + k * SWITCH_P)
+    alone.underrun(0, start - 2 * SWITCH_P, start - 2 * SWITCH_P + 60)
+    alone.run(until=1000 + 7 * SWITCH_P)
+    alone.outputs(0, 4)
+    assert alone.guard_spans[0][0].last == start - 2 * SWITCH_P + 60 + 20 + 160
+
+
+# Engine budget and arm checks
+
+def test_largest_rate_examples():
+    three_halves = StreamConfig(rate=0, L=3, M=2)
+    eighth = Fraction(1, 8)
+    assert largest_rate(three_halves, PendingConfig(0, 3, 2, 5)) == eighth
+    assert largest_rate(three_halves, PendingConfig(1, 3, 1)) == eighth
+    assert switch.block_rate(1, 1) == eighth
+    # 4/1 at 30.72 Msps to 3/2: r_old 1/16, r_junction 4 / (16 x 3) = 1/12, r_new 1/8
+    assert largest_rate(StreamConfig(rate=2, L=4, M=1), PendingConfig(0, 3, 2)) == eighth
+    # 3/2 to 4/1 at 30.72 Msps: the junction sets the rate, 3 / (8 x 4) = 3/32 is below 1/8
+    assert largest_rate(three_halves, PendingConfig(2, 4, 1)) == eighth
+    assert largest_rate(StreamConfig(rate=2, L=8, M=1), PendingConfig(2, 1, 1)) == Fraction(1, 2)
+
+
+def test_budget_examples():
+    three_halves = StreamConfig(rate=0, L=3, M=2)
+    arming = (StreamConfig(rate=2, L=2, M=1), PendingConfig(0, 2, 1))
+    assert budget_ok([(three_halves, None)] * 8)
+    assert budget_ok([(three_halves, PendingConfig(1, 3, 1))] * 8)
+    assert budget_ok([(three_halves, None)] * 6 + [arming])
+    assert not budget_ok([(three_halves, None)] * 7 + [arming])
+    assert budget_ok([(three_halves, None)] * 7 + [(arming[0], None)])
+
+
+ARM_CFG = StreamConfig(rate=0, packing=0, L=3, M=2, K=5, early=49152, late=12288, ta=300, arm=2)
+ARM_TAPS = [48, 40, 0, 49, 1, 0, 0, 0]
+
+
+def refusals(cfg=ARM_CFG, pending=PendingConfig(1, 3, 1, 1), period=P, frame_now=10, ahead=3, started=True,
+             view=None, others=(), armed=False, running=True):
+    epoch = 1000 + 10 * P
+    view = epoch + 100 if view is None else view
+    return arm_refusals(cfg, pending, ARM_TAPS, period, frame_now, (frame_now + ahead) & 0xFFFF, started, epoch,
+                        view, list(others), armed, running)
+
+
+def test_arm_accepted():
+    assert refusals() == []
+    assert refusals(ahead=32767, cfg=StreamConfig(**{**ARM_CFG.__dict__, "early": 20000})) == []
+    assert refusals(pending=PendingConfig(0, 1, 1, 4)) == []
+
+
+@pytest.mark.parametrize("change,reasons", [
+    (dict(running=False), [switch.REFUSE_NOT_RUNNING]),
+    (dict(armed=True), [switch.REFUSE_ARMED]),
+    (dict(pending=PendingConfig(1, 0, 1, 1)), [switch.REFUSE_RATIO]),
+    (dict(pending=PendingConfig(1, 2, 4, 1)), [switch.REFUSE_RATIO]),
+    (dict(pending=PendingConfig(1, 3, 9, 1)), [switch.REFUSE_RATIO]),
+    (dict(pending=PendingConfig(3, 3, 1, 1)), [switch.REFUSE_RATE]),
+    (dict(pending=PendingConfig(1, 3, 1, 2)), [switch.REFUSE_TAPS]),
+    (dict(pending=PendingConfig(1, 3, 1, 3)), [switch.REFUSE_TAPS]),
+    (dict(pending=PendingConfig(0, 5, 1, 1)), [switch.REFUSE_OUTPUT_RATE]),
+    (dict(pending=PendingConfig(0, 1, 3, 1), period=P + 64), [switch.REFUSE_PERIOD]),
+    (dict(cfg=StreamConfig(**{**ARM_CFG.__dict__, "late": 2061})), [switch.REFUSE_DELAY]),
+    (dict(ahead=1, cfg=StreamConfig(**{**ARM_CFG.__dict__, "early": 20000})), [switch.REFUSE_DISTANCE]),
+    (dict(ahead=0x8000), [switch.REFUSE_DISTANCE, switch.REFUSE_WINDOW]),
+    (dict(started=False, cfg=StreamConfig(**{**ARM_CFG.__dict__, "arm": 13})), [switch.REFUSE_ARM_FRAME]),
+    (dict(view=1000 + 13 * P + 300 - 49152), [switch.REFUSE_WINDOW]),
+    (dict(others=[(StreamConfig(rate=0, L=3, M=2), None)] * 8), [switch.REFUSE_BUDGET]),
+])
+def test_arm_refusal_reasons(change, reasons):
+    assert refusals(**change) == reasons
+
+
+def test_arm_refusal_edges():
+    # one cycle before the window opens, a late arm frame one frame before S, L = M x cps, K exactly covered
+    assert refusals(view=1000 + 13 * P + 300 - 49152 - 1) == []
+    assert refusals(started=False, cfg=StreamConfig(**{**ARM_CFG.__dict__, "arm": 12})) == []
+    assert refusals(pending=PendingConfig(0, 4, 1, 1)) == []
+    assert refusals(cfg=StreamConfig(**{**ARM_CFG.__dict__, "late": 2062})) == []
+    seven = [(StreamConfig(rate=0, L=3, M=2), None)] * 7
+    assert refusals(others=seven) == []
+    # the spec's full engine: six 3/2 streams and 2/1 at 30.72 Msps arming 2/1 at 122.88 Msps
+    arming = StreamConfig(**{**ARM_CFG.__dict__, "rate": 2, "L": 2, "M": 1})
+    assert refusals(cfg=arming, pending=PendingConfig(0, 2, 1, 1), others=seven[:6]) == []
+    assert refusals(cfg=arming, pending=PendingConfig(0, 2, 1, 1), others=seven) == [switch.REFUSE_BUDGET]
+    # another stream's armed switch counts at its largest rate
+    assert refusals(others=seven[:6] + [(StreamConfig(rate=2, L=2, M=1), PendingConfig(0, 2, 1))]) == [
+        switch.REFUSE_BUDGET]
+
+
+def test_pending_register_word():
+    import sys
+    from pathlib import Path
+    tb = str(Path(__file__).resolve().parent.parent / "tb")
+    if tb not in sys.path:
+        sys.path.insert(0, tb)
+    import regs
+    pending = PendingConfig(rate=2, L=5, M=7, coef_set=6, gain=0x1234)
+    assert regs.pending_word(pending) == 0x6752
+    assert regs.pending_word(PendingConfig()) == 0x110
+    assert pending.applied_to(ARM_CFG).cfg_word() & ~0x7FF3 == ARM_CFG.cfg_word() & ~0x7FF3
+    assert regs.ID_VALUE == 0x42424A12 and regs.SWITCH_ARM == 1 << 31
+
+
+def test_switch_decision_need_across_the_flag():
+    # 3/5 at 30.72 Msps has D = 9, so the last four inputs of frame S - 1 fall past its own outputs and are
+    # first read by the new 1/1 blocks
+    cfg = StreamConfig(rate=2, packing=0, L=3, M=5, K=0, early=9000, late=4096, ta=300, arm=2)
+    model = BbyModel(SWITCH_P)
+    model.set_coefficients(0, [1 << 17] * 12)
+    model.enable(0, cfg, 100)
+    for k in range(8):
+        model.pulse(1000 + k * SWITCH_P)
+    model.arm_switch(0, 4, PendingConfig(2, 1, 1, 0), 5000)
+    model.run(until=1000 + 7 * SWITCH_P)
+    state = model.streams[0]
+    flag = 2 * 210
+    assert state.position(4, 0) == flag and state.position(5, 3) == flag + 213
+
+    # newest input of z[J]: floor((m M - D) / L) past the flag of its segment
+    def newest(J):
+        if J < 2 * 126:
+            return (J * 5 - 9) // 3
+        return flag + (J - 2 * 126)
+
+    def strobe(J):
+        rel = 0 if J < 126 else 1 if J < 252 else 2 + (J - 252) // 210
+        k = J if rel == 0 else J - 126 if rel == 1 else (J - 252) % 210
+        frame_cfg = cfg if rel < 2 else PendingConfig(2, 1, 1).applied_to(cfg)
+        return 1000 + (2 + rel) * SWITCH_P + 364 + -(-k * frame_cfg.M * frame_cfg.cps // frame_cfg.L)
+
+    for position in list(range(flag - 8, flag + 4)) + [5, 100, flag + 300]:
+        first = next(J for J in range(2000) if newest(J) >= position)
+        assert state.need(position) == strobe(first), position
+    assert state.need(flag - 4) == state.need(flag - 1) == strobe(252)
+    assert state.need(flag - 5) == strobe(251)
+
+
+def test_switch_zero_fill_counts_by_frame_rate():
+    # no message at all: every position is zero-filled once its gate, air - late + 128, has passed
+    cfg = StreamConfig(rate=1, packing=0, L=1, M=1, early=9000, late=4096, ta=300, arm=2)
+    model = BbyModel(SWITCH_P)
+    model.set_coefficients(0, [1 << 17])
+    model.enable(0, cfg, 100)
+    for k in range(9):
+        model.pulse(1000 + k * SWITCH_P)
+    model.arm_switch(0, 4, PendingConfig(0), 5000)
+    model.arm_switch(0, 7, PendingConfig(2), 1000 + 4 * SWITCH_P + 800)
+    model.run(until=1000 + 8 * SWITCH_P)
+    gates = []
+    for frame in range(2, 9):
+        cps = 8 if frame < 4 else 4 if frame < 7 else 16
+        gates += [1000 + frame * SWITCH_P + n * cps + 300 - 4096 + 128 for n in range(SWITCH_P // cps)]
+    assert not model.warnings
+    for t in range(1000 + 2 * SWITCH_P, 1000 + 8 * SWITCH_P, 397):
+        assert model.stream_counters(0, t)[7] == sum(1 for gate in gates if gate <= t), t
+    state = model.streams[0]
+    assert [state.layout.frame_start(rel) for rel in range(6)] == [0, 420, 840, 1680, 2520, 3360]
+    # a zero run stops at the end of its frame
+    assert all(state.layout.locate(start)[0] == state.layout.locate(start + count - 1)[0]
+               for start, count in state.zero_runs)
+    assert {start for start, _ in state.zero_runs} >= {0, 420, 840, 1680, 2520, 3360}

@@ -14,7 +14,7 @@ from bby_model import BbyModel
 from duc import DucMonitor
 from frames import write_pcap
 from mac import MacFrame, MacMonitor, MacSource
-from playout import StreamConfig
+from playout import PendingConfig, StreamConfig
 from timing import TimingUnit
 
 PKT_PERIOD_PS = 1667
@@ -53,6 +53,9 @@ class BbyEnv:
         self.coefs = {}
         self.streams = {}
         self.stops = {}
+        self.pending = {}
+        self.switches = {}
+        self.radio_resets = []
         self.watchdog_cycles = watchdog_cycles
 
     # Bring-up
@@ -123,6 +126,7 @@ class BbyEnv:
     # Resets
     async def reset_pkt(self, cycles=16):
         self.dut.rst_pkt_ni.value = 0
+        self.pending.clear()
         await self.clocks(cycles)
         await Timer(PKT_PERIOD_PS // 4, "ps")
         self.dut.rst_pkt_ni.value = 1
@@ -131,6 +135,7 @@ class BbyEnv:
         """Returns the radio cycles of the first edge inside the reset and of the last one."""
         self.dut.rst_radio_ni.value = 0
         start = self.radio_cycle() + 1
+        self.radio_resets.append(start)
         await self.clocks(cycles, radio=True)
         await Timer(RADIO_PERIOD_PS // 4, "ps")
         self.dut.rst_radio_ni.value = 1
@@ -251,6 +256,24 @@ class BbyEnv:
         await self.write(regs.stream_reg(stream, regs.ENABLE), 0)
         self.stops[stream] = self.radio_cycle()
 
+    async def stream_status(self, stream):
+        return await self.read(regs.stream_reg(stream, regs.STREAM_STATUS))
+
+    # Hitless switching
+    async def set_pending(self, stream, pending: PendingConfig, refused=False):
+        await self.write(regs.stream_reg(stream, regs.PENDING_CFG), regs.pending_word(pending), refused=refused)
+        await self.write(regs.stream_reg(stream, regs.PENDING_GAIN), pending.gain, refused=refused)
+        if not refused:
+            self.pending[stream] = pending
+
+    async def arm_switch(self, stream, frame, refused=False):
+        """Writes SWITCH with ARM set. An accepted arm is kept as (frame, pending values, radio cycle of the
+        write's completion) for the model."""
+        await self.write(regs.stream_reg(stream, regs.SWITCH), regs.SWITCH_ARM | frame & 0xFFFF, refused=refused)
+        if not refused:
+            pending = self.pending.get(stream, PendingConfig())
+            self.switches.setdefault(stream, []).append((frame & 0xFFFF, pending, self.radio_cycle()))
+
     async def frame_now(self):
         return await self.read(regs.FRAME_NOW) & 0xFFFF
 
@@ -295,6 +318,11 @@ class BbyEnv:
             model.enable(stream, cfg, when)
         for stream, when in self.stops.items():
             model.stop(stream, when)
+        for stream, arms in self.switches.items():
+            for frame, pending, when in arms:
+                model.arm_switch(stream, frame, pending, when)
+        for when in self.radio_resets:
+            model.radio_reset(when)
         for cycle in self.timing.pulses:
             model.pulse(cycle)
         for arrival in self.mac_monitor.arrivals if arrivals is None else arrivals:

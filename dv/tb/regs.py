@@ -19,7 +19,7 @@ ECC_STATUS = 0x003C
 CORRECTED = 0x2900
 UNCORRECTABLE = 0x2908
 
-ID_VALUE = 0x42424A11
+ID_VALUE = 0x42424A12
 RESET_PERIOD = 4_915_200
 NUM_CELLS = 8192
 
@@ -31,6 +31,7 @@ IRQ_SATURATION = 1 << 4
 IRQ_LAST_GUARD = 1 << 5
 IRQ_UNCORRECTABLE = 1 << 6
 IRQ_CORRECTED = 1 << 7
+IRQ_SWITCH_DONE = 1 << 8
 
 ECC_LOG_VALID = 1 << 31
 # bank group and row of the logged cell
@@ -51,6 +52,17 @@ ARM_FRAME = 0x10
 GAIN = 0x14
 ENABLE = 0x18
 STREAM_STATUS = 0x1C
+PENDING_CFG = 0x20
+PENDING_GAIN = 0x24
+SWITCH = 0x28
+
+SWITCH_ARM = 1 << 31
+STATUS_SWITCH_DONE = 1 << 3
+STATUS_SWITCH_CANCELLED = 1 << 4
+
+
+def pending_word(pending):
+    return pending.rate | pending.L << 4 | pending.M << 8 | pending.coef_set << 12
 
 
 def eaxc_entry(port, entry):

@@ -7,6 +7,7 @@ import cocotb
 from ecpri import GROUP, MANTISSA_BITS, PACK_16, IqMessage
 from frames import iq_packet
 from playout import GATE_GUARD, StreamConfig
+from resampler import design_taps, prefix_delay
 
 US = 491.52
 EARLY = 49152
@@ -181,3 +182,61 @@ async def check_port_counters(env, model):
 def lead_choice(rng, cfg, margin=2000):
     return rng.randint(cfg.late + margin, cfg.early - margin)
 
+
+
+# Streams that switch
+
+def frame_configs(cfg, switches, frames):
+    """Configuration of each of `frames` (in order), with switches given as {frame S: pending}."""
+    configs = {}
+    for frame in frames:
+        if frame in switches:
+            cfg = switches[frame].applied_to(cfg)
+        configs[frame] = cfg
+    return configs
+
+
+def build_switch_messages(plan, configs, rng, period, first_seq=0):
+    """Messages covering the frames of `configs` in order, each frame cut by the rate of its own configuration."""
+    out = []
+    seq = first_seq
+    for frame, cfg in configs.items():
+        n_in = cfg.n_in(period)
+        index = 0
+        while index < n_in:
+            count = min(plan.size, n_in - index)
+            samples, shifts = random_samples(rng, plan.cfg.packing, count, plan.amplitude)
+            out.append(IqMessage(plan.eaxc_id, seq & 0xFF, frame & 0xFFFF, index, count, plan.cfg.packing,
+                                 samples, shifts))
+            seq += 1
+            index += count
+    return out
+
+
+def switch_schedule(plan, messages, configs, epochs, rng, lead, jitter, leads=None, skip=()):
+    """(send cycle, port, packet, bad_fcs) per message, `lead` cycles ahead of its air time at its own frame's
+    rate on the pulses actually driven. `leads` gives a fixed lead, without jitter, by sequence number."""
+    out = []
+    for message in messages:
+        if message.seq in skip:
+            continue
+        cfg = configs[message.frame]
+        air_time = epochs[message.frame] + message.index * cfg.cps + cfg.ta
+        if leads and message.seq in leads:
+            chosen = leads[message.seq]
+        else:
+            chosen = lead + rng.randint(-jitter, jitter)
+        out.append((air_time - chosen, plan.port, packet_of(plan, message), False))
+    return out
+
+
+def output_delay(L, M, count, pad=0):
+    """Delay of a lowpass of `count` taps after `pad` zero taps at L/M, in output samples."""
+    return (prefix_delay(L, M) + pad + (count - 1) / 2) / M
+
+
+def matched_taps(L, M, count, delay):
+    """Lowpass for L/M behind as many zero taps as bring its delay closest to `delay` output samples."""
+    pad = round(delay * M - prefix_delay(L, M) - (count - 1) / 2)
+    pad = max(0, min(pad, 48 - count))
+    return [0] * pad + design_taps(L, M, count)
