@@ -503,8 +503,9 @@ flag and the payments of a skip are prepared a cycle ahead. The buffer
 writes take their entry offset from a negated copy of the tail and the
 sample read its index from a negated copy of the head, which keeps the wide
 decoders off the pointers. Stream control and the cadence are in
-``bby_align_cadence``. A stream holds 1,662 flops, 1,280 of them in the
-32-entry buffer.
+``bby_align_cadence``, the flush search in ``bby_align_search`` and the
+switch state in ``bby_align_switch``. Most of a stream's flops (1,280) are
+in its 32-entry buffer.
 
 At the first strobe of a frame whose mark is not at the head, the mark found
 by the search of the previous cycle is sent if it still lies between head and
@@ -535,6 +536,178 @@ one is taken. A skip for less than a block of debt must then be followed by a
 granted block before the next, because a stream whose ready block waits for
 its turn would otherwise skip every block and never compute again. Both were
 found by the unit tests at full engine load.
+
+Hitless switching
+-----------------
+
+A switch touches every unit from the registers to the aligner, but each only
+a little. The registers check the arm and hold the pending values, the
+window and playout take the rate of each frame, a flag on sample 0 of frame S
+rides with the samples to the resampler, and the resampler and aligner
+change over block by block. The switch values reach the aligner straight
+from the registers as quasi-static values, like the stream configuration,
+and only the arm level and the taken event cross through ``bby_cdc``.
+
+Registers
+~~~~~~~~~
+
+The switch registers sit in ``bby_csr_switch``. Each stream keeps its pending
+values, the frame of its latest arm, the armed flag and a count of the cycles
+since the flag last fell. A write of SWITCH with ARM set is the one access
+that takes longer than five cycles. It holds five more wait states, so
+``pready_o`` rises nine cycles after the setup cycle, and the frame checks
+run in a pipeline over that time. We take FRAME_NOW, the epoch and period of
+the latest pulse, the time view and the stream's TA and early limit in the
+first access cycle. The product d(S) x P enters a carry-save tree as one
+shifted copy of the period per distance bit, together with TA, minus the
+early limit and minus the time since the epoch. The sign of that sum,
+resolved in two halves, tells whether the window of sample 0 of frame S has
+opened, and no stage holds a multiplier's carry chain.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle after setup
+     - Arm write
+   * - 1
+     - Address and data captured, frame distances and times taken
+   * - 2 to 4
+     - Window tree, then its low and high halves, with the distance and arm frame rules
+   * - 5 to 7
+     - Pending rules and budget settle, and join the window result at the end of cycle 7
+   * - 8
+     - Armed, low time, running and event stops judged, commit
+   * - 9
+     - ``pready_o``, ``switch_armed_o`` rises
+
+``bby_csr_enable_check`` runs its rules once more on the pending view of the
+stream of the current access, which is CFG with the pending rate, L, M and
+coefficient set. The budget moved to ``bby_csr_budget`` and counts in units
+of 491.52 MHz / 11,289,600, a multiple of every M x cps x L that a switch can
+produce, so the old, new and junction rates are exact integers. The junction
+rate comes from a table of 11,289,600 / (4 x M_old x L_new), times L_old and
+shifted by the old rate. We form the largest of the three rates only for the
+stream of the access and store it when the arm is accepted. The running sum
+then takes the stored value for every stream counted as armed and the own
+rate for every other running stream. For example, a stream at 4/1 from
+122.88 Msps that arms 1/1 from 122.88 Msps counts as a whole engine, because
+its junction rate is 1. A stream stays counted for seven cycles after its
+switch clears, while its own rate follows a taken switch's new CFG, so an
+enable or arm checked in those cycles sees the larger load.
+
+Everything that depends on the armed flag is judged in the commit cycle: the
+refusals of PENDING_CFG, PENDING_GAIN and SWITCH, and of the taps and tap
+count of a set that an armed stream names. A take is the registered
+``switch_taken`` event of an armed stream. A stop in the same cycle turns it
+into a cancel, where a stop is the write that clears ENABLE, the registered
+arm-missed event or the rise of the synchronized radio reset, the same three
+that clear ENABLE. ``switch_taken_o`` is high in the take cycle, and CFG,
+GAIN, SWITCH_DONE and the interrupt status change at its end. After the flag
+falls, an arm completes only once the flag has been low for eight cycles.
+Because every arm write is the longest access, this refuses exactly an arm
+whose stream was still armed in its first access cycle.
+
+Window and playout
+~~~~~~~~~~~~~~~~~~
+
+Across a hitless switch the window classes every message by the rate of its
+own frame. ``bby_window_rate`` keeps two boundaries per stream, each a switch
+frame with the rate in force before it. A boundary is pushed in the cycle of
+``switch_taken_i``, when CFG still shows the old rate, a third take shifts the
+oldest one out, and a boundary is dropped once FRAME_NOW is 16,384 to 32,767
+frames past it. All of them are cleared while the stream is not active. When
+a descriptor is accepted we copy its stream's arm flag, switch frame, rates
+and boundaries into a register. In the next cycle we choose the pending rate,
+the rate before the older or the newer boundary, or CFG's rate, and that rate
+sets the sample offset in the air-time pipeline and the frame length of the
+misplaced check. The window's latency does not change.
+
+We never form the signed frame distances. Both frames are compared on the
+frame-number circle cut half a range behind FRAME_NOW, where their order is
+the order of their distances, so the choice is three parallel 16-bit compares
+instead of two subtractions and a compare in a row. For example, with
+FRAME_NOW at 100 the cut lies at 32,868, and frame 65,500 (a distance of -136)
+correctly comes before frame 3 (a distance of -97), although it is the larger
+number.
+
+Playout needs no boundaries, because its cursor has reached sample 0 of S by
+the time the switch is taken. ``bby_playout_rate`` registers for every stream
+whether the cursor's frame is at or after S, in the cycle the cursor loads a
+new frame, together with that frame's length. While the switch is armed the
+gate, the frame length and the zero runs of such a frame use the pending
+rate. The arm falls in the same cycle as CFG takes the new rate, and both
+values are formed from one cycle's arm flag and CFG, so a taken switch
+changes neither of them. The run whose first position is sample 0 of S
+carries ``switch_flag`` while the switch is armed, whether reorder answers
+with a release or a zero run.
+
+We carry the switch flag of a run command exactly like its frame tag. The
+engine keeps ``run_cmd_t.switch_flag`` for the first step of the run only,
+the decoder passes it beside the frame tag through both of its stages, and
+the merge sets ``sample_word_t.switch_flag`` on the lane that the frame tag
+picks, which is the lane of the run's first sample. When that sample has to
+wait in the stream's residual, the residual keeps the flag on its lane and
+writes it out with the next word. For example, after a 6-sample message the
+residual holds two samples, so a flagged zero run that follows puts its flag
+on lane 2 of the next word. A stop clears the residual, and a flag still
+waiting there is dropped with its sample. Every flagged run starts a frame,
+so a flag never appears without the frame tag on the same lane. An assertion
+checks this at the command input and again at the FIFO write.
+
+Resampler
+~~~~~~~~~
+
+Every block of the resampler carries its own L, M and coefficient set, which
+the stream's history registers when the first input of the block enters. We
+take the switch values (``switch_cfg_i``) when that input carries the switch
+flag of an armed switch, or when the stream has already switched, and the
+stream's own values otherwise. A stream counts as switched from the grant or
+skip of its flagged block until ``switch_armed_i`` falls, and the aligner
+drops it in the cycle in which its shadow configuration takes the new values.
+Readiness counts the block's own M, and the routing, the engine and the
+scheduler take the block's registers with the grant, so nothing reads the
+stream configuration once a block has started. The scheduler decides room a
+cycle ahead and gets the L of the next cycle's block for it, which differs
+from the current L only in the cycle in which a first input enters. For
+example, a 3/2 stream that switches to 4/1 with 29 outputs outstanding holds
+its flagged block until one more output has left. The history line is not
+touched by the switch, so the first new blocks read the old inputs behind the
+flag. ``grant_switched_o`` and ``block_o.switched`` mark a block that uses
+the switch values while the switch is armed, and a flag at the FIFO head of a
+running stream with no switch armed fails an assertion.
+
+Aligner
+~~~~~~~
+
+Each stream keeps its switch state in ``bby_align_switch``. A rising edge of
+the synchronized arm captures the switch values and frame S while the stream
+runs, and the captured copy and the armed state go to the resampler. An edge
+that comes while the stream is stopped is ignored, so a switch can only be
+armed again by a new edge. The cadence takes the ratio of every frame window
+at its first strobe. The window's L, M x cps and starting phase are prepared
+two cycles ahead from the shadow, or from the captured values for the first
+frame at or after S while armed. The strobes of frame S - 1 that fall after
+the pulse of S therefore keep the old spacing. The due-strobe count of the
+skip requests follows the same cadence in force.
+
+A block takes the captured gain when the resampler marks it as switched and
+the shadow gain otherwise. Every grant notice adds the L of its own block to
+the outputs in flight, and every landing takes away the count of the block
+or the L of the skip. A skip carries its switched bit along the skip delay
+line, and its L is resolved two cycles before it lands, so the payment search
+still reads a register.
+
+The switch is taken once the cadence has switched and one grant latency (16
+cycles) has passed since the first notice of a switched block. Blocks and
+skips granted before the flagged block read the shadow's gain and L only
+when they land, and the wait lets the last of them land before the shadow
+changes. In the normal case the flagged block is granted well before frame S
+starts, and the switch is taken one cycle after the first strobe of S. If
+the flagged block is granted 120 cycles into S instead, the switch is taken
+17 cycles after that grant. In the cycle of the event the shadow holds the
+new rate, L, M, coefficient set and gain, and the armed state is low. A fall
+of the arm while armed, a stop, a packet reset and a radio reset all clear
+the state without an event.
 
 Internal interfaces
 -------------------

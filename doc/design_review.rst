@@ -148,8 +148,7 @@ Plan after release 1.0
 ----------------------
 
 The corrections to release 1.0 and SECDED on the payload buffer were reviewed
-the same way before their RTL. Rows 19 and 21 belong to SECDED, which is not
-built yet, so nothing covers them at this release.
+the same way before their RTL.
 
 .. list-table::
    :header-rows: 1
@@ -185,3 +184,44 @@ built yet, so nothing covers them at this release.
      - Test flakiness
      - The memory counters count every decoded word, the specification states which reads a stop can cut short, and tests compare exactly where no stop meets a read in flight.
      - ``test_ecc.test_ecc_stop`` (a stop meets the read of a doubly flipped word, totals of finished messages exact, the rest within the allowed range), ``test_ecc.test_ecc_packings`` (exact counts with no stop)
+
+Hitless switching
+-----------------
+
+The corrections after the grant notice and hitless switching of ratio and
+coefficients were reviewed the same way before their RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 10 30 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 22
+     - A stream switches from 30.72 to 122.88 Msps at frame S and is never armed again. With 16-bit frame numbers compared by signed distance, every current frame from S + 32,768 on counts as before S and takes the old rate, so its messages are classed early or misplaced for half of every 65,536 frames.
+     - Data loss, periodic
+     - Frames are compared with a boundary by their signed distances from FRAME_NOW, and a boundary is dropped once FRAME_NOW is 16,384 frames past it.
+     - COVER22
+   * - 23
+     - Switching 4/1 from 30.72 to 3/2 from 122.88 Msps with the cadence changed at the pulse of frame S sends the last 16 samples of frame S-1 at the new spacing, and the other way cuts 8 samples and counts an alignment error. A due-strobe count taken from the block's rate asks for a skip two samples early.
+     - Missed target
+     - The cadence changes at the first strobe of frame S, TA + D_align after its pulse, and the due-strobe count takes the spacing of the cadence in force.
+     - COVER23
+   * - 24
+     - Six streams at 3/2 from 122.88 Msps and stream 0 at 2/1 from 30.72 arm 2/1 from 122.88, which sums to 491.52 MHz. Stream 7 is then enabled on current rates and accepted, and from frame S the engine needs 552.96 M blocks per second. Writing the pending rate after the arm changes the packet side's N_in but not the radio side's captured ratio.
+     - Data loss, permanent
+     - A stream with an armed switch counts at the largest of its old, new and junction rates in every enable and arm check. The pending registers and the named coefficient set are write protected while armed.
+     - COVER24
+   * - 25
+     - A switch in consecutive frames needs the first taken and the second armed before frame S, but the flagged block is granted only about 150 cycles before the first strobe of frame S, and with TA of 100 or more only after its pulse, so the second arm is always refused.
+     - Test that cannot pass
+     - One switch per stream is armed at a time, and the next for the earliest frame the checks allow. The window keeps two boundaries, so a late message of the frame before the first switch is still judged by its own rate after the second.
+     - COVER25
+   * - 26
+     - A stream enabled with its arm frame 10 frames ahead arms a switch for 5 frames ahead. Playout starts after frame S, so no flag is ever made, the resampler keeps the old ratio while frames bring inputs at the new rate, and every frame raises an alignment error with the arm never cleared.
+     - Data loss, permanent
+     - The arm is refused unless S comes after the stream's arm frame, compared by signed distance from FRAME_NOW while the arm frame has not started.
+     - COVER26
