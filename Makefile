@@ -16,6 +16,9 @@ all: ci
 
 ci: lint test elab coverage formal mutants
 
+# Within ci the unit runs of the test stage stand for the mutants' unchanged runs
+ci: MUTANT_BASELINE = $(BUILD)/test
+
 # Lint: Verilator and slang on the shipped file list
 lint: lint-verilator lint-slang
 
@@ -52,7 +55,8 @@ formal-sim:
 # One-line deliberate faults on copies of the RTL, each against its unit test
 MUTANT_UNITS ?=
 mutants:
-	$(PYTHON) dv/mutants/run.py --build $(BUILD)/mutants --jobs $(JOBS) $(if $(MUTANT_UNITS),--units $(MUTANT_UNITS))
+	$(PYTHON) dv/mutants/run.py --build $(BUILD)/mutants --jobs $(JOBS) $(if $(MUTANT_UNITS),--units $(MUTANT_UNITS)) \
+	  $(if $(MUTANT_BASELINE),--baseline-from $(MUTANT_BASELINE))
 
 # Performance point alone: both ports at line rate, eight uncompressed streams. make test runs it too.
 perf:

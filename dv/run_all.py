@@ -106,6 +106,8 @@ def main():
     build = Path(args.build).resolve()
     known = load_known_failures()
     runs = simulation_runs(args.only)
+    # The top-level runs are the longest, so they start first and the short unit runs fill in behind them
+    runs.sort(key=lambda run: not run[0].startswith("top-"))
 
     outcomes = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:

@@ -10,6 +10,7 @@ import signal
 import subprocess
 import sys
 import time
+import xml.etree.ElementTree as ET
 from pathlib import Path
 
 HERE = Path(__file__).resolve().parent
@@ -172,8 +173,38 @@ def finish(result, start):
     return result
 
 
+def newest_source(unit_folder):
+    """Latest change to the RTL, the testbench code or the unit's own bench."""
+    folders = [ROOT / "rtl", ROOT / "dv" / "tb", ROOT / "dv" / "model", unit_folder]
+    times = [p.stat().st_mtime for folder in folders if folder.exists() for p in folder.rglob("*") if p.is_file()]
+    return max(times, default=0.0)
+
+
+def earlier_pass(unit_spec, args):
+    """True when the test stage of the same build already passed every line of the spec on this tree."""
+    if args.baseline_from is None:
+        return False
+    try:
+        runs = unit_runs(ROOT, unit_spec)
+    except RuntimeError:
+        return False
+    unit_folder = (ROOT / unit_spec.split()[0].partition(":")[0]).parent
+    newest = newest_source(unit_folder)
+    for name, _ in runs:
+        results = args.baseline_from / name / "results.xml"
+        if not results.exists() or results.stat().st_mtime < newest:
+            return False
+        cases = list(ET.parse(results).iter("testcase"))
+        if not cases or any(case.find(tag) is not None for case in cases for tag in ("failure", "error", "skipped")):
+            return False
+    return True
+
+
 def baseline(unit_spec, args):
     """Run a unit's tests on an unchanged copy, so that a kill means something."""
+    if earlier_pass(unit_spec, args):
+        print(f"baseline {unit_spec}: passed in {args.baseline_from} on the same tree", flush=True)
+        return "", ""
     work = args.build / "baseline" / unit_spec.split("/")[-2]
     tree = work / "tree"
     copy_tree(tree)
@@ -200,10 +231,14 @@ def main():
     parser.add_argument("--timeout", type=int, default=900, help="wall-clock seconds per test line")
     parser.add_argument("--all-tests", action="store_true", help="go on after the first failing test line")
     parser.add_argument("--no-baseline", action="store_true", help="skip the unchanged run of each unit")
+    parser.add_argument("--baseline-from", type=Path, default=None,
+                        help="test build whose passing unit runs, newer than every source, stand for the unchanged run")
     parser.add_argument("--dry-run", action="store_true", help="apply the rows to copies and stop")
     parser.add_argument("--keep", action="store_true", help="keep the copies of judged rows")
     args = parser.parse_args()
     args.build = args.build.resolve()
+    if args.baseline_from is not None:
+        args.baseline_from = args.baseline_from.resolve()
 
     rows = read_table(args.table)
     ids = {row["id"] for row in rows}

@@ -122,9 +122,20 @@ class MacMonitor:
             cocotb.start_soon(self._watch_ready(port))
 
     async def _count_reset_edges(self):
+        # Count only the first few edges after each release: a coroutine per clock edge cost more than the design
+        edge = RisingEdge(self.clock)
+        reset_raw = self.reset._handle
         while True:
-            await RisingEdge(self.clock)
-            if self.reset.value == 1:
+            if reset_raw.get_signal_val_binstr() != "1":
+                self._edges_out_of_reset = 0
+                await RisingEdge(self.reset)
+                continue
+            if self._edges_out_of_reset >= READY_EDGES:
+                await FallingEdge(self.reset)
+                self._edges_out_of_reset = 0
+                continue
+            await edge
+            if reset_raw.get_signal_val_binstr() == "1":
                 self._edges_out_of_reset += 1
             else:
                 self._edges_out_of_reset = 0
@@ -137,28 +148,31 @@ class MacMonitor:
                 self.errors.append(f"port {port}: tready fell out of reset at {get_sim_time('ns'):.1f} ns")
 
     async def _run(self):
+        # Raw handle reads, as in the up-converter monitor
         edge = RisingEdge(self.clock)
-        valids = [p[0] for p in self._ports]
+        valid_triggers = First(RisingEdge(self._ports[0][0]), RisingEdge(self._ports[1][0]))
+        raw = [tuple(signal._handle for signal in port) for port in self._ports]
+        reset_raw = self.reset._handle
         while True:
-            if not any(v.value == 1 for v in valids):
-                await First(RisingEdge(valids[0]), RisingEdge(valids[1]))
+            if all(port[0].get_signal_val_binstr() != "1" for port in raw):
+                await valid_triggers
                 continue
             await edge
-            for port, (valid, ready, data, keep, last, user) in enumerate(self._ports):
-                if valid.value != 1:
+            for port, (valid, ready, data, keep, last, user) in enumerate(raw):
+                if valid.get_signal_val_binstr() != "1":
                     continue
-                if ready.value != 1:
+                if ready.get_signal_val_binstr() != "1":
                     self._lost[port] += 1
-                    if self.reset.value == 1 and self._edges_out_of_reset >= READY_EDGES:
+                    if reset_raw.get_signal_val_binstr() == "1" and self._edges_out_of_reset >= READY_EDGES:
                         self.errors.append(f"port {port}: beat refused out of reset at {get_sim_time('ns'):.1f} ns")
                     continue
                 self.beats[port] += 1
-                keep_value = int(keep.value)
+                keep_value = int(keep.get_signal_val_binstr(), 2)
                 width = bin(keep_value).count("1")
-                self._partial[port] += int(data.value).to_bytes(8, "little")[:width]
-                if last.value == 1:
-                    self.arrivals.append(Arrival(port, bytes(self._partial[port]), bool(user.value),
-                                                 self.stamp(), self._lost[port]))
+                self._partial[port] += int(data.get_signal_val_binstr(), 2).to_bytes(8, "little")[:width]
+                if last.get_signal_val_binstr() == "1":
+                    self.arrivals.append(Arrival(port, bytes(self._partial[port]),
+                                                 user.get_signal_val_binstr() == "1", self.stamp(), self._lost[port]))
                     self._partial[port] = bytearray()
                     self._lost[port] = 0
 
