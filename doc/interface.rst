@@ -1027,7 +1027,8 @@ frame and the stop after a radio reset. From the cycle in which the stop
 starts, SWITCH.ARM reads 0 and STATUS.SWITCH_CANCELLED is set. CFG and GAIN
 keep the values from before the arm, and the stream's kept boundaries are
 dropped. If a stop and the taken switch reach the registers in the same
-cycle, the stop wins and the switch counts as cancelled. A packet reset
+cycle, the take counts (CFG and GAIN show the new values and SWITCH_DONE is
+set) and the stop goes on. A packet reset
 clears every switch register with the rest. A new enable starts with no kept
 boundary.
 
@@ -1342,4 +1343,5 @@ Requests that meet
 * A write is checked against the registers as they stand before its last
   cycle, so a write in the cycle in which a switch is taken is checked as if
   the switch were still armed.
-* A stop and a switch taken in the same cycle count as a cancelled switch.
+* A stop and a switch taken in the same cycle count as a taken switch
+  followed by the stop.

@@ -113,6 +113,17 @@ module bby_csr_budget
     return total[SUM_W-1];
   endfunction
 
+  // The same with the change already in two rows
+  function automatic logic fits_rows(sum_t sum, sum_t carry, csa_t delta);
+    csa_t first;
+    csa_t second;
+    sum_t total;
+    first  = compress(sum, carry, delta.sum);
+    second = compress(first.sum, first.carry, delta.carry);
+    total  = second.sum + second.carry;
+    return total[SUM_W-1];
+  endfunction
+
   // Own rate of every stream
   weight_t [NUM_STREAMS-1:0] own_d, own_q;
 
@@ -184,34 +195,48 @@ module bby_csr_budget
     end
   end
 
-  // Stage 3: junction rate
+  // Stage 3: junction rate before its rate shift. The shift moves to the
+  // other side of the compare, which is exact because every junction value
+  // divides by 4, and keeps the shifter out of the adder's cycle.
   weight_t junction_q;
   weight_t larger_3_q;
+  weight_t larger_up_q;
   weight_t old_3_q;
+  logic [1:0] shift_3_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      junction_q <= '0;
-      larger_3_q <= '0;
-      old_3_q    <= '0;
+      junction_q  <= '0;
+      larger_3_q  <= '0;
+      larger_up_q <= '0;
+      old_3_q     <= '0;
+      shift_3_q   <= '0;
     end else begin
-      junction_q <= (part_low_q + part_high_q) >> shift_2_q;
-      larger_3_q <= larger_q;
-      old_3_q    <= old_2_q;
+      junction_q  <= part_low_q + part_high_q;
+      larger_3_q  <= larger_q;
+      larger_up_q <= larger_q << shift_2_q;
+      old_3_q     <= old_2_q;
+      shift_3_q   <= shift_2_q;
     end
   end
 
-  // Stage 4: largest of the three
+  // Stage 4: largest of the three, and the arm's change to the sum as two
+  // rows, so the final check adds one row pair less
+  weight_t largest_d;
   weight_t largest_q;
-  weight_t old_4_q;
+  csa_t arm_delta_d;
+  csa_t arm_delta_q;
+
+  assign largest_d   = (junction_q > larger_up_q) ? (junction_q >> shift_3_q) : larger_3_q;
+  assign arm_delta_d = compress(sum_t'(largest_d), ~sum_t'(old_3_q), MINUS_BUDGET);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      largest_q <= '0;
-      old_4_q   <= '0;
+      largest_q   <= '0;
+      arm_delta_q <= '0;
     end else begin
-      largest_q <= (junction_q > larger_3_q) ? junction_q : larger_3_q;
-      old_4_q   <= old_3_q;
+      largest_q   <= largest_d;
+      arm_delta_q <= arm_delta_d;
     end
   end
 
@@ -300,7 +325,7 @@ module bby_csr_budget
       for (int s = 0; s < NUM_STREAMS; s++) begin
         enable_ok_q[s] <= fits(total_sum_q, total_carry_q, own_q[s], '0);
       end
-      arm_ok_q <= fits(total_sum_q, total_carry_q, largest_q, old_4_q);
+      arm_ok_q <= fits_rows(total_sum_q, total_carry_q, arm_delta_q);
     end
   end
 

@@ -148,13 +148,12 @@ module bby_csr_enable_check
   logic period_div5_q;
   logic period_div7_q;
   frame_t frame_now_q;
-  logic [CHECKS-1:0][COVER_W-1:0] cover_low_d, cover_low_q;
-  logic [CHECKS-1:0][COVER_W-1:0] cover_high_d, cover_high_q;
+  logic [CHECKS-1:0][RATIO_W-1:0][COVER_W-1:0] cover_term_d, cover_term_q;
   logic [CHECKS-1:0][NEED_W-1:0] need_d, need_q;
   logic [CHECKS-1:0][PERIOD_W:0] advance_d, advance_q;
 
-  // L x excess is split into two shift-and-add halves here and summed in
-  // stage 2, because the whole product does not fit one cycle after synthesis.
+  // L x excess leaves here as its four masked terms, summed in stage 2,
+  // because the clamp and a first add do not fit one cycle after synthesis.
   always_comb begin
     for (int c = 0; c < CHECKS; c++) begin
       logic [LIMIT_W-1:0] late;
@@ -171,9 +170,9 @@ module bby_csr_enable_check
       end else begin
         excess = COVER_W'(low_excess);
       end
-      cover_low_d[c] = (excess & {COVER_W{interp[0]}}) + ((excess << 1) & {COVER_W{interp[1]}});
-      cover_high_d[c] = ((excess << 2) & {COVER_W{interp[2]}})
-          + ((excess << 3) & {COVER_W{interp[3]}});
+      for (int bit_index = 0; bit_index < RATIO_W; bit_index++) begin
+        cover_term_d[c][bit_index] = (excess << bit_index) & {COVER_W{interp[bit_index]}};
+      end
       need_d[c] = NEED_W'((NEED_W'(view_cfg[c].delay_drop) * NEED_W'(view_cfg[c].decim))
           << rate_shift(view_cfg[c].rate));
       advance_d[c] = (PERIOD_W + 1)'(view_cfg[c].timing_advance) + (PERIOD_W + 1)'(D_ALIGN);
@@ -187,8 +186,7 @@ module bby_csr_enable_check
       period_div5_q <= 1'b0;
       period_div7_q <= 1'b0;
       frame_now_q   <= '0;
-      cover_low_q   <= '0;
-      cover_high_q  <= '0;
+      cover_term_q  <= '0;
       need_q        <= '0;
       advance_q     <= '0;
     end else begin
@@ -197,8 +195,7 @@ module bby_csr_enable_check
       period_div5_q <= divisible_by_5(period_i);
       period_div7_q <= divisible_by_7(period_i);
       frame_now_q   <= frame_now_i;
-      cover_low_q   <= cover_low_d;
-      cover_high_q  <= cover_high_d;
+      cover_term_q  <= cover_term_d;
       need_q        <= need_d;
       advance_q     <= advance_d;
     end
@@ -274,7 +271,8 @@ module bby_csr_enable_check
       need_late_q <= '0;
     end else begin
       for (int c = 0; c < CHECKS; c++) begin
-        cover_q[c] <= cover_low_q[c] + cover_high_q[c];
+        cover_q[c] <= (cover_term_q[c][0] + cover_term_q[c][1])
+            + (cover_term_q[c][2] + cover_term_q[c][3]);
       end
       need_late_q <= need_q;
     end

@@ -342,7 +342,7 @@ module bby_csr_streams
         switch_take_i[s] |=> cfg_q[s].interp == $past(switch_cfg_i[s].interp)
         && cfg_q[s].decim == $past(switch_cfg_i[s].decim)
         && cfg_q[s].gain == $past(switch_cfg_i[s].gain))
-    `BBY_ASSERT(a_take_while_running, switch_take_i[s] |-> enable_q[s] && !stop_o[s])
+    `BBY_ASSERT(a_take_while_running, switch_take_i[s] |-> enable_q[s])
     `BBY_ASSERT(a_enable_only_when_stopped, $rose(enable_q[s]) |-> $past(stopped[s]))
   end
 `endif

@@ -100,11 +100,13 @@ module bby_csr_switch
   logic [NUM_STREAMS-1:0] pending_write;
   logic [NUM_STREAMS-1:0] settled;
 
-  // A stop in the cycle of a take wins, and the switch counts as cancelled
+  // A take in the cycle of a stop still counts. The stop write is decoded
+  // late in the cycle, and keeping it out of the take keeps the copy into
+  // CFG and the window's boundary push on registered inputs.
   always_comb begin
     for (int s = 0; s < NUM_STREAMS; s++) begin
-      take[s] = taken_event_q[s] && armed_q[s] && !stop_i[s];
-      cancel[s] = armed_q[s] && stop_i[s];
+      take[s] = taken_event_q[s] && armed_q[s];
+      cancel[s] = armed_q[s] && stop_i[s] && !taken_event_q[s];
       arm_write[s] = write_i && (stream_i == stream_t'(s)) && (offset_i == SWREG_SWITCH);
       pending_write[s] = write_i && (stream_i == stream_t'(s)) && (offset_i != SWREG_SWITCH);
       settled[s] = (low_count_q[s] == LOW_SETTLED);

@@ -659,13 +659,15 @@ async def test_switch_cancel(dut):
     bench.set_radio_reset(0)
     await after_cancel([4, 5])
 
-    # Taken in the cycle of an arm-missed stop: the stop wins
+    # Taken in the cycle of an arm-missed stop: the take counts and the stop goes on
     await armed_streams([6])
     await bench.pulse_events(radio_bits(6, "arm_missed", "switch_taken"))
+    assert model.switch_taken(6)
     model.radio_event(6, arm_missed=True)
-    await after_cancel([6])
-    assert not model.switch_done[6]
-    assert len(bench.takes) == count, "a cancelled switch pulsed switch_taken_o"
+    await bench.cycles(3)
+    assert model.switch_done[6] and not model.switch_cancelled[6]
+    assert len(bench.takes) == count + 1, "a take in the cycle of a stop did not pulse switch_taken_o"
+    count += 1
 
     # A take swept across the write that clears ENABLE
     outcomes = []
