@@ -126,7 +126,9 @@ module bby_align_stream
   logic [PTR_W-1:0] tail_d, tail_q;
   logic [ADDR_W-1:0] tail_neg_q;
   logic [ADDR_W-1:0] head_neg_q;
-  logic [ADDR_W-1:0] read_index;
+  sample_t [OBUF_DEPTH-1:0] read_i_by_neg;
+  sample_t [OBUF_DEPTH-1:0] read_q_by_neg;
+  logic [OBUF_DEPTH-1:0] read_sat_by_neg;
   logic [PTR_W-1:0] fill;
   logic [ADDR_W-1:0] head_index;
   logic [ADDR_W-1:0] found_index;
@@ -198,8 +200,16 @@ module bby_align_stream
   // mark, so two first strobes on adjacent cycles never reuse it.
   assign found_live = !owing_last_q && !sent_mark_q;
   // The sample read takes its index from a negated copy of the head, which
-  // keeps the wide read multiplexer off the head pointer
-  assign read_index = -head_neg_q;
+  // keeps the wide read multiplexer off the head pointer. The entries are
+  // wired to the multiplexer in negated order, so no adder undoes the
+  // negation in front of it.
+  always_comb begin
+    for (int e = 0; e < OBUF_DEPTH; e++) begin
+      read_i_by_neg[e]   = entry_i_q[ADDR_W'(OBUF_DEPTH-e)];
+      read_q_by_neg[e]   = entry_q_q[ADDR_W'(OBUF_DEPTH-e)];
+      read_sat_by_neg[e] = entry_sat_q[ADDR_W'(OBUF_DEPTH-e)];
+    end
+  end
   // Blocks and skips still in flight after a stop need no gating, because
   // every register they reach is cleared or ignored while inactive
   assign write = block_valid_i;
@@ -290,9 +300,9 @@ module bby_align_stream
       end
       if (sent) begin
         event_d.last_guard = 1'b0;
-        event_d.saturated = jump ? entry_sat_q[found_index] : entry_sat_q[read_index];
-        i_d = jump ? entry_i_q[found_index] : entry_i_q[read_index];
-        q_d = jump ? entry_q_q[found_index] : entry_q_q[read_index];
+        event_d.saturated = jump ? entry_sat_q[found_index] : read_sat_by_neg[head_neg_q];
+        i_d = jump ? entry_i_q[found_index] : read_i_by_neg[head_neg_q];
+        q_d = jump ? entry_q_q[found_index] : read_q_by_neg[head_neg_q];
       end
     end
     event_d.arm_missed   = capture && arm_missed;
