@@ -204,24 +204,24 @@ coefficients were reviewed the same way before their RTL.
      - A stream switches from 30.72 to 122.88 Msps at frame S and is never armed again. With 16-bit frame numbers compared by signed distance, every current frame from S + 32,768 on counts as before S and takes the old rate, so its messages are classed early or misplaced for half of every 65,536 frames.
      - Data loss, periodic
      - Frames are compared with a boundary by their signed distances from FRAME_NOW, and a boundary is dropped once FRAME_NOW is 16,384 frames past it.
-     - COVER22
+     - ``test_bby_window.boundary_expires`` (a boundary kept while FRAME_NOW passes a distance of 32,768 from it at a 2,048-cycle period, dropped at 16,384, current frames then classed by CFG's rate), ``test_bby_window.second_and_third_switch``, and the model's boundary tests (``make test``). The same case at the top level would need 32,768 frames of at least 1,024 cycles, about 33.5 million radio cycles, which is far beyond a simulation run, so it is not run there
    * - 23
      - Switching 4/1 from 30.72 to 3/2 from 122.88 Msps with the cadence changed at the pulse of frame S sends the last 16 samples of frame S-1 at the new spacing, and the other way cuts 8 samples and counts an alignment error. A due-strobe count taken from the block's rate asks for a skip two samples early.
      - Missed target
      - The cadence changes at the first strobe of frame S, TA + D_align after its pulse, and the due-strobe count takes the spacing of the cadence in force.
-     - COVER23
+     - ``test_switch.test_switch_spare_engine`` (4/1 from 30.72 to 3/2 from 122.88 Msps and back, every strobe on the model's cycle, no alignment error), ``test_bby_align_src.test_switch_4_1_to_3_2_and_back``, ``test_bby_align.test_switch_cadence_gain_credit`` and ``test_switch_skips``
    * - 24
      - Six streams at 3/2 from 122.88 Msps and stream 0 at 2/1 from 30.72 arm 2/1 from 122.88, which sums to 491.52 MHz. Stream 7 is then enabled on current rates and accepted, and from frame S the engine needs 552.96 M blocks per second. Writing the pending rate after the arm changes the packet side's N_in but not the radio side's captured ratio.
      - Data loss, permanent
      - A stream with an armed switch counts at the largest of its old, new and junction rates in every enable and arm check. The pending registers and the named coefficient set are write protected while armed.
-     - COVER24
+     - ``test_switch_regs.test_switch_budget`` (the case above: the arm accepted, the enable of stream 7 refused, an arm refused on its junction rate), ``test_switch_regs.test_switch_write_protect``, ``test_bby_csr_switch.test_switch_budget`` and ``test_switch_protection``
    * - 25
      - A switch in consecutive frames needs the first taken and the second armed before frame S, but the flagged block is granted only about 150 cycles before the first strobe of frame S, and with TA of 100 or more only after its pulse, so the second arm is always refused.
      - Test that cannot pass
      - One switch per stream is armed at a time, and the next for the earliest frame the checks allow. The window keeps two boundaries, so a late message of the frame before the first switch is still judged by its own rate after the second.
-     - COVER25
+     - ``test_switch.test_switch_second_arm`` (the second switch armed as soon as SWITCH_DONE shows the first taken, for the earliest frame allowed, then a late message of the frame before the first switch, classed by its own rate), ``test_bby_window.second_and_third_switch``
    * - 26
      - A stream enabled with its arm frame 10 frames ahead arms a switch for 5 frames ahead. Playout starts after frame S, so no flag is ever made, the resampler keeps the old ratio while frames bring inputs at the new rate, and every frame raises an alignment error with the arm never cleared.
      - Data loss, permanent
      - The arm is refused unless S comes after the stream's arm frame, compared by signed distance from FRAME_NOW while the arm frame has not started.
-     - COVER26
+     - ``test_switch_regs.test_switch_refusals`` (an arm for a frame before the arm frame refused while the arm frame has not started, one for the frame after it accepted), ``test_bby_csr_switch.test_arm_refusals``

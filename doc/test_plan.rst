@@ -8,7 +8,7 @@ to reach are tied to a cover point, a ``cover property`` written with the
 ``BBY_COVER`` macro of ``rtl/bby_assert.svh`` in the RTL module that sees the
 case. ``make coverage`` counts the cover points of the unit runs and the
 top-level runs it measures, fails when one is never hit, and reports line and
-branch coverage too (Coverage, section Measured figures). All 72 cover points
+branch coverage too (Coverage, section Measured figures). All 92 cover points
 below are hit at this release.
 
 A cover point is named ``c_<what>`` and is given below with its module. The
@@ -218,6 +218,71 @@ from a flip injected at a port to the samples, counters and registers.
      - ``test_ecc.test_ecc_stop``: the totals of the messages that finished
        are exact, and the counts that the stop can cut short lie within the
        range that the specification allows.
+
+Hitless switching
+-----------------
+
+A switch changes a running stream's rate, ratio, coefficient set and gain at
+frame S (Specification, Hitless switching). We check each unit's part with
+the switch inputs driven directly, and then whole switches at the top level
+against the model, which computes the outputs across the switch from the
+specification's y2 definition, every strobe on its cycle and every counter
+exact.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 30 42
+
+   * - Feature or risk
+     - Cover points
+     - Tests
+   * - The arm and every refusal, the budget with an armed stream at its
+       largest rate, write protection, take and cancel, and a stop in the
+       cycle of a take
+     - ``bby_csr``: ``c_arm_accepted``, ``c_arm_refused``;
+       ``bby_csr_switch``: ``c_take_meets_stop``, ``c_taken_after_cancel``
+     - ``test_bby_csr_switch`` (all nine tests), ``test_switch_regs.test_switch_refusals``,
+       ``test_switch_budget``, ``test_switch_write_protect``,
+       ``test_switch_done_status``, ``test_switch_stop_armed``,
+       ``test_switch_radio_reset_armed`` (22, 24, 26)
+   * - Each message judged by the rate of its own frame, two kept
+       boundaries, a boundary dropped 16,384 frames back
+     - ``bby_window_rate``: ``c_rate_switch``, ``c_rate_older``,
+       ``c_rate_newer``, ``c_third_switch``
+     - ``test_bby_window.switch_frames_by_own_rate``, ``switch_take_cycle``,
+       ``second_and_third_switch``, ``boundary_expires``,
+       ``test_switch.test_switch_second_arm``, ``test_switch_late_after``
+       (22, 25)
+   * - Frame S filled with the new N_in and the flag on its sample 0, for a
+       message and for a zero run
+     - ``bby_playout_rate``: ``c_cursor_after_switch``; ``bby_unpack``:
+       ``c_switch_lane0`` to ``c_switch_lane3``, ``c_switch_zero_run``
+     - ``test_bby_playout.switch_fills_frame_s``, ``switch_flag_on_zero_run``,
+       the unpack and cdc benches' flag tests,
+       ``test_switch.test_switch_lost_first``
+   * - The resampler's change at the flagged block: new L, M and set, room
+       and grant notice with the block's own L, history kept
+     - ``bby_src_history``: ``c_switch_granted``, ``c_switch_skipped``,
+       ``c_switch_waits``
+     - ``test_bby_src.test_switch_ratios``, ``test_switch_neighbour``,
+       ``test_switch_skipped``, ``test_switch_room``
+   * - The aligner's cadence change at the first strobe of S, gain and grant
+       counts per block, the take waiting for a late flagged block, cancel
+     - ``bby_align_switch``: ``c_switch_taken``, ``c_switch_cancelled``,
+       ``c_flagged_after_window``
+     - ``test_bby_align.test_switch_cadence_gain_credit``,
+       ``test_switch_skips``, ``test_switch_waits_for_flagged_block``,
+       ``test_switch_cancel``, ``test_bby_align_src.test_switch_4_1_to_3_2_and_back``
+       (23)
+   * - Whole switches at the top level: coefficients only and 3/2 from
+       122.88 to 3/1 from 61.44 Msps on a full engine, 4/1 from 30.72 to 3/2
+       from 122.88 and back on a spare engine, an underrun and an early
+       pulse at frame S
+     - None at the top level
+     - ``test_switch.test_switch_coef_full_engine`` (no last-guard zero),
+       ``test_switch_ratio_full_engine``, ``test_switch_spare_engine``,
+       ``test_switch_underrun`` and ``test_switch_early_pulse`` (within the
+       bounds) (23)
 
 Corner cases and review findings
 --------------------------------
