@@ -927,7 +927,9 @@ r_junction) in every budget check, and any other running stream at its own
 block rate. The arm is refused when the sum over all running streams, with the
 arming stream at its largest rate, exceeds one block per radio cycle
 (491.52 MHz). An enable is refused when the sum over the running streams,
-counted the same way, plus the new stream's block rate exceeds it. For
+counted the same way, plus the new stream's block rate exceeds it. The sum
+follows a take or a cancel within eight packet cycles, and a stream counts
+at its largest rate until then. For
 example, a coefficient-only switch, or a switch from 3/2 at 122.88 Msps to 3/1
 at 61.44 Msps, keeps all three rates at 1/8 and is allowed on a full engine.
 A switch from 4/1 at 30.72 Msps to 3/2 at 122.88 Msps counts at 1/8.
@@ -1009,7 +1011,9 @@ f - 1.
 The radio side takes the switch at the first strobe of frame S, or when the
 flagged block is granted or skipped if that comes later. SWITCH_DONE is set,
 CFG, GAIN and SWITCH.ARM change and the kept boundary is added on the packet
-side within 64 radio cycles after that.
+side within 64 radio cycles after that, all in one packet cycle.
+PENDING_CFG, PENDING_GAIN and the frame in SWITCH keep their values after a
+take or a cancel.
 
 Around the switch, skips and last-guard zeros work per block. The skip
 request's count of strobes due within 16 cycles uses the spacing of the
@@ -1017,7 +1021,8 @@ cadence in force, and grant notices carry the L of the granted block. The
 bounds of Alignment and last guard hold for an underrun or an early pulse
 around frame S when they are evaluated with L, M and cps of whichever
 configuration gives the later E. The exact early-pulse case applies only to
-a pulse whose cut frame and new frame have the same configuration.
+a pulse whose cut frame and new frame have the same rate, L, M, coefficient
+set and gain.
 
 Stop and reset
 ~~~~~~~~~~~~~~
