@@ -217,8 +217,8 @@ async def check_irq(env, faults, status, enable, where):
 async def test_ecc_registers(dut):
     """ID, reset values, the refusals of ECC_INJECT, a withdrawal, and a miss on a frame that is not eCPRI."""
     env, first, faults = await bring_up(dut, P)
-    if await env.read(regs.ID) != 0x42424A11:
-        faults.append("ID does not read 0x42424A11")
+    if await env.read(regs.ID) != regs.ID_VALUE:
+        faults.append(f"ID does not read {regs.ID_VALUE:#010x}")
     for name, addr in (("ECC_LOG", regs.ECC_LOG), ("ECC_INJECT", regs.ECC_INJECT), ("ECC_STATUS", regs.ECC_STATUS)):
         value = await env.read(addr)
         if value:
