@@ -176,7 +176,9 @@ def finish(result, start):
 def newest_source(unit_folder):
     """Latest change to the RTL, the testbench code or the unit's own bench."""
     folders = [ROOT / "rtl", ROOT / "dv" / "tb", ROOT / "dv" / "model", unit_folder]
-    times = [p.stat().st_mtime for folder in folders if folder.exists() for p in folder.rglob("*") if p.is_file()]
+    # Python's byte-code caches are written by the test stage itself, so they do not count
+    times = [p.stat().st_mtime for folder in folders if folder.exists() for p in folder.rglob("*")
+             if p.is_file() and "__pycache__" not in p.parts]
     return max(times, default=0.0)
 
 
