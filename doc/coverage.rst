@@ -235,12 +235,11 @@ Functions that return from a branch
 Measured figures
 ----------------
 
-The figures below come from ``make coverage`` with four jobs on the RTL of
-release 1.1, which adds payload protection and takes short skips only on a
-full engine: 24 unit runs and the one measured top-level run on 16 models.
-Every run passes under Verilator, and all 72 cover points are hit. With every
-model built from scratch the flow took about 17 minutes on a shared machine,
-of which the coverage model of ``bby_top`` took 11 minutes to build.
+The figures below come from ``make coverage`` with two jobs, within ``make ci``
+held to two cores, on the RTL of release 1.2, which adds hitless switching:
+24 unit runs and the one measured top-level run on 16 models. Every run
+passes under Verilator, and all 92 cover points are hit. The stage took
+about 21 minutes while a gate-level simulation ran on another core.
 
 .. list-table::
    :header-rows: 1
@@ -252,28 +251,28 @@ of which the coverage model of ``bby_top`` took 11 minutes to build.
      - Branches
    * - ``bby_align``
      - 2
-     - 546/546 (100.0%)
-     - 173/175 (98.9%)
+     - 647/647 (100.0%)
+     - 207/209 (99.0%)
    * - ``bby_cdc``
      - 1
-     - 125/125 (100.0%)
-     - 48/48 (100.0%)
+     - 133/133 (100.0%)
+     - 53/53 (100.0%)
    * - ``bby_cellmgr``
      - 2
      - 290/290 (100.0%)
      - 90/90 (100.0%)
    * - ``bby_csr``
      - 2
-     - 682/694 (98.3%)
-     - 228/237 (96.2%)
+     - 985/1004 (98.1%)
+     - 306/316 (96.8%)
    * - ``bby_ecc``
      - 2
      - 26/26 (100.0%)
      - 4/4 (100.0%)
    * - ``bby_playout``
      - 2
-     - 290/292 (99.3%)
-     - 111/112 (99.1%)
+     - 337/340 (99.1%)
+     - 123/125 (98.4%)
    * - ``bby_ram_sp``
      - 3
      - 19/19 (100.0%)
@@ -288,20 +287,20 @@ of which the coverage model of ``bby_top`` took 11 minutes to build.
      - 182/183 (99.5%)
    * - ``bby_src``
      - 2
-     - 376/377 (99.7%)
-     - 76/77 (98.7%)
+     - 401/402 (99.8%)
+     - 86/87 (98.9%)
    * - ``bby_unpack``
      - 2
-     - 478/483 (99.0%)
-     - 155/160 (96.9%)
+     - 491/495 (99.2%)
+     - 156/160 (97.5%)
    * - ``bby_window``
      - 2
-     - 184/184 (100.0%)
-     - 59/59 (100.0%)
+     - 245/247 (99.2%)
+     - 80/82 (97.6%)
    * - All runs
      - 25
-     - 3821/3842 (99.5%)
-     - 1269/1289 (98.4%)
+     - 4382/4409 (99.4%)
+     - 1431/1453 (98.5%)
 
 The total counts every RTL file over all 25 runs, the top-level run
 (``test_block_rate_limit``) included. ``bby_top.sv`` has four counted lines,
@@ -310,6 +309,12 @@ decoder alone, because the encoder is compiled by the cellmgr and rx_parse
 runs and not by the decoder's own. Every file of payload protection is covered
 in full: ``bby_ecc_encode.sv``, ``bby_ecc_decode.sv``,
 ``bby_rx_parse_inject.sv``, ``bby_csr_ecc.sv`` and ``bby_unpack_carry.sv``.
+
+The five top-level lines of hitless switching are skipped. We measured three
+of them once with the unit runs, and merging the unit runs alone gave the
+same line, branch and cover point figures, so they add nothing. The other
+two (the full-engine switches, and the underrun and early pulse, which force
+unpack's FIFO room input) were not measured.
 
 We ran the check of the skipped lines once at release 1.0
 (``run_coverage.py --all-top`` with two jobs, 45 minutes for 46 runs). Every

@@ -21,41 +21,59 @@ Targets and sign-off
    * - Item
      - State and reason
    * - Full-size synthesis (``make synth``)
-     - The whole design synthesizes to 563,332 cells and 317,116 um2 with
-       macros and meets both clocks at the slow corner, with +49.5 ps on
-       ``clk_pkt`` (second parser, ``cell_data_q``) and +0.8 ps on
-       ``clk_radio`` (``u_align``, ``found_pay_q``). The aligner did not
-       change for this release and had +68.1 ps in a synthesis of almost
-       the same RTL, so a change elsewhere can take that margin away (see
-       Synthesis spread below).
+     - Missed by one endpoint. The whole design synthesizes to 581,453 cells
+       and 320,192 um2 with macros. ``clk_pkt`` meets with +30.1 ps
+       (``u_csr/u_switch``, ``arm_distance_q``), and ``clk_radio`` misses by
+       4.6 ps at the output register ``i_q`` of one aligner stream, on a path
+       through the head entry's gap compare and the sent decision. Two RTL
+       changes aimed at it did not give a passing build: one took an adder
+       off the read and left the figure as it was, and the other met the
+       endpoint but moved unchanged paths of three units to as low as
+       -135.7 ps (Synthesis spread below), so the release keeps the build
+       with the one miss. The notes in ``syn/README.rst`` list the five
+       builds.
    * - Layout (``make pnr``)
-     - Every unit routes with no unrouted net and no router DRC violation,
-       meets setup and hold at the slow and fast corners (worst slow-corner
-       setup +143.1 ps and worst fast-corner hold +9.3 ps, both in
-       ``bby_cellmgr``), and is proved equal to its RTL in 31 checks. Paths
-       between units are checked by layout only against the port budgets,
-       and by full-size synthesis. Only the first parser instance is laid
-       out. ``bby_csr`` and ``bby_src`` were laid out again alone after the
-       rule that keeps drivers of unread submodule ports was widened, and
-       the other nine units come from the full run before it, which does
-       not apply that rule to them.
+     - The seven units that changed for release 1.2 (``bby_src``,
+       ``bby_csr``, ``bby_align``, ``bby_cdc``, ``bby_unpack``,
+       ``bby_playout`` and ``bby_window``) were laid out again from the
+       release netlist, one at a time on two cores, and each routes with no
+       unrouted net and no router DRC violation, meets setup and hold at the
+       slow and fast corners (worst setup +129.9 ps in ``bby_window``, worst
+       hold +13.4 ps in ``bby_align``) and is proved equal to its RTL in 28
+       checks. ``bby_cellmgr``, ``bby_rx_parse``, ``bby_reorder`` and
+       ``bby_timebase`` did not change and keep their layouts of release
+       1.1, made from that release's netlist (worst hold +9.3 ps in
+       ``bby_cellmgr``). Paths between units are checked by layout only
+       against the port budgets, and by full-size synthesis. Only the first
+       parser instance is laid out.
    * - CI time
-     - ``.ci/run`` on a clean clone held to two cores passed in 56.5 minutes
-       for release 1.1, inside the aim of one hour but with little to spare.
-       Two gate-level simulations ran on the other cores at the time, and no
-       run on a quiet machine was made. Release 1.0 took 31 minutes. The
-       ``test_alignment`` lines and the aligner bench are the longest parts
-       of the test, coverage and mutant steps. The mutant step runs every
-       unit's tests once on the unchanged tree before its rows, which
-       ``make test`` has just done on the same tree, so that baseline is the
-       first place to save time when CI grows.
+     - Missed. ``.ci/run`` on a clean clone held to two cores passed in 71.5
+       minutes for release 1.2, against the aim of one hour, while one
+       gate-level simulation ran on another core. The test stage took 33
+       minutes, coverage 21, formal 6 and the 40 mutant rows 11.5. Release 1.1 took
+       56.5 minutes in the same way. The switch tests add about four minutes
+       of simulation to the test stage and the new unit tests about three,
+       and the top-level runs of a clean clone were 20 to 50 percent slower
+       in these runs than in the release 1.1 run, although a top-level test
+       run alone on the old and the new RTL side by side took the same time.
+       The mutants now take the test stage's passing unit runs as their
+       unchanged baseline, and the switch lines are left out of coverage,
+       which together saved about ten minutes by the times of the runs
+       before. No run on a quiet machine
+       was made. The next saving would be the coverage model of
+       ``bby_top``, which takes about 11 minutes to build for one short run.
    * - Gate-level top-level test
      - The gate-level test (``make gate-test``, ``test_bring_up`` at a frame
-       period of 1,344 radio cycles) passed on the netlist of release 1.1 in
-       81 minutes with four threads. A first run with two threads, beside
-       layout and CI, had gone over its budget of 90 minutes. The full
-       13,440-cycle frame of ``make test`` was not run on the netlist. Only
-       the synthesized netlist is simulated, not the routed netlists.
+       period of 1,344 radio cycles) passed on the netlist of release 1.2 in
+       97 minutes, comparing 1,512 strobes of stream 3 with none differing,
+       in a run with ``GATE_TEST_BUDGET_S=7200``. A first run with the
+       default budget of 90 minutes, beside layout and CI, went over it at
+       about three quarters of the simulated time. The simulator used little
+       more than one core in both. The default budget was not changed, so
+       ``make gate-test`` as shipped can fail on time on a loaded machine.
+       The full 13,440-cycle frame of ``make test`` was not run on the
+       netlist, and only the synthesized netlist is simulated, not the
+       routed netlists.
 
 Verification gaps
 -----------------
@@ -144,6 +162,32 @@ Verification gaps
        unpack's view of a FIFO's room has no effect, so the three top-level
        underrun tests fail there before any underrun and were not measured.
 
+   * - Kept window boundary at the top level
+     - A boundary kept past a frame distance of 32,768 is tested in the
+       window's bench (``test_bby_window.boundary_expires``) and the model's
+       tests, not at the top level, because 32,768 frames of the shortest
+       allowed period (1,024 cycles) are about 33.5 million radio cycles, far
+       more than a simulation run.
+   * - Take after a late flagged block
+     - The model takes every switch at the first strobe of frame S and does
+       not model a take delayed by a flagged block that is granted later
+       (after an underrun). ``test_switch.test_switch_underrun`` checks its
+       zeros within the bound but cannot bound a late SWITCH_DONE, and
+       cannot show whether the stream paid its debt with a skip or a drop.
+       The aligner's bench checks the delayed take
+       (``test_bby_align.test_switch_waits_for_flagged_block``).
+   * - Switch cases left to the register bench
+     - A stop after a missed arm frame with a switch armed, a register write
+       in the cycle of a take and a stop in the cycle of a take are tested in
+       the register block's bench only (``test_bby_csr_switch``), not at the
+       top level. The early pulse at frame S in ``test_switch_early_pulse``
+       sent no last-guard zero, so its bound was met with nothing to spare.
+   * - Coverage of the switch lines
+     - The coverage flow measures three of the five top-level switch lines
+       and skips the full-engine line and the underrun and early-pulse line,
+       each with its reason. ``--all-top`` was not run again to confirm that
+       the skipped lines add no line, branch or cover point.
+
 Design weaknesses
 -----------------
 
@@ -160,12 +204,6 @@ Design weaknesses
    * - Resampler area
      - The pipelined resampler takes 211,812 cells in ``make synth``, the
        largest unit, mostly in registered partial products.
-   * - Resampler room check
-     - The scheduler decides a stream's room for L more outputs a cycle ahead,
-       with that cycle's L, so L must not change while the stream has outputs
-       outstanding. The aligner changes a stream's ratio only while it clears
-       the stream, and an assertion (``a_room``) checks the registered room
-       against the count in every simulation.
    * - Registered pop choice
      - The cell manager prepares its free-list pop choice a cycle ahead in
        three registers that repeat what the list flags say. Their agreement
@@ -208,9 +246,27 @@ Design weaknesses
        stage for the cell manager, not when it is stored. A packet reset
        between the two would lose the write with the rest of the buffer.
 
+   * - Budget after a take
+     - The register block counts a stream at its largest rate for up to
+       eight packet cycles after its switch is taken or cancelled, as the
+       specification allows, so an enable or an arm checked in those cycles
+       sees the larger load and can be refused.
+   * - Arm write length
+     - Every write of SWITCH with ARM set takes the longest access, eight
+       wait states, because the window and budget checks run over them.
+   * - Rate of very old frames
+     - The window chooses a message's rate from the full 16-bit frame
+       distance, while its air time clamps that distance to 2,047 frames. A
+       message more than 2,047 frames old can therefore take a kept
+       boundary's rate for its misplaced check while its air time is
+       clamped. Such a message is late under either rate.
+   * - File sizes
+     - ``bby_unpack.sv`` holds about 605 lines of logic after the switch
+       flag was added, a little past the aim of 600, and was not split.
+
 Not built
 ---------
 
-The uplink path, a single 100GbE port, hitless switching of ratio and
-coefficients, sub-sample timing advance and reassembly of fragmented
-messages are later work and are not part of this release.
+The uplink path, a single 100GbE port, sub-sample timing advance and
+reassembly of fragmented messages are later work and are not part of this
+release.

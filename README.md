@@ -7,11 +7,11 @@ classes every arrival against its receive window, zero-fills what is missing,
 and resamples each stream with a rational L/M polyphase filter into the
 up-converter, every sample on its own radio cycle.
 
-This is release 1.1. It adds a SECDED code on the payload buffer to release
-1.0 and its corrections (a grant notice from the resampler to the aligner for
-recovery after an early pulse or an underrun, one shared round-robin arbiter
-and one shared FIFO module, more timing margin), and takes a short skip only
-on a full engine. The ID register reads 0x42424A11 (BBJ and 1.1).
+This is release 1.2. It adds hitless switching of ratio and coefficients to
+release 1.1, which brought a SECDED code on the payload buffer to release 1.0
+and its corrections. A running stream changes its rate, L/M, coefficient set
+and gain at a frame that firmware names, with no stop and no gap in its
+strobes. The ID register reads 0x42424A12 (BBJ and 1.2).
 
 ```
  MAC0 AXIS ─► rx_parse ─┐                         ┌─► cellmgr (8 banks, link RAM, free lists)
@@ -53,6 +53,13 @@ on a full engine. The ID register reads 0x42424A11 (BBJ and 1.1).
   underrun that counts the resampler's granted outputs, with no last-guard
   zero at all where the new frame is already buffered, and no skip past the
   debt on an engine with idle cycles.
+- Hitless switching: firmware writes a pending rate, ratio, coefficient set
+  and gain and arms a switch frame S. The arm is checked (budget at the
+  largest of the old, new and junction block rates, window of frame S not
+  yet open, S after the arm frame), each message is classed by the rate of
+  its own frame with two kept boundaries, and from sample 0 of frame S the
+  resampler, gain and cadence change block by block with the filter history
+  kept. A status bit and an interrupt report the take, and a stop cancels.
 - APB4 registers with refused writes answered by PSLVERR, 48-bit counters
   for every arrival class and event, and a level interrupt.
 
@@ -74,8 +81,9 @@ undriven or multiply driven nets. `make coverage` measures line and branch
 coverage and the test plan's cover points under Verilator, from every unit
 run and the top-level lines chosen in `dv/coverage/top_runs.txt` (the others
 add no line, branch or cover point, which `--all-top` checks). `make formal` runs
-the SymbiYosys proofs. `make mutants` applies 30 deliberate one-line faults to
-copies of the RTL and runs each against its unit test.
+the SymbiYosys proofs. `make mutants` applies the deliberate one-line faults of
+`dv/mutants/mutants.tsv` (30, and ten more drawn on the files of later
+features) to copies of the RTL and runs each against its unit test.
 
 `make test` also runs the performance point, and `make perf` runs it alone.
 Outside CI, `make model` runs the protocol models, `make synth` and
@@ -84,13 +92,14 @@ Outside CI, `make model` runs the protocol models, `make synth` and
 tools behind each target and their versions are listed in `tools/README.rst`.
 Python packages are pinned in `dv/requirements.txt`, and `.ci/run` installs
 them and the eCPRI dissector. On a clean clone held to two cores, `.ci/run`
-passed in 56.5 minutes for release 1.1, while gate-level simulations ran on
-the other cores (release 1.0 took 31 minutes on a quiet machine).
+passed in 71.5 minutes for release 1.2, while a gate-level simulation ran on
+another core, which misses the aim of one hour (`doc/known_issues.rst`).
+Release 1.1 took 56.5 minutes in the same way.
 
 ## Measured results
 
-Each figure was measured on the RTL of release 1.1 by
-the make target beside it. A target that was not met says so.
+Each figure was measured on the RTL of release 1.2 by the make target beside
+it, except where a row names release 1.1. A target that was not met says so.
 
 | Target | Required | Measured | Make target |
 | --- | --- | --- | --- |
@@ -98,18 +107,19 @@ the make target beside it. A target that was not met says so.
 | Output against a float64 reference with the same quantized coefficients | within 1 LSB | worst sample 0.50 LSB | `make test` (`test_nr_waveform`) |
 | Error power, py3gpp 100 MHz NR downlink at 12 dB backoff, 16-bit packing | at least 80 dB below the signal | 85.9 dB below | `make test` (`test_nr_waveform`) |
 | First sample of every frame against the model's radio cycle | zero deviation through loss, reorder and bring-up | 0 cycles | `make test` (`test_bring_up`, `test_streams`, `test_scenarios`, `test_alignment`) |
+| Hitless switching of ratio and coefficients against the model | bit-exact, every strobe on the model's cycle, counters exact | bit-exact and on the cycle in all 8 data-path tests (full engine, spare engine and back, second arm, lost and late messages; underrun and early pulse within the bounds), every refusal and the cancel by a stop or a radio reset in 6 register tests | `make test` (`test_switch`, `test_switch_regs`) |
 | Both ports at 25GbE line rate, 1,500-byte frames, eight uncompressed 122.88 Msps streams, arrivals jittered uniformly across 75 us | no on-time message discarded | 75.38 us of jitter, none discarded, 0.644 beats per cycle per port | `make test` (`test_perf`) |
 | Peak buffer occupancy at that point | reported | 4,400 of 8,192 cells (275 KB) | `make test` (`test_perf`) |
-| Line and branch coverage of the RTL | 90% of lines and of branches, every exclusion with a reason | 99.5% of lines (3,821 of 3,842), 98.4% of branches (1,269 of 1,289), 7 exclusions, each with a reason | `make coverage` |
-| Cover points of the test plan | every one hit | 72 of 72 | `make coverage` |
-| Deliberate one-line faults | 30, each killed or proved equivalent, at most two waived | 34 rows (30, and four more on the new files of payload protection): 31 killed, 2 proved equivalent, 1 waived (M14) | `make mutants` |
+| Line and branch coverage of the RTL | 90% of lines and of branches, every exclusion with a reason | 99.4% of lines (4,382 of 4,409), 98.5% of branches (1,431 of 1,453), 7 exclusions, each with a reason | `make coverage` |
+| Cover points of the test plan | every one hit | 92 of 92 | `make coverage` |
+| Deliberate one-line faults | 30, each killed or proved equivalent, at most two waived | 40 rows (30, and ten more on the new files of payload protection and hitless switching): 37 killed, 2 proved equivalent, 1 waived (M14) | `make mutants` |
 | Formal proofs (free lists, sample FIFO, reorder, 48-bit counters, payload code) | proved | all five proved, unbounded (k-induction and PDR), and every cover task reached | `make formal` |
-| Layout unit by unit: routing | every net routed, no router DRC violation | all 11 units, no unrouted net and no DRC violation | `make pnr` |
-| Layout unit by unit: timing at the slow and fast corners | no negative setup or hold slack | all 11 units; worst setup +143.1 ps (`bby_cellmgr`, slow corner), worst hold +9.3 ps (`bby_cellmgr`, fast corner) | `make pnr` |
-| Each routed netlist against its RTL | proved equal | all 11 units, 31 of 31 checks (`bby_src` and `bby_csr` one submodule at a time) | `make pnr` |
-| Synthesized netlist, one top-level test | passes | passes (`test_bring_up` at a 1,344-cycle frame, 81 minutes; a first run beside layout and CI went over its 90-minute budget) | `make gate-test` |
+| Layout unit by unit: routing | every net routed, no router DRC violation | the 7 units that changed for release 1.2 laid out again, no unrouted net and no DRC violation; the other 4 from release 1.1, likewise | `make pnr` |
+| Layout unit by unit: timing at the slow and fast corners | no negative setup or hold slack | all 11 units; worst setup +129.9 ps (`bby_window`, slow corner), worst hold +9.3 ps (`bby_cellmgr`, fast corner, release 1.1 layout); among the new layouts worst hold +13.4 ps (`bby_align`) | `make pnr` |
+| Each routed netlist against its RTL | proved equal | 28 of 28 checks on the 7 new layouts (`bby_src` and `bby_csr` one submodule at a time), and the release 1.1 checks of the other 4 | `make pnr` |
+| Synthesized netlist, one top-level test | passes | passes (`test_bring_up` at a 1,344-cycle frame, 1,512 strobes compared, none differ, 97 minutes with the run's budget raised to 120 minutes; a first run with the 90-minute budget beside layout and CI went over it) | `make gate-test` |
 | Synthesized netlist from X | every control output known after reset | every control output known | `make reset-check` |
-| Full-size synthesis at the slow corner | timed at 600 and 491.52 MHz | 563,332 cells; worst slack +49.5 ps (packet) and +0.8 ps (radio), no failing endpoint | `make synth` |
+| Full-size synthesis at the slow corner | timed at 600 and 491.52 MHz | missed by one endpoint: 581,453 cells; worst slack +30.1 ps (packet) and -4.6 ps (radio, one aligner output register), see `doc/known_issues.rst` | `make synth` |
 
 The design is laid out unit by unit from one configuration and one SDC,
 because it is far over 40,000 cells. Synthesis and layout details are in
