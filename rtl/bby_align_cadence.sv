@@ -141,6 +141,7 @@ module bby_align_cadence
       shadow_d.interp   = switch_cfg_i.interp;
       shadow_d.decim    = switch_cfg_i.decim;
       shadow_d.coef_set = switch_cfg_i.coef_set;
+      shadow_d.phase    = switch_cfg_i.phase;
       shadow_d.gain     = switch_cfg_i.gain;
     end
 

@@ -152,6 +152,7 @@ module bby_csr_streams
             interp: ratio_t'(1),
             decim: ratio_t'(1),
             coef_set: '0,
+            phase: '0,
             delay_drop: '0,
             early_limit: '0,
             late_limit: '0,

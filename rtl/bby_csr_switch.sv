@@ -151,6 +151,7 @@ module bby_csr_switch
             interp: ratio_t'(1),
             decim: ratio_t'(1),
             coef_set: '0,
+            phase: '0,
             gain: GAIN_UNITY
         };
       end
