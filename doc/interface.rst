@@ -805,16 +805,29 @@ that are sent are checked for saturation.
 Resampler
 ---------
 
-For a stream with ratio L/M (coprime, each from 1 to 8) and coefficient set h
-with T taps (1 to 48, 18-bit signed, 17 fraction bits), let D = p x L with
-p = floor((L - 1) x M / L), and let h' be h preceded by D zeros. The output
-sequence is the exact integer sequence
+For a stream with ratio L/M (coprime, each from 1 to 8), phase φ (0 to
+M - 1) and coefficient set h with T taps (1 to 48, 18-bit signed, 17 fraction
+bits), let D = p x L with p = floor((L - 1) x M / L), and let h' be h preceded
+by D + φ zeros. The output sequence is the exact integer sequence
 
     y = upfirdn(h', x, L, M)
 
 where x is the stream's input sample sequence from sample 0 of the arm frame
 on, with x = 0 before it, computed separately for I and Q. Each output is an
 exact sum of 16 x 18-bit products.
+
+The phase gives a timing advance finer than a radio cycle. Output n is taken
+from polyphase branch (nM - D - φ) mod L, which is φ samples of the
+interpolated rate later than at phase 0, so the stream's waveform leaves
+φ x cps / L radio cycles later. At 3/2 from 122.88 Msps one step of φ is 4/3
+radio cycles, half an output sample, and at 5/4 it is a quarter of an output
+sample. With M = 1 every interpolated sample is an output, so only φ = 0
+exists. The phase changes which branch an output is taken from, not when a
+block is computed, so the strobes, the cadence, K, the receive window, the
+engine budget and the skip rules are the same at every phase. Firmware splits
+a wanted delay into TA (whole radio cycles), K (whole output samples) and φ.
+For example, h = (1, 2, 3) at 3/2 gives D = 3, and an impulse at input 0
+gives y = (0, 0, 2, 0, 0) at φ = 0 and y = (0, 0, 1, 3, 0) at φ = 1.
 
 The aligner forms v = y x g, where g is the stream's 18-bit unsigned gain
 (0x20000 is unity), rounds v / 2^34 once to the nearest integer with ties to
@@ -835,6 +848,8 @@ configuration and is refused with PSLVERR when any of these holds:
 * L or M is 0 or above 8, or L and M are not coprime.
 * Rate or packing is not one of the listed codes.
 * The coefficient set has a tap count outside 1 to 48.
+* The phase φ is not below M, or T + φ exceeds 48 (the shifted set must fit
+  the 48 taps of the engine).
 * L > M x cps (more than one output per radio cycle).
 * The block rates of all running streams plus this one exceed 491.52 MHz,
   where a stream with an armed switch counts at its largest rate (see Engine
@@ -864,8 +879,8 @@ A stop also cancels an armed switch (see Hitless switching).
 Hitless switching
 -----------------
 
-A running stream can change its rate, L, M, coefficient set and gain at a
-frame boundary that firmware names, without a stop, a new arm or a gap in its
+A running stream can change its rate, L, M, coefficient set, phase and gain
+at a frame boundary that firmware names, without a stop, a new arm or a gap in its
 strobes. The other streams are not affected. Packing, K, TA, the early and
 late limits and the eAxC ID are not switched. Changing any of those still
 takes a stop and a new enable. K is kept across a switch, so a coefficient set
@@ -886,7 +901,7 @@ Arm checks
 
 The write of SWITCH with ARM set is refused when any of these holds. The
 checks use the stream's kept fields (packing, K, limits, TA) with the pending
-rate, L, M and coefficient set, and d(x) stands for the frame distance
+rate, L, M, coefficient set and phase, and d(x) stands for the frame distance
 (x - FRAME_NOW) mod 2^16 taken as a signed 16-bit number.
 
 * The stream is not running (not enabled, or stopping), or a switch is
@@ -894,6 +909,8 @@ rate, L, M and coefficient set, and d(x) stands for the frame distance
 * L or M is 0 or above 8, or they are not coprime, or the rate code is not
   one of the listed codes, or the pending coefficient set has a tap count
   outside 1 to 48.
+* The pending φ is not below the pending M, or the pending set's tap count
+  plus the pending φ exceeds 48.
 * L > M x cps, or P is not a multiple of cps x M.
 * L x (late limit - LATE_MIN) < K x M x cps.
 * d(S) is not between 2 and 32,767.
@@ -930,8 +947,9 @@ arming stream at its largest rate, exceeds one block per radio cycle
 counted the same way, plus the new stream's block rate exceeds it. The sum
 follows a take or a cancel within eight packet cycles, and a stream counts
 at its largest rate until then. For
-example, a coefficient-only switch, or a switch from 3/2 at 122.88 Msps to 3/1
-at 61.44 Msps, keeps all three rates at 1/8 and is allowed on a full engine.
+example, a switch of the coefficient set or of the phase alone, or a switch
+from 3/2 at 122.88 Msps to 3/1 at 61.44 Msps, keeps all three rates at 1/8
+and is allowed on a full engine.
 A switch from 4/1 at 30.72 Msps to 3/2 at 122.88 Msps counts at 1/8.
 
 Write protection
@@ -978,17 +996,17 @@ Radio side across the switch
 
 Every frame starts on a resampler block under both configurations, so the last
 block of the old configuration ends on the sample before the flag. The block
-whose first input carries the flag, granted or skipped, and every later block
-use the new L, M, coefficient set and gain. The input history is kept, so the
-first new blocks read old inputs. Let y1 be the old configuration's output
+whose first input carries the flag and every later block use the new L, M,
+coefficient set, phase and gain. The input history is kept, so the first new
+blocks read old inputs. Let y1 be the old configuration's output
 sequence up to the block before the flag, and y2 the outputs of the new blocks
 from the flag on:
 
     y2[m] = u[m + L_new x j' / M_new],   u = upfirdn(h'_new, x', L_new, M_new)
 
 where x' is x preceded by z zeros, z = (-j) mod M_new, j is the index of the
-flagged sample in x and j' = j + z, and h'_new is the new set preceded by the
-new configuration's D zeros. Each output is an exact sum of 16 x 18-bit
+flagged sample in x and j' = j + z, and h'_new is the new set preceded by
+D + φ zeros of the new configuration. Each output is an exact sum of 16 x 18-bit
 products as before.
 
 The output positions run on without a break. The last K output samples of
@@ -1008,8 +1026,17 @@ sample k of frame f is z[n(f) + k + K], where z is y1 followed by y2 (and so
 on) and n(f) is the sum of N_out over the frames from the arm frame up to
 f - 1.
 
-The radio side takes the switch at the first strobe of frame S, or when the
-flagged block is granted or skipped if that comes later. SWITCH_DONE is set,
+The radio side takes the switch at the later of two cycles: the first strobe
+of frame S, and the landing of the flagged block in the stream's output
+buffer, 16 radio cycles after the block's grant. The wait for the landing is
+needed because blocks granted before the flagged one read the old gain and L
+when they land. The flagged block carries the frame tag of frame S, and a
+tagged block is never skipped, so it always has a grant. Its grant comes
+after its M inputs have entered the resampler, which is at least M + 1
+radio cycles after the flagged sample is offered at the read side of the
+stream's sample FIFO. When every input of the flagged block is in the FIFO
+well ahead of frame S, as in normal operation, the take is the first strobe
+of frame S. SWITCH_DONE is set,
 CFG, GAIN and SWITCH.ARM change and the kept boundary is added on the packet
 side within 64 radio cycles after that, all in one packet cycle.
 PENDING_CFG, PENDING_GAIN and the frame in SWITCH keep their values after a
@@ -1021,7 +1048,7 @@ cadence in force, and grant notices carry the L of the granted block. The
 bounds of Alignment and last guard hold for an underrun or an early pulse
 around frame S when they are evaluated with L, M and cps of whichever
 configuration gives the later E. The exact early-pulse case applies only to
-a pulse whose cut frame and new frame have the same rate, L, M, coefficient
+a pulse whose cut frame and new frame have the same rate, L, M, phase, coefficient
 set and gain.
 
 Stop and reset
@@ -1086,9 +1113,9 @@ Global registers
    * - 0x0000
      - ID
      - RO
-     - 0x42424A12
+     - 0x42424A13
      - Bits 31:8 hold the block's letters BBJ in ASCII, bits 7:4 the major
-       release and bits 3:0 the minor release (1.2 here)
+       release and bits 3:0 the minor release (1.3 here)
    * - 0x0004
      - FRAME_PERIOD
      - RW
@@ -1232,8 +1259,8 @@ Stream registers
 Stream s has its registers at 0x0400 + 0x40 x s. Writes to offsets 0x00 to
 0x14 are refused unless the stream is stopped. Writes to 0x20 and 0x24 are
 refused while the stream's switch is armed, and writes to 0x28 follow the arm
-checks under Hitless switching. A taken switch changes the rate, L, M and
-coefficient set fields of CFG and the whole of GAIN.
+checks under Hitless switching. A taken switch changes the rate, L, M,
+coefficient set and phase fields of CFG and the whole of GAIN.
 
 .. list-table::
    :header-rows: 1
@@ -1245,7 +1272,8 @@ coefficient set fields of CFG and the whole of GAIN.
    * - 0x00
      - CFG
      - 0x00000110
-     - Bits 1:0 rate (0 122.88, 1 61.44, 2 30.72 Msps), 3:2 packing, 7:4 L, 11:8 M, 14:12 coefficient set, 21:16 K
+     - Bits 1:0 rate (0 122.88, 1 61.44, 2 30.72 Msps), 3:2 packing, 7:4 L, 11:8 M, 14:12 coefficient set, 21:16 K,
+       26:24 phase φ
    * - 0x04
      - EARLY_LIMIT
      - 0
@@ -1279,7 +1307,7 @@ coefficient set fields of CFG and the whole of GAIN.
      - PENDING_CFG
      - 0x00000110
      - Switch values, with the fields of CFG: bits 1:0 rate, 7:4 L, 11:8 M,
-       14:12 coefficient set. Other bits are reserved
+       14:12 coefficient set, 26:24 phase φ. Other bits are reserved
    * - 0x24
      - PENDING_GAIN
      - 0x20000
