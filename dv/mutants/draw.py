@@ -459,6 +459,17 @@ def read_table(path):
     return rows
 
 
+def changed_lines(revision, relative):
+    """Line numbers of the file that git counts as added or changed since the revision."""
+    diff = subprocess.run(["git", "diff", "-U0", revision, "--", relative], cwd=ROOT,
+                          capture_output=True, text=True, check=True).stdout
+    lines = set()
+    for match in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", diff, re.M):
+        start, length = int(match.group(1)), int(match.group(2) or "1")
+        lines.update(range(start, start + length))
+    return lines
+
+
 def shuffle(keys, count, seed):
     # A repeated seed string makes shuf pick in clusters, so we feed it a hash chain of the seed instead
     with tempfile.TemporaryDirectory() as folder:
@@ -483,6 +494,7 @@ def main():
     parser.add_argument("--seed", default=SEED, help="text whose hash chain is the random source of shuf")
     parser.add_argument("--add", action="store_true", help="append a later draw to an existing table")
     parser.add_argument("--list", action="store_true", help="print every candidate and stop")
+    parser.add_argument("--since", help="draw only from lines added or changed since this git revision")
     args = parser.parse_args()
 
     if args.files:
@@ -504,8 +516,9 @@ def main():
     for path in files:
         relative = path.relative_to(ROOT).as_posix()
         unit = unit_of(path)
+        fresh = changed_lines(args.since, relative) if args.since else None
         for number, old, new, operator, kind in candidates(path):
-            if (relative, old) in taken:
+            if (relative, old) in taken or (fresh is not None and number not in fresh):
                 continue
             pool[f"{relative}:{number}"] = dict(file=relative, line=str(number), unit=unit, kind=kind,
                                                old=old, new=new, operator=operator)
