@@ -199,8 +199,11 @@ Design weaknesses
      - State and reason
    * - Output buffer margin
      - The output buffer of 32 samples covers L - 1 + 7 + 8 engine cycles +
-       8 gain cycles + 2 for every allowed ratio, with one sample to spare at
-       L = 8. A deeper engine or gain pipeline needs a deeper buffer.
+       8 gain cycles + 2 for every allowed ratio. At one output per cycle
+       (8/1 from 61.44 Msps) that is 7 + 7 + 16 + 2 = 32, so no sample is
+       left to spare, and a deeper engine or gain pipeline needs a deeper
+       buffer. The phase of sub-sample timing advance adds no engine cycle
+       for this reason.
    * - Resampler area
      - The pipelined resampler takes 211,812 cells in ``make synth``, the
        largest unit, mostly in registered partial products.
