@@ -6,7 +6,7 @@
 // has room for L more outputs. The engine returns the block of L exact sums
 // SRC_LATENCY cycles after the grant, and every grant of a block or a skip is
 // also told to the aligner. Across a hitless switch every block carries its own
-// L, M and coefficient set from its first input on.
+// L, M, coefficient set and phase from its first input on.
 
 `include "bby_assert.svh"
 
@@ -43,6 +43,7 @@ module bby_src
   ratio_t [NUM_STREAMS-1:0] next_interp;
   ratio_t [NUM_STREAMS-1:0] decim;
   logic [NUM_STREAMS-1:0][COEF_SET_W-1:0] coef_set;
+  logic [NUM_STREAMS-1:0][PHASE_W-1:0] phase;
   logic [NUM_STREAMS-1:0] switched;
   logic [NUM_STREAMS-1:0] request;
   logic [NUM_STREAMS-1:0] start_tag;
@@ -100,10 +101,12 @@ module bby_src
         .stream_interp_i (stream_cfg_i[s].interp),
         .stream_decim_i  (stream_cfg_i[s].decim),
         .stream_set_i    (stream_cfg_i[s].coef_set),
+        .stream_phase_i  (stream_cfg_i[s].phase),
         .switch_armed_i  (switch_armed_i[s]),
         .switch_interp_i (switch_cfg_i[s].interp),
         .switch_decim_i  (switch_cfg_i[s].decim),
         .switch_set_i    (switch_cfg_i[s].coef_set),
+        .switch_phase_i  (switch_cfg_i[s].phase),
         .fifo_valid_i    (fifo_valid_i[s]),
         .fifo_word_i     (fifo_word_i[s]),
         .fifo_ready_o    (fifo_ready_o[s]),
@@ -115,6 +118,7 @@ module bby_src
         .block_interp_o  (interp[s]),
         .block_decim_o   (decim[s]),
         .block_set_o     (coef_set[s]),
+        .block_phase_o   (phase[s]),
         .block_switched_o(switched[s]),
         .next_interp_o   (next_interp[s]),
         .window_i_o      (window_i[s]),
@@ -182,6 +186,7 @@ module bby_src
       .interp_i   (interp),
       .decim_i    (decim),
       .coef_set_i (coef_set),
+      .phase_i    (phase),
       .clear_i    (stream_clear_i),
       .window_i_i (window_i),
       .window_q_i (window_q),
@@ -265,6 +270,7 @@ module bby_src
   `BBY_COVER(c_ratio_3_5_taps_15,
       grant_valid && interp[grant_stream] == ratio_t'(3) && decim[grant_stream] == ratio_t'(5)
       && tap_count_i[coef_set[grant_stream]] == (TAP_W + 1)'(15))
+  `BBY_COVER(c_phase_granted, grant_valid && phase[grant_stream] != '0)
   // verilog_format: on
 
 endmodule

@@ -3,8 +3,8 @@
 // A FIFO word is unpacked one sample per cycle into a shift line whose entry 0
 // is the newest sample. Shifting stops once M samples have entered since the
 // last block, so a ready block always finds its first input at entry M-1 and
-// the older history behind it. A block takes its L, M and coefficient set as
-// its first input enters, from the switch values once the stream has met an
+// the older history behind it. A block takes its L, M, coefficient set and
+// phase as its first input enters, from the switch values once the stream has met an
 // armed switch flag and from the stream's own values before.
 
 `include "bby_assert.svh"
@@ -22,10 +22,12 @@ module bby_src_history
     input  ratio_t                              stream_interp_i,
     input  ratio_t                              stream_decim_i,
     input  logic         [      COEF_SET_W-1:0] stream_set_i,
+    input  logic         [         PHASE_W-1:0] stream_phase_i,
     input  logic                                switch_armed_i,
     input  ratio_t                              switch_interp_i,
     input  ratio_t                              switch_decim_i,
     input  logic         [      COEF_SET_W-1:0] switch_set_i,
+    input  logic         [         PHASE_W-1:0] switch_phase_i,
     // Samples in
     input  logic                                fifo_valid_i,
     input  sample_word_t                        fifo_word_i,
@@ -39,6 +41,7 @@ module bby_src_history
     output ratio_t                              block_interp_o,
     output ratio_t                              block_decim_o,
     output logic         [      COEF_SET_W-1:0] block_set_o,
+    output logic         [         PHASE_W-1:0] block_phase_o,
     output logic                                block_switched_o,
     output ratio_t                              next_interp_o,
     output sample_t      [          WINDOW-1:0] window_i_o,
@@ -70,6 +73,7 @@ module bby_src_history
   ratio_t interp_d, interp_q;
   ratio_t decim_d, decim_q;
   logic [COEF_SET_W-1:0] set_d, set_q;
+  logic [PHASE_W-1:0] phase_d, phase_q;
 
   // Shift line
   sample_t [WINDOW-1:0] line_i_q, line_q_q;
@@ -159,10 +163,12 @@ module bby_src_history
     interp_d = interp_q;
     decim_d  = decim_q;
     set_d    = set_q;
+    phase_d  = phase_q;
     if (first) begin
       interp_d = use_switch ? switch_interp_i : stream_interp_i;
       decim_d  = use_switch ? switch_decim_i : stream_decim_i;
       set_d    = use_switch ? switch_set_i : stream_set_i;
+      phase_d  = use_switch ? switch_phase_i : stream_phase_i;
     end
   end
 
@@ -171,10 +177,12 @@ module bby_src_history
       interp_q <= '0;
       decim_q  <= '0;
       set_q    <= '0;
+      phase_q  <= '0;
     end else begin
       interp_q <= interp_d;
       decim_q  <= decim_d;
       set_q    <= set_d;
+      phase_q  <= phase_d;
     end
   end
 
@@ -184,6 +192,7 @@ module bby_src_history
   assign block_interp_o   = interp_q;
   assign block_decim_o    = decim_q;
   assign block_set_o      = set_q;
+  assign block_phase_o    = phase_q;
   assign block_switched_o = (switched_q && switch_armed_i) || flagged_q;
   assign next_interp_o    = interp_d;
 
@@ -246,6 +255,9 @@ module bby_src_history
   `BBY_COVER(c_switch_granted, grant_i && flagged_q)
   `BBY_COVER(c_switch_skipped, skip && flagged_q)
   `BBY_COVER(c_switch_waits, request_o && flagged_q && !grant_i)
+
+  // A flagged block that takes another phase than the block before it
+  `BBY_COVER(c_switch_phase, first && use_switch && !switched_q && switch_phase_i != phase_q)
   // verilog_format: on
 
 endmodule

@@ -3,8 +3,10 @@
 // The granted stream's history and its coefficient set are spread over the 48
 // complex MAC slots, sorted by residue as the slot layout tables give them for
 // the block's L and M. Entries past the stream's fill count read as zero, and
-// so do taps past the set's tap count. The samples leave in registers and the
-// coefficients as radix-4 digits, recoded here for the multipliers.
+// so do taps past the set's tap count. A block of phase p moves its set p taps
+// up the slots, so the slot of tap t takes h[t - p] and the slots of taps below
+// p read zero. The samples leave in registers and the coefficients as radix-4
+// digits, recoded here for the multipliers.
 
 `include "bby_assert.svh"
 
@@ -18,6 +20,7 @@ module bby_src_route
     input  ratio_t  [NUM_STREAMS-1:0]                 interp_i,
     input  ratio_t  [NUM_STREAMS-1:0]                 decim_i,
     input  logic    [NUM_STREAMS-1:0][COEF_SET_W-1:0] coef_set_i,
+    input  logic    [NUM_STREAMS-1:0][   PHASE_W-1:0] phase_i,
     input  logic    [NUM_STREAMS-1:0]                 clear_i,
     input  sample_t [NUM_STREAMS-1:0][    WINDOW-1:0] window_i_i,
     input  sample_t [NUM_STREAMS-1:0][    WINDOW-1:0] window_q_i,
@@ -35,9 +38,11 @@ module bby_src_route
   // while a running stream uses the set.
   localparam int unsigned TAP_GROUP = 4;
   localparam int unsigned TAP_GROUPS = TAPS_MAX / TAP_GROUP;
+  localparam int unsigned PHASES = 1 << PHASE_W;
 
-  coef_t [COEF_SETS-1:0][  TAPS_MAX-1:0] used_coef;
-  logic  [COEF_SETS-1:0][TAP_GROUPS-1:0] group_used;
+  coef_t [COEF_SETS-1:0][TAPS_MAX-1:0] used_coef;
+  logic [COEF_SETS-1:0][TAP_GROUPS-1:0] group_used;
+  logic [COEF_SETS-1:0][TAP_GROUPS-1:0][PHASES-1:0] shift_used;
 
   always_comb begin
     for (int c = 0; c < COEF_SETS; c++) begin
@@ -46,6 +51,10 @@ module bby_src_route
       end
       for (int k = 0; k < TAP_GROUPS; k++) begin
         group_used[c][k] = (TAP_W + 1)'(k * TAP_GROUP) < tap_count_i[c];
+        for (int p = 0; p < PHASES; p++) begin
+          shift_used[c][k][p] = (k * TAP_GROUP + TAP_GROUP - 1 >= p)
+              && ((TAP_W + 1)'((k * TAP_GROUP > p) ? k * TAP_GROUP - p : 0) < tap_count_i[c]);
+        end
       end
     end
   end
@@ -58,18 +67,22 @@ module bby_src_route
   // registered as one select per set and group of four taps, set only where
   // the group holds a tap within the set's tap count. The selects therefore
   // differ, synthesis keeps them apart, and each drives four coefficients
-  // instead of all 48.
+  // instead of all 48. The phase is registered the same way, one select per
+  // group and phase, set where the group takes a tap of the set at that shift.
   logic granted;
   ratio_t granted_interp;
   ratio_t granted_decim;
   logic [COEF_SETS-1:0] set_hit;
   logic [TAP_GROUPS-1:0][COEF_SETS-1:0] group_select_d;
+  logic [PHASES-1:0] phase_hit;
+  logic [TAP_GROUPS-1:0][PHASES-1:0] phase_select_d;
 
   always_comb begin
     granted        = 1'b0;
     granted_interp = '0;
     granted_decim  = '0;
     set_hit        = '0;
+    phase_hit      = '0;
     for (int s = 0; s < NUM_STREAMS; s++) begin
       if (grant_i[s]) begin
         granted |= !clear_i[s];
@@ -81,10 +94,21 @@ module bby_src_route
           set_hit[c] = 1'b1;
         end
       end
+      for (int p = 0; p < PHASES; p++) begin
+        if (grant_i[s] && phase_i[s] == PHASE_W'(p)) begin
+          phase_hit[p] = 1'b1;
+        end
+      end
     end
     for (int k = 0; k < TAP_GROUPS; k++) begin
       for (int c = 0; c < COEF_SETS; c++) begin
         group_select_d[k][c] = set_hit[c] && group_used[c][k];
+      end
+      for (int p = 0; p < PHASES; p++) begin
+        phase_select_d[k][p] = 1'b0;
+        for (int c = 0; c < COEF_SETS; c++) begin
+          phase_select_d[k][p] |= phase_hit[p] && set_hit[c] && shift_used[c][k][p];
+        end
       end
     end
   end
@@ -95,6 +119,7 @@ module bby_src_route
   ratio_t interp_q;
   ratio_t decim_q;
   logic [TAP_GROUPS-1:0][COEF_SETS-1:0] group_select_q;
+  logic [TAP_GROUPS-1:0][PHASES-1:0] phase_select_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -103,18 +128,21 @@ module bby_src_route
       interp_q       <= '0;
       decim_q        <= '0;
       group_select_q <= '0;
+      phase_select_q <= '0;
     end else begin
       valid_q        <= granted;
       select_q       <= grant_i;
       interp_q       <= granted_interp;
       decim_q        <= granted_decim;
       group_select_q <= group_select_d;
+      phase_select_q <= phase_select_d;
     end
   end
 
   sample_t [WINDOW-1:0] window_i;
   sample_t [WINDOW-1:0] window_q;
   coef_t [TAPS_MAX-1:0] set_coef;
+  coef_t [TAPS_MAX-1:0] shift_coef;
   logic [FILL_W-1:0] fill;
   pair_mask_t route_pair;
   ratio_mask_t route_ratio;
@@ -159,6 +187,14 @@ module bby_src_route
         end
       end
     end
+    for (int t = 0; t < TAPS_MAX; t++) begin
+      shift_coef[t] = '0;
+      for (int p = 0; p < PHASES && p <= t; p++) begin
+        if (phase_select_q[t/TAP_GROUP][p]) begin
+          shift_coef[t] |= set_coef[t-p];
+        end
+      end
+    end
   end
 
   // Slot selects
@@ -178,7 +214,7 @@ module bby_src_route
       end
       for (int t = 0; t < TAPS_MAX; t++) begin
         if ((route_ratio & TAP_RATIOS[s][t]) != '0) begin
-          operand_coef_d[s] |= set_coef[t];
+          operand_coef_d[s] |= shift_coef[t];
         end
       end
     end
@@ -238,6 +274,21 @@ module bby_src_route
 
   `BBY_ASSERT_MESSAGE(a_one_set, valid_q |-> $onehot0(sets_read),
       "route: taps read more than one coefficient set")
+
+  // Likewise for the phase
+`ifndef SYNTHESIS
+  logic [PHASES-1:0] phases_read;
+
+  always_comb begin
+    phases_read = '0;
+    for (int k = 0; k < TAP_GROUPS; k++) begin
+      phases_read |= phase_select_q[k];
+    end
+  end
+`endif
+
+  `BBY_ASSERT_MESSAGE(a_one_phase, valid_q |-> $onehot0(phases_read),
+      "route: taps read more than one phase")
 
   `BBY_ASSERT_MESSAGE(a_pair_coprime, valid_q |-> (route_pair & OUTPUT_PAIRS[0][0]) != '0,
       "route: L and M are not coprime")

@@ -14,6 +14,7 @@ ACC_W = 40
 RATIO_MAX = 8
 RATIO_W = 4
 TAP_COUNT_W = 7
+PHASE_W = 3
 OBUF_DEPTH = 32
 FIFO_WORDS = 16
 
@@ -21,29 +22,31 @@ FIFO_WORDS = 16
 LATENCY = 8
 
 CFG_FIELDS = [("rate", 2), ("packing", 2), ("interp", 4), ("decim", 4), ("coef_set", 3),
-              ("delay_drop", 6), ("early_limit", 24), ("late_limit", 24),
+              ("phase", PHASE_W), ("delay_drop", 6), ("early_limit", 24), ("late_limit", 24),
               ("timing_advance", 24), ("arm_frame", 16), ("gain", 18)]
 CFG_W = sum(width for _, width in CFG_FIELDS)
 WORD_W = 2 * LANES + 2 * LANES * SAMPLE_W
 BLOCK_W = 3 + RATIO_W + 2 + 2 * RATIO_MAX * ACC_W
-SWITCH_FIELDS = [("rate", 2), ("interp", 4), ("decim", 4), ("coef_set", 3), ("gain", 18)]
+SWITCH_FIELDS = [("rate", 2), ("interp", 4), ("decim", 4), ("coef_set", 3), ("phase", PHASE_W),
+                 ("gain", 18)]
 SWITCH_W = sum(width for _, width in SWITCH_FIELDS)
 
 COPRIME_PAIRS = [(l, m) for l in range(1, RATIO_MAX + 1) for m in range(1, RATIO_MAX + 1)
                  if gcd(l, m) == 1]
 
 
-def pack_cfg(interp, decim, coef_set, rate=0):
+def pack_cfg(interp, decim, coef_set, phase=0, rate=0):
     values = {"rate": rate, "interp": interp, "decim": decim, "coef_set": coef_set,
-              "gain": 0x20000}
+              "phase": phase, "gain": 0x20000}
     word = 0
     for name, width in CFG_FIELDS:
         word = (word << width) | (values.get(name, 0) & ((1 << width) - 1))
     return word
 
 
-def pack_switch_cfg(interp, decim, coef_set, rate=0, gain=0x20000):
-    values = {"rate": rate, "interp": interp, "decim": decim, "coef_set": coef_set, "gain": gain}
+def pack_switch_cfg(interp, decim, coef_set, phase=0, rate=0, gain=0x20000):
+    values = {"rate": rate, "interp": interp, "decim": decim, "coef_set": coef_set,
+              "phase": phase, "gain": gain}
     word = 0
     for name, width in SWITCH_FIELDS:
         word = (word << width) | (values[name] & ((1 << width) - 1))
@@ -98,13 +101,13 @@ def extra_delay(interp, decim):
     return ((interp - 1) * decim // interp) * interp
 
 
-def resample(x, taps, interp, decim, outputs):
-    """y = upfirdn(h', x, L, M) with h' = h behind D zeros, first `outputs` samples.
+def resample(x, taps, interp, decim, outputs, phase=0):
+    """y = upfirdn(h', x, L, M) with h' = h behind D + phase zeros, first `outputs` samples.
 
     Every value stays far below 2**53, so the float sums of scipy are exact
     integers; the model checks that before handing them out.
     """
-    h_prime = np.concatenate([np.zeros(extra_delay(interp, decim), dtype=np.int64),
+    h_prime = np.concatenate([np.zeros(extra_delay(interp, decim) + phase, dtype=np.int64),
                               np.asarray(taps, dtype=np.int64)])
     y = upfirdn(h_prime, np.asarray(x, dtype=np.int64), interp, decim)
     assert np.all(np.abs(y) < 2.0 ** 52)
@@ -115,7 +118,7 @@ def resample(x, taps, interp, decim, outputs):
     return [int(v) for v in exact[:outputs]]
 
 
-def switch_outputs(x, taps, interp, decim, first, outputs):
+def switch_outputs(x, taps, interp, decim, first, outputs, phase=0):
     """y2 of a switch at input `first`: the new blocks from the flagged sample on.
 
     With z = (-first) mod M and x' = x behind z zeros, u = upfirdn(h', x', L, M)
@@ -124,4 +127,9 @@ def switch_outputs(x, taps, interp, decim, first, outputs):
     pad = (-first) % decim
     x_prime = [0] * pad + list(x)
     start = interp * (first + pad) // decim
-    return resample(x_prime, taps, interp, decim, start + outputs)[start:]
+    return resample(x_prime, taps, interp, decim, start + outputs, phase)[start:]
+
+
+def branch_of(interp, decim, phase, n):
+    """Polyphase branch of output n: (n M - D - phase) mod L."""
+    return (n * decim - extra_delay(interp, decim) - phase) % interp

@@ -30,6 +30,7 @@ class Stream:
         self.interp = 1
         self.decim = 1
         self.coef_set = 0
+        self.phase = 0
         self.fifo = deque()
         self.words = []
         self.next_word = 0
@@ -56,21 +57,22 @@ class Stream:
         self.release_force = None
         self.push_limit = None
         # Configuration on the ports, and a switch that an unarmed stream must ignore
-        self.cfg_now = (1, 1, 0)
-        self.switch_cfg = (7, 5, (index + 3) % COEF_SETS)
+        self.cfg_now = (1, 1, 0, 0)
+        self.switch_cfg = (7, 5, (index + 3) % COEF_SETS, 0)
         self.switch_at = None
         self.armed = False
         self.take_delay = 0
         self.take_at = None
         self.notices = {}
 
-    def load(self, interp, decim, coef_set, x_i, x_q, tags, switch=None):
-        """Input and configuration of a run, with an optional switch (sample, L, M, set)."""
+    def load(self, interp, decim, coef_set, x_i, x_q, tags, switch=None, phase=0):
+        """Input and configuration of a run, with an optional switch (sample, L, M, set[, phase])."""
         assert len(x_i) % LANES == 0
         self.interp = interp
         self.decim = decim
         self.coef_set = coef_set
-        self.cfg_now = (interp, decim, coef_set)
+        self.phase = phase
+        self.cfg_now = (interp, decim, coef_set, phase)
         self.x_i = list(x_i)
         self.x_q = list(x_q)
         self.tags = list(tags)
@@ -104,6 +106,11 @@ class Stream:
         if self.switch_at is None:
             return len(self.x_i) // self.decim
         return self.switch_at // self.decim + (len(self.x_i) - self.switch_at) // self.switch_cfg[1]
+
+
+def switch_values(stream):
+    """L, M, set and phase of a stream's switch, phase 0 where none is given."""
+    return (tuple(stream.switch_cfg) + (0,))[:4]
 
 
 class Bench:
@@ -311,18 +318,20 @@ class Bench:
             assert first % stream.decim == 0, "switch flag off the old block grid"
             old_blocks = first // stream.decim
         old_taps = self.coefs[stream.coef_set][:self.tap_counts[stream.coef_set]]
-        old_i = resample(stream.x_i, old_taps, stream.interp, stream.decim, old_blocks * stream.interp)
-        old_q = resample(stream.x_q, old_taps, stream.interp, stream.decim, old_blocks * stream.interp)
+        old_i = resample(stream.x_i, old_taps, stream.interp, stream.decim, old_blocks * stream.interp,
+                         stream.phase)
+        old_q = resample(stream.x_q, old_taps, stream.interp, stream.decim, old_blocks * stream.interp,
+                         stream.phase)
         blocks = []
         for b in range(old_blocks):
             outputs = slice(b * stream.interp, (b + 1) * stream.interp)
             blocks.append((b * stream.decim, stream.interp, old_i[outputs], old_q[outputs], False))
         if stream.switch_at is not None:
-            interp, decim, coef_set = stream.switch_cfg
+            interp, decim, coef_set, phase = switch_values(stream)
             new_blocks = (len(stream.x_i) - first) // decim
             new_taps = self.coefs[coef_set][:self.tap_counts[coef_set]]
-            new_i = switch_outputs(stream.x_i, new_taps, interp, decim, first, new_blocks * interp)
-            new_q = switch_outputs(stream.x_q, new_taps, interp, decim, first, new_blocks * interp)
+            new_i = switch_outputs(stream.x_i, new_taps, interp, decim, first, new_blocks * interp, phase)
+            new_q = switch_outputs(stream.x_q, new_taps, interp, decim, first, new_blocks * interp, phase)
             for b in range(new_blocks):
                 outputs = slice(b * interp, (b + 1) * interp)
                 blocks.append((first + b * decim, interp, new_i[outputs], new_q[outputs], True))
@@ -768,11 +777,11 @@ def switch_input(bench, old_decim, new_decim, switch_block, new_blocks, old_fram
 
 def assert_history_used(bench, stream):
     """With 48 taps the first new block reads old inputs, so a fresh history gives other sums."""
-    interp, decim, coef_set = stream.switch_cfg
+    interp, decim, coef_set, phase = switch_values(stream)
     taps = bench.coefs[coef_set][:bench.tap_counts[coef_set]]
     first = stream.switch_at
-    kept = switch_outputs(stream.x_i, taps, interp, decim, first, interp)
-    fresh = resample(stream.x_i[first:], taps, interp, decim, interp)
+    kept = switch_outputs(stream.x_i, taps, interp, decim, first, interp, phase)
+    fresh = resample(stream.x_i[first:], taps, interp, decim, interp, phase)
     assert kept != fresh, f"stream {stream.index}: switch block does not depend on the old inputs"
 
 
@@ -975,3 +984,177 @@ async def test_switch_room(dut):
     await bench.run_until(lambda: bench.finished(active), 5000)
     for stream in active:
         bench.check(stream)
+
+
+def impulse_run(interp, decim, phase, taps):
+    """Input position of an impulse that reaches tap 0, and the samples that show all taps."""
+    delay = extra_delay(interp, decim) + phase
+    # n M - n0 L = D + phase has a solution with n0 < M, since L and M are coprime
+    impulse = next(n0 for n0 in range(decim) if (delay + n0 * interp) % decim == 0)
+    last_output = (delay + taps - 1 + (impulse + 1) * interp) // decim
+    return impulse, blocks_for(decim, last_output // interp + 2)
+
+
+@cocotb.test()
+async def test_phase_impulse(dut):
+    """Every coprime pair, every phase below M and tap counts 1, 15 and 48 - phase, by impulse."""
+    bench = Bench(dut, 31)
+    await bench.start()
+    rng = bench.rng
+    amplitude = 23456
+    runs = [(interp, decim, phase, taps) for interp, decim in COPRIME_PAIRS for phase in range(decim)
+            for taps in sorted({1, 15, TAPS_MAX - phase})]
+    compared = 0
+    batches = 0
+    while runs:
+        batch, runs = runs[:NUM_STREAMS], runs[NUM_STREAMS:]
+        active = []
+        for s, (interp, decim, phase, taps) in enumerate(batch):
+            bench.random_set(s, taps)
+            impulse, samples = impulse_run(interp, decim, phase, taps)
+            # The I impulse reaches tap 0 and the Q impulse, one input later, other taps
+            x_i = [0] * samples
+            x_q = [0] * samples
+            x_i[impulse] = amplitude
+            x_q[impulse + 1] = -amplitude - rng.randint(1, 1000)
+            stream = bench.streams[s]
+            stream.load(interp, decim, s, x_i, x_q, [n == 0 for n in range(samples)], phase=phase)
+            stream.push_chance = rng.choice([1.0, 0.5])
+            stream.expect = ((extra_delay(interp, decim) + phase + impulse * interp) // decim,
+                             amplitude * bench.coefs[s][0])
+            active.append(stream)
+        bench.write_coefs()
+        bench.write_config()
+        await bench.step()
+        for stream in active:
+            stream.running = True
+        await bench.run_until(lambda: bench.finished(active), 5000)
+        for stream in active:
+            compared += bench.check(stream)
+            # Tap 0 lands phase high-rate samples later than at phase 0
+            output, value = stream.expect
+            block = stream.blocks[output // stream.interp]
+            assert block[3][output % stream.interp] == value, \
+                f"L{stream.interp} M{stream.decim} phase {stream.phase}: output {output} is" \
+                f" {block[3][output % stream.interp]}, expected tap 0 ({value})"
+        # Every run starts from a cleared history
+        await bench.clear(active)
+        batches += 1
+    dut._log.info("%d blocks compared over %d batches", compared, batches)
+
+
+@cocotb.test()
+async def test_paper_example_phase(dut):
+    """The 3/5 example with 15 distinct taps at every phase: tap, branch and one coefficient per output."""
+    bench = Bench(dut, 32)
+    await bench.start()
+    interp, decim, taps = 3, 5, 15
+    delay = extra_delay(interp, decim)
+    amplitude = 7
+    # Distinct taps, and no product of one equals that of another
+    values = bench.rng.sample(range(1000, COEF_MAX), taps)
+    runs = [(phase, offset) for phase in range(decim) for offset in range(decim)]
+    hits = {phase: [] for phase in range(decim)}
+    while runs:
+        batch, runs = runs[:NUM_STREAMS], runs[NUM_STREAMS:]
+        active = []
+        for s, (phase, offset) in enumerate(batch):
+            bench.coefs[s] = values + [bench.rng.randint(COEF_MIN, COEF_MAX)
+                                       for _ in range(TAPS_MAX - taps)]
+            bench.tap_counts[s] = taps
+            # Five impulse positions, one per residue of the input modulo M
+            impulse = decim + offset
+            samples = blocks_for(decim, (delay + decim + taps + (impulse + 1) * interp) // (decim * interp) + 2)
+            x_i = [0] * samples
+            x_q = [0] * samples
+            x_i[impulse] = amplitude
+            x_q[impulse] = -amplitude
+            stream = bench.streams[s]
+            stream.load(interp, decim, s, x_i, x_q, [False] * samples, phase=phase)
+            stream.expect = impulse
+            active.append(stream)
+        bench.write_coefs()
+        bench.write_config()
+        await bench.step()
+        for stream in active:
+            stream.running = True
+        await bench.run_until(lambda: bench.finished(active), 5000)
+        for stream in active:
+            bench.check(stream)
+            phase = stream.phase
+            impulse = stream.expect
+            for b, blk in enumerate(stream.blocks):
+                for l in range(interp):
+                    n = b * interp + l
+                    i_sum, q_sum = blk[3][l], blk[4][l]
+                    assert q_sum == -i_sum, f"phase {phase} output {n}: I {i_sum}, Q {q_sum}"
+                    # The tap that the output takes from an impulse at n0 is n M - n0 L - D - phase
+                    tap = n * decim - impulse * interp - delay - phase
+                    took = [k for k in range(taps) if i_sum == amplitude * values[k]]
+                    if 0 <= tap < taps:
+                        assert took == [tap], \
+                            f"phase {phase} impulse {impulse} output {n}: took taps {took}, expected {tap}"
+                        branch = (n * decim - delay - phase) % interp
+                        assert took[0] % interp == branch, \
+                            f"phase {phase} output {n}: tap {took[0]} is not on branch {branch}"
+                        hits[phase].append((n, took[0]))
+                    else:
+                        assert i_sum == 0, f"phase {phase} impulse {impulse} output {n}: {i_sum}, expected 0"
+        await bench.clear(active)
+    # Over the five impulse positions every tap is taken exactly once
+    for phase in range(decim):
+        taken = sorted(tap for _, tap in hits[phase])
+        assert taken == list(range(taps)), f"phase {phase}: taps taken {taken}"
+
+
+@cocotb.test()
+async def test_switch_phase(dut):
+    """A switch of the phase alone, and of the phase with the set, keeps the history bit-exact."""
+    bench = Bench(dut, 33)
+    await bench.start()
+    rng = bench.rng
+    # (old L, M, phase), (new L, M, phase), and whether the set changes too
+    switches = [((3, 2, 0), (3, 2, 1), False), ((3, 2, 1), (3, 2, 0), True),
+                ((5, 3, 2), (5, 3, 0), False), ((3, 4, 0), (3, 4, 3), True),
+                ((4, 1, 0), (3, 2, 1), True), ((3, 2, 1), (4, 1, 0), False)]
+    delays = [0, 1, 3, 40, 200]
+    for round_index in range(3):
+        for c in range(COEF_SETS):
+            top = TAPS_MAX - RATIO_MAX + 1
+            bench.random_set(c, top if round_index == 0 else rng.randint(1, top))
+        bench.write_coefs()
+        active = []
+        for s, ((old_interp, old_decim, old_phase), (new_interp, new_decim, new_phase), new_set) \
+                in enumerate(switches):
+            stream = bench.streams[s]
+            switch_block = rng.randint(4, 16)
+            x_i, x_q, tags, first = switch_input(bench, old_decim, new_decim, switch_block,
+                                                 rng.randint(20, 40), old_decim * rng.randint(3, 6),
+                                                 new_decim * rng.randint(3, 6))
+            coef_set = (s + 1) % COEF_SETS if new_set else s
+            stream.load(old_interp, old_decim, s, x_i, x_q, tags,
+                        switch=(first, new_interp, new_decim, coef_set, new_phase), phase=old_phase)
+            stream.take_delay = delays[(s + round_index) % len(delays)]
+            stream.push_chance = rng.choice([1.0, 0.6])
+            stream.release_chance = rng.choice([1.0, 0.5, 0.2])
+            active.append(stream)
+        bench.write_config()
+        await bench.step()
+        for stream in active:
+            stream.running = True
+        await bench.run_until(lambda: bench.finished(active), 20000)
+        await bench.run_until(lambda: not any(st.armed for st in active), 400)
+        for stream in active:
+            bench.check(stream)
+            if round_index == 0:
+                assert_history_used(bench, stream)
+            assert sum(bit for bit, _ in stream.notices.values()) >= 1, \
+                f"stream {stream.index}: no notice reported the switch"
+        # The phase alone must change the sums from the flagged block on
+        stream = active[0]
+        interp, decim, coef_set, phase = switch_values(stream)
+        taps = bench.coefs[coef_set][:bench.tap_counts[coef_set]]
+        moved = switch_outputs(stream.x_i, taps, interp, decim, stream.switch_at, 4 * interp, phase)
+        kept = switch_outputs(stream.x_i, taps, interp, decim, stream.switch_at, 4 * interp, stream.phase)
+        assert moved != kept, "phase switch leaves the sums as they were"
+        await bench.clear(active)
