@@ -240,18 +240,22 @@ module bby_src
       "src: grant vector and granted stream disagree")
 
 `ifndef SYNTHESIS
-  logic [FULL_CYCLES-1:0] grant_history;
+  // Own count of consecutive cycles with a grant or a skip, saturating
+  localparam int unsigned BUSY_COUNT_W = $clog2(FULL_CYCLES + 1);
+  logic [BUSY_COUNT_W-1:0] busy_count;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      grant_history <= '0;
-    end else begin
-      grant_history <= {grant_history[FULL_CYCLES-2:0], engine_busy};
+      busy_count <= '0;
+    end else if ((grant == '0) && (skip_done_o == '0)) begin
+      busy_count <= '0;
+    end else if (busy_count != BUSY_COUNT_W'(FULL_CYCLES)) begin
+      busy_count <= busy_count + BUSY_COUNT_W'(1);
     end
   end
 
   `BBY_ASSERT_MESSAGE(a_short_skip_full,
-      (skip_done_o & skip_short_i) != '0 |-> grant_history == '1,
+      (skip_done_o & skip_short_i) != '0 |-> busy_count >= BUSY_COUNT_W'(FULL_CYCLES),
       "src: short skip taken without a grant or skip on each of the last eight cycles")
 `endif
 
