@@ -439,6 +439,19 @@ coefficients. The tap count is read in the grant cycle for the selects and a
 cycle later for the taps within a group, which is safe because neither it nor
 the coefficients can be written while a running stream uses the set.
 
+The phase of a block moves its coefficient set up the slots. With the slots
+laid out by residue for L, the routing at phase φ is the routing at phase 0
+with every tap index raised by φ, so the slot that holds tap t at phase 0
+takes h[t - φ], and the slots of taps below φ take zero. The window and the
+trees do not change. We register the phase with the grant like the set, as
+one select per group of four taps and per phase, set only where the group
+still reads a tap of the set at that shift, and put the shift between the set
+select and the L select. The shift must not cost an engine cycle, because the
+output buffer has no sample to spare at one output per cycle and the stated
+grant-to-buffer latency rests on the eight engine cycles. Folding (L, φ) into
+each slot's coefficient select was also built. It came out larger and slower
+than the cascade, so it was not kept.
+
 .. list-table:: Resampler alone, slow corner, 2.035 ns
    :header-rows: 1
 
@@ -446,10 +459,18 @@ the coefficients can be written while a running stream uses the set.
      - Cells
      - Area (um2)
      - Slack (ps)
-   * - Three-word trees, eight cycles (built)
-     - 201,869
-     - 30,154
-     - +4
+   * - Three-word trees, eight cycles, phase shift after the set select (built)
+     - 209,677
+     - 30,929
+     - +60
+   * - The same without the phase
+     - 203,527
+     - 30,253
+     - +21
+   * - The same, (L, φ) folded into each slot's coefficient select
+     - 216,405
+     - 31,973
+     - +14
    * - Residue-sorted slots, fixed groups, lane masks, five cycles
      - 154,485
      - 21,713
@@ -459,8 +480,9 @@ the coefficients can be written while a running stream uses the set.
      - 26,891
      - +22
 
-The rows are measured by ``make synth-unit UNIT=bby_src``, the last two on
-versions of the engine that were not kept. The slack is synthesis's own
+The rows are measured by ``make synth-unit UNIT=bby_src``, the last four on
+versions of the engine that were not kept. Builds of one structure differ by
+about 40 ps, and the first row was +4 ps before the phase on earlier RTL. The slack is synthesis's own
 layout estimate, which it spends on area. In full-size synthesis the timing
 report gives the five-cycle engine -217 ps on its product and lane paths and
 the built one +110 ps at its worst path, a window read in the routing. Most
