@@ -482,7 +482,8 @@ than the cascade, so it was not kept.
 
 The rows are measured by ``make synth-unit UNIT=bby_src``, the last four on
 versions of the engine that were not kept. Builds of one structure differ by
-about 40 ps, and the first row was +4 ps before the phase on earlier RTL. The slack is synthesis's own
+about 40 ps between versions of the RTL. For example, the built engine gave
++4 ps with 201,869 cells at an earlier release. The slack is synthesis's own
 layout estimate, which it spends on area. In full-size synthesis the timing
 report gives the five-cycle engine -217 ps on its product and lane paths and
 the built one +110 ps at its worst path, a window read in the routing. Most
