@@ -421,8 +421,8 @@ class BbyModel:
         parts = []
         for flag, _, count, segment in layout.segments(total):
             taps = self.coefs[segment.coef_set]
-            y_i = outputs_from_flag(taps, x_i, segment.L, segment.M, flag, count)
-            y_q = outputs_from_flag(taps, x_q, segment.L, segment.M, flag, count)
+            y_i = outputs_from_flag(taps, x_i, segment.L, segment.M, flag, count, segment.phase)
+            y_q = outputs_from_flag(taps, x_q, segment.L, segment.M, flag, count, segment.phase)
             parts.append(align_vector(y_i, segment.gain) + align_vector(y_q, segment.gain))
         out_i, sat_i, out_q, sat_q = (np.concatenate([part[n] for part in parts])[cfg.K:] for n in range(4))
 

@@ -42,6 +42,7 @@ class StreamConfig:
     ta: int = 0
     arm: int = 2
     gain: int = GAIN_UNITY
+    phase: int = 0
 
     @property
     def cps(self):
@@ -55,11 +56,11 @@ class StreamConfig:
 
     def cfg_word(self):
         return (self.rate | self.packing << 2 | self.L << 4 | self.M << 8 | self.coef_set << 12
-                | self.K << 16)
+                | self.K << 16 | self.phase << 24)
 
     def pending(self):
         """The switchable fields as a PendingConfig."""
-        return PendingConfig(self.rate, self.L, self.M, self.coef_set, self.gain)
+        return PendingConfig(self.rate, self.L, self.M, self.coef_set, self.gain, self.phase)
 
 
 @dataclass
@@ -69,14 +70,16 @@ class PendingConfig:
     M: int = 1
     coef_set: int = 0
     gain: int = GAIN_UNITY
+    phase: int = 0
 
     @property
     def cps(self):
         return CPS[self.rate]
 
     def applied_to(self, cfg):
-        """cfg with this rate, ratio, coefficient set and gain, and its own packing, K, limits, TA and arm."""
-        return replace(cfg, rate=self.rate, L=self.L, M=self.M, coef_set=self.coef_set, gain=self.gain)
+        """cfg with this rate, ratio, coefficient set, phase and gain, and its own packing, K, limits, TA and arm."""
+        return replace(cfg, rate=self.rate, L=self.L, M=self.M, coef_set=self.coef_set, gain=self.gain,
+                       phase=self.phase)
 
 
 @dataclass

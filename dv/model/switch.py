@@ -4,7 +4,7 @@ from dataclasses import dataclass
 from fractions import Fraction
 
 from playout import LATE_MIN
-from resampler import CPS, check_ratio
+from resampler import CPS, check_phase, check_ratio
 from timebase import FRAME_RESET
 from timebase import frame_distance as _distance
 
@@ -19,6 +19,7 @@ REFUSE_ARMED = "switch already armed"
 REFUSE_RATIO = "L or M out of range or not coprime"
 REFUSE_RATE = "rate code not listed"
 REFUSE_TAPS = "tap count outside 1 to 48"
+REFUSE_PHASE = "phase not below M or set and phase over 48 taps"
 REFUSE_OUTPUT_RATE = "L above M x cps"
 REFUSE_PERIOD = "P not a multiple of cps x M"
 REFUSE_DELAY = "late limit too short for K"
@@ -79,8 +80,12 @@ def arm_refusals(cfg, pending, tap_counts, period, frame_now, switch_frame, arm_
         reasons.append(REFUSE_RATIO)
     if not rate_ok:
         reasons.append(REFUSE_RATE)
-    if not 1 <= tap_counts[pending.coef_set] <= MAX_TAPS:
+    taps_ok = 1 <= tap_counts[pending.coef_set] <= MAX_TAPS
+    if not taps_ok:
         reasons.append(REFUSE_TAPS)
+    # the phase is judged only against a valid M and set, so each of those refuses alone
+    if ratio_ok and taps_ok and not check_phase(pending.M, pending.phase, tap_counts[pending.coef_set]):
+        reasons.append(REFUSE_PHASE)
 
     # the checks below need a valid cps and M
     if rate_ok and ratio_ok:

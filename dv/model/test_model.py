@@ -917,9 +917,10 @@ SWITCH_P = 3360
 CPS_OF = {0: 4, 1: 8, 2: 16}
 
 
-def direct_sum(taps, x, L, M, flag, count):
-    """y2[m] = sum over taps t of h[t] x[flag + (m M - D - t) / L], for the t where L divides m M - D - t."""
-    delay = ((L - 1) * M // L) * L
+def direct_sum(taps, x, L, M, flag, count, phase=0):
+    """y2[m] = sum over taps t of h[t] x[flag + (m M - D - phase - t) / L], for the t where L divides
+    m M - D - phase - t."""
+    delay = ((L - 1) * M // L) * L + phase
     out = []
     for m in range(count):
         acc = 0
@@ -982,8 +983,8 @@ def expected_strobes(cfg, plan, taps, frames, x_i, x_q):
         flag = sum(n_in[:firsts[k] - cfg.arm])
         end = sum(n_out[:firsts[k + 1] - cfg.arm]) if k + 1 < len(configs) else total
         count = end - len(z_i)
-        z_i += [aligned(v, c.gain) for v in direct_sum(taps[c.coef_set], x_i, c.L, c.M, flag, count)]
-        z_q += [aligned(v, c.gain) for v in direct_sum(taps[c.coef_set], x_q, c.L, c.M, flag, count)]
+        z_i += [aligned(v, c.gain) for v in direct_sum(taps[c.coef_set], x_i, c.L, c.M, flag, count, c.phase)]
+        z_q += [aligned(v, c.gain) for v in direct_sum(taps[c.coef_set], x_q, c.L, c.M, flag, count, c.phase)]
     strobes = []
     for rel, c in enumerate(frame_cfgs):
         pulse = 1000 + (cfg.arm + rel) * SWITCH_P
@@ -1432,11 +1433,13 @@ def test_pending_register_word():
     if tb not in sys.path:
         sys.path.insert(0, tb)
     import regs
-    pending = PendingConfig(rate=2, L=5, M=7, coef_set=6, gain=0x1234)
-    assert regs.pending_word(pending) == 0x6752
+    pending = PendingConfig(rate=2, L=5, M=7, coef_set=6, gain=0x1234, phase=6)
+    assert regs.pending_word(pending) == 0x06006752
     assert regs.pending_word(PendingConfig()) == 0x110
-    assert pending.applied_to(ARM_CFG).cfg_word() & ~0x7FF3 == ARM_CFG.cfg_word() & ~0x7FF3
-    assert regs.ID_VALUE == 0x42424A12 and regs.SWITCH_ARM == 1 << 31
+    switched = 0x07007FF3
+    assert pending.applied_to(ARM_CFG).cfg_word() & ~switched == ARM_CFG.cfg_word() & ~switched
+    assert pending.applied_to(ARM_CFG).cfg_word() & switched == regs.pending_word(pending)
+    assert regs.ID_VALUE == 0x42424A13 and regs.SWITCH_ARM == 1 << 31
 
 
 def test_switch_decision_need_across_the_flag():
@@ -1497,3 +1500,274 @@ def test_switch_zero_fill_counts_by_frame_rate():
     assert all(state.layout.locate(start)[0] == state.layout.locate(start + count - 1)[0]
                for start, count in state.zero_runs)
     assert {start for start, _ in state.zero_runs} >= {0, 420, 840, 1680, 2520, 3360}
+
+
+# Phase of the output commutator
+
+from math import gcd  # noqa: E402
+
+import control  # noqa: E402
+from control import enable_refusals  # noqa: E402
+from resampler import outputs_from_flag  # noqa: E402
+
+COPRIME = [(L, M) for L in range(1, 9) for M in range(1, 9) if gcd(L, M) == 1]
+
+
+def phase_reference(taps, x, L, M, phase):
+    """upfirdn of the set preceded by D + phase zeros, computed by scipy in float64."""
+    padded = np.concatenate([np.zeros(prefix_delay(L, M) + phase), np.asarray(taps, dtype=np.float64)])
+    return upfirdn(padded, np.asarray(x, dtype=np.float64), L, M)
+
+
+def test_phase_example_of_the_specification():
+    assert prefix_delay(3, 2) == 3
+    assert upfirdn_exact([1, 2, 3], [1], 3, 2, 5) == [0, 0, 2, 0, 0]
+    assert upfirdn_exact([1, 2, 3], [1], 3, 2, 5, phase=1) == [0, 0, 1, 3, 0]
+    for phase, want in ((0, [0, 0, 2, 0, 0]), (1, [0, 0, 1, 3, 0])):
+        reference = [int(v) for v in phase_reference([1, 2, 3], [1], 3, 2, phase)]
+        assert reference + [0] * (5 - len(reference)) == want
+        assert list(upfirdn_int64([1, 2, 3], [1], 3, 2, 5, phase)) == want
+
+
+@pytest.mark.parametrize("L,M", COPRIME)
+def test_phase_impulse_matches_scipy(L, M):
+    # distinct taps, so every nonzero output names the tap it came from
+    taps = list(range(1, 17))
+    x = [1] + [0] * 7
+    D = prefix_delay(L, M)
+    for phase in range(M):
+        reference = phase_reference(taps, x, L, M, phase)
+        exact = upfirdn_exact(taps, x, L, M, len(reference), phase)
+        assert exact == [int(v) for v in reference], phase
+        assert list(upfirdn_int64(taps, x, L, M, len(exact), phase)) == exact
+        # output n comes from branch (nM - D - phase) mod L, here from tap nM - D - phase itself
+        for n, value in enumerate(exact):
+            t = n * M - D - phase
+            assert value == (taps[t] if 0 <= t < len(taps) else 0), (phase, n)
+            if value:
+                assert (value - 1) % L == (n * M - D - phase) % L
+
+
+@pytest.mark.parametrize("L,M", COPRIME)
+def test_phase_random_matches_scipy(L, M):
+    rng = np.random.default_rng(100 + L * 10 + M)
+    x = rng.integers(-32768, 32768, 200)
+    for phase in range(M):
+        taps = rng.integers(-(1 << 17), 1 << 17, 48 - phase)
+        reference = phase_reference(taps, x, L, M, phase)
+        n = len(reference)
+        exact = upfirdn_exact(taps, x, L, M, n, phase)
+        assert exact == [int(v) for v in reference]
+        assert list(upfirdn_int64(taps, x, L, M, n, phase)) == exact
+        # phase steps are samples of the interpolated rate: y at phase p is the phase-0 interpolation at nM - p
+        padded = np.concatenate([np.zeros(prefix_delay(L, M)), taps.astype(np.float64)])
+        interpolated = upfirdn(padded, x.astype(np.float64), L, 1)
+        later = [int(interpolated[k * M - phase]) if 0 <= k * M - phase < len(interpolated) else 0
+                 for k in range(n)]
+        assert exact == later
+
+
+@pytest.mark.parametrize("L,M,phase,flag", [(3, 2, 1, 841), (5, 4, 3, 630), (2, 7, 6, 421), (1, 8, 7, 420),
+                                            (7, 8, 5, 425), (8, 3, 2, 100)])
+def test_phase_outputs_from_flag(L, M, phase, flag):
+    rng = random.Random(L * 100 + M * 10 + phase)
+    taps = [rng.randint(-6000, 6000) for _ in range(48 - phase)]
+    x = [rng.randint(-3000, 3000) for _ in range(2400)]
+    got = list(outputs_from_flag(taps, x, L, M, flag, 120, phase))
+    assert got == direct_sum(taps, x, L, M, flag, 120, phase)
+    # the form of the specification: x preceded by z zeros, u from scipy, y2[m] = u[m + L j' / M]
+    pad = (-flag) % M
+    u = phase_reference(taps, [0] * pad + x, L, M, phase)
+    start = L * (flag + pad) // M
+    assert got == [int(v) for v in u[start:start + 120]]
+    assert any(got)
+
+
+def two_stream_model(cfg_of, samples, frames=2):
+    """Streams 0 and 1 fed the same samples on every position of `frames` frames, on ports 0 and 1."""
+    model = BbyModel(SWITCH_P)
+    for stream in (0, 1):
+        model.set_eaxc(stream, 0, 0x100 + stream, stream)
+        model.enable(stream, cfg_of[stream], 100)
+    for k in range(frames + 5):
+        model.pulse(1000 + k * SWITCH_P)
+    cfg = cfg_of[0]
+    n_in = cfg.n_in(SWITCH_P)
+    seq = 0
+    for rel in range(frames):
+        frame = cfg.arm + rel
+        for index in range(0, n_in, 120):
+            chunk = samples[rel * n_in + index:rel * n_in + index + 120]
+            for stream in (0, 1):
+                data = ether(IqMessage(0x100 + stream, seq & 0xFF, frame, index, len(chunk), 0, chunk).ecpri_bytes())
+                model.add_frame(stream, data, False, 1000 + frame * SWITCH_P + index * cfg.cps + cfg.ta - 6000 + stream)
+            seq += 1
+    return model
+
+
+def test_phase_side_by_side_in_the_model():
+    # 3/2 from 122.88 Msps at phase 1 beside phase 0, the same set, gain and inputs
+    rng = random.Random(12)
+    base = StreamConfig(rate=0, packing=0, L=3, M=2, coef_set=0, K=2, early=9000, late=4096, ta=300, arm=2,
+                        gain=0x1E000)
+    shifted = StreamConfig(**{**base.__dict__, "phase": 1})
+    n_in = base.n_in(SWITCH_P)
+    samples = [(rng.randint(-12000, 12000), rng.randint(-12000, 12000)) for _ in range(2 * n_in)]
+    from resampler import design_taps
+    taps = design_taps(3, 2, 47)
+    model = two_stream_model({0: base, 1: shifted}, samples)
+    model.set_coefficients(0, taps)
+    model.run(until=1000 + 6 * SWITCH_P)
+    assert not model.warnings
+    outs = {s: model.outputs(s, 2) for s in (0, 1)}
+    assert [o.cycle for o in outs[0]] == [o.cycle for o in outs[1]]
+    for stream, cfg in ((0, base), (1, shifted)):
+        for part, column in ((0, "i"), (1, "q")):
+            y = phase_reference(taps, [s[part] for s in samples], 3, 2, cfg.phase)[cfg.K:cfg.K + len(outs[stream])]
+            want = [aligned(int(v), cfg.gain) for v in y]
+            assert [getattr(o, column) for o in outs[stream]] == want
+    differ = sum(1 for a, b in zip(outs[0], outs[1]) if (a.i, a.q) != (b.i, b.q))
+    assert differ > 0.9 * len(outs[0])
+
+
+def test_phase_switch_alone():
+    rng = random.Random(21)
+    taps = {0: [rng.randint(-6000, 6000) for _ in range(47)]}
+    cfg = StreamConfig(rate=0, L=3, M=2, coef_set=0, **SWITCH_BASE)
+    pending = PendingConfig(0, 3, 2, 0, cfg.gain, phase=1)
+    plan = [(4, pending, 5000)]
+    model, x_i, x_q = switched_model(cfg, plan, 4, seed=22, taps=taps)
+    assert not model.warnings
+    want, n_out = expected_strobes(cfg, plan, taps, 4, x_i, x_q)
+    got = [(s.cycle, s.i, s.q) for s in model.outputs(0, 4)]
+    assert got == want
+    assert model.switch_taken(0) == [1000 + 4 * SWITCH_P + 300 + 64]
+    assert model.config_at(0, 1000 + 5 * SWITCH_P).cfg_word() == cfg.cfg_word() | 1 << 24
+
+    # scipy's upfirdn on the old set up to the flag and on the new one from it, as the specification puts it
+    flag = 2 * n_out[0] * 2 // 3
+    flag_out = 2 * n_out[0]
+    for part, x in ((1, x_i), (2, x_q)):
+        y1 = phase_reference(taps[0], x, 3, 2, 0)[:flag_out]
+        u = phase_reference(taps[0], [0] * ((-flag) % 2) + x, 3, 2, 1)
+        start = 3 * (flag + (-flag) % 2) // 2
+        z = list(y1) + list(u[start:start + sum(n_out) - flag_out + cfg.K])
+        assert [s[part] for s in got] == [aligned(int(v), cfg.gain) for v in z[cfg.K:cfg.K + len(got)]]
+
+    # the cadence is the same as without the switch, and the outputs change from the new blocks on
+    still, _, _ = switched_model(cfg, [], 4, seed=22, taps=taps)
+    before = [(s.cycle, s.i, s.q) for s in still.outputs(0, 4)]
+    assert [s[0] for s in before] == [s[0] for s in got]
+    first_new = flag_out - cfg.K
+    assert got[:first_new] == before[:first_new]
+    assert sum(1 for a, b in zip(got[first_new:], before[first_new:]) if a != b) > 0.9 * (len(got) - first_new)
+
+
+def test_phase_is_a_switched_field():
+    assert StreamConfig(phase=1).pending() != StreamConfig().pending()
+    assert PendingConfig(phase=2).applied_to(StreamConfig(M=3)).phase == 2
+    assert StreamConfig(phase=7).cfg_word() == 0x07000110
+
+
+def test_early_pulse_at_a_phase_switch_is_never_exact():
+    cfg = StreamConfig(rate=0, L=3, M=2, coef_set=0, **SWITCH_BASE)
+    model = BbyModel(SWITCH_P)
+    model.set_coefficients(0, [1 << 17] * 20)
+    model.enable(0, cfg, 100)
+    pulses = [1000 + k * SWITCH_P for k in range(4)] + [1000 + 4 * SWITCH_P - 24 + k * SWITCH_P for k in range(4)]
+    for cycle in pulses:
+        model.pulse(cycle)
+    model.arm_switch(0, 4, PendingConfig(0, 3, 2, 0, cfg.gain, phase=1), 5000)
+    model.run(until=pulses[-1])
+    model.outputs(0, 4)
+    assert [(e.cut, e.exact) for e in model.early_pulses[0]] == [(9, False)]
+
+    alone = BbyModel(SWITCH_P)
+    alone.set_coefficients(0, [1 << 17] * 20)
+    alone.enable(0, cfg, 100)
+    for cycle in pulses:
+        alone.pulse(cycle)
+    alone.run(until=pulses[-1])
+    alone.outputs(0, 4)
+    assert [(e.cut, e.exact) for e in alone.early_pulses[0]] == [(9, True)]
+
+
+# Phase in the arm and enable checks
+
+PHASE_TAPS = [48, 40, 0, 49, 1, 46, 47, 0]
+
+
+def phase_refusals(pending, taps=PHASE_TAPS):
+    epoch = 1000 + 10 * P
+    return arm_refusals(ARM_CFG, pending, taps, P, 10, 13, True, epoch, epoch + 100, [], False, True)
+
+
+@pytest.mark.parametrize("pending,reasons", [
+    (PendingConfig(1, 3, 1, 1, phase=1), [switch.REFUSE_PHASE]),
+    (PendingConfig(0, 3, 2, 1, phase=2), [switch.REFUSE_PHASE]),
+    (PendingConfig(0, 3, 2, 0, phase=1), [switch.REFUSE_PHASE]),
+    (PendingConfig(0, 2, 3, 6, phase=2), [switch.REFUSE_PHASE]),
+    (PendingConfig(0, 1, 8, 1, phase=7), []),
+    (PendingConfig(0, 3, 2, 1, phase=1), []),
+    (PendingConfig(0, 2, 3, 5, phase=2), []),
+    (PendingConfig(0, 3, 2, 0, phase=0), []),
+    # an M or a set that is refused on its own is not judged again by the phase
+    (PendingConfig(1, 0, 1, 1, phase=3), [switch.REFUSE_RATIO]),
+    (PendingConfig(1, 3, 1, 3, phase=1), [switch.REFUSE_TAPS]),
+], ids=["M_of_1", "phase_of_M", "set_of_48_at_1", "over_48_by_one", "phase_7_of_8", "phase_of_M_less_1",
+        "exactly_48", "set_of_48_at_0", "bad_ratio_only", "bad_set_only"])
+def test_arm_refusal_of_the_phase(pending, reasons):
+    assert phase_refusals(pending) == reasons
+
+
+ENABLE_P = 13440
+ENABLE_CFG = StreamConfig(rate=1, packing=0, L=2, M=3, coef_set=0, K=0, early=49152, late=12288, ta=500, arm=3)
+ENABLE_TAPS = [24, 0, 0, 0, 0, 46, 47, 48]
+
+
+def enable_reasons(taps=ENABLE_TAPS, frame_now=0, running=(), period=ENABLE_P, **change):
+    return enable_refusals(StreamConfig(**{**ENABLE_CFG.__dict__, **change}), taps, period, frame_now,
+                           list(running))
+
+
+def test_enable_accepted():
+    assert enable_reasons() == []
+    assert enable_reasons(phase=2) == []
+    assert enable_reasons(coef_set=5, phase=2) == []
+    assert enable_reasons(coef_set=7, phase=0) == []
+    assert enable_reasons(arm=0x8002, frame_now=3) == []
+    three_halves = StreamConfig(rate=0, L=3, M=2)
+    assert enable_reasons(rate=0, L=3, M=2, running=[(three_halves, None)] * 7) == []
+
+
+@pytest.mark.parametrize("change,reasons", [
+    (dict(L=0), [switch.REFUSE_RATIO]),
+    (dict(M=9), [switch.REFUSE_RATIO]),
+    (dict(L=4, M=6), [switch.REFUSE_RATIO]),
+    (dict(rate=3), [switch.REFUSE_RATE]),
+    (dict(packing=3), [control.REFUSE_PACKING]),
+    (dict(coef_set=1), [switch.REFUSE_TAPS]),
+    (dict(phase=3), [switch.REFUSE_PHASE]),
+    (dict(phase=7), [switch.REFUSE_PHASE]),
+    (dict(coef_set=6, phase=2), [switch.REFUSE_PHASE]),
+    (dict(coef_set=7, phase=1), [switch.REFUSE_PHASE]),
+    (dict(L=8, M=1, rate=0), [switch.REFUSE_OUTPUT_RATE]),
+    (dict(period=ENABLE_P + 8), [switch.REFUSE_PERIOD]),
+    (dict(late=2047, early=5000), [control.REFUSE_LIMITS, switch.REFUSE_DELAY]),
+    (dict(early=12288), [control.REFUSE_LIMITS]),
+    (dict(K=2, late=2048 + 23), [switch.REFUSE_DELAY]),
+    (dict(ta=ENABLE_P - 64), [control.REFUSE_ADVANCE]),
+    (dict(arm=1), [control.REFUSE_ARM]),
+    (dict(arm=0x8001), [control.REFUSE_ARM]),
+    (dict(running=[(StreamConfig(rate=0, L=1, M=1), None)] * 4), [switch.REFUSE_BUDGET]),
+    (dict(running=[(StreamConfig(rate=0, L=3, M=2), None)] * 7
+           + [(StreamConfig(rate=1, L=3, M=1), PendingConfig(0, 3, 1))]), [switch.REFUSE_BUDGET]),
+])
+def test_enable_refusal_reasons(change, reasons):
+    assert enable_reasons(**change) == reasons
+
+
+def test_enable_refused_while_not_stopped():
+    cfg = StreamConfig(**ENABLE_CFG.__dict__)
+    assert enable_refusals(cfg, ENABLE_TAPS, ENABLE_P, 0, stopped=False) == [control.REFUSE_NOT_STOPPED]
+    assert enable_refusals(cfg, ENABLE_TAPS, ENABLE_P, 0, busy=True) == [control.REFUSE_NOT_STOPPED]

@@ -19,7 +19,7 @@ ECC_STATUS = 0x003C
 CORRECTED = 0x2900
 UNCORRECTABLE = 0x2908
 
-ID_VALUE = 0x42424A12
+ID_VALUE = 0x42424A13
 RESET_PERIOD = 4_915_200
 NUM_CELLS = 8192
 
@@ -60,9 +60,14 @@ SWITCH_ARM = 1 << 31
 STATUS_SWITCH_DONE = 1 << 3
 STATUS_SWITCH_CANCELLED = 1 << 4
 
+# Phase field of CFG and PENDING_CFG, bits 26:24
+PHASE_SHIFT = 24
+PHASE_MASK = 0x7 << PHASE_SHIFT
+
 
 def pending_word(pending):
-    return pending.rate | pending.L << 4 | pending.M << 8 | pending.coef_set << 12
+    return (pending.rate | pending.L << 4 | pending.M << 8 | pending.coef_set << 12
+            | pending.phase << PHASE_SHIFT)
 
 
 def eaxc_entry(port, entry):
