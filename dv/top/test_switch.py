@@ -761,3 +761,26 @@ async def test_switch_early_pulse(dut):
         return []
 
     await bench.finish(exact=False, expected_irq=regs.IRQ_ALIGN_ERROR, checks=[cuts], pcap="switch_early_pulse.pcap")
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_switch_phase_full_engine(dut):
+    """Stream 3 of eight 3/2 streams at 122.88 Msps moves its phase from 0 to 1 at frame S and changes nothing
+    else.
+
+    Stream 3 runs on the 33-tap set, which leaves room for the phase. The engine stays exactly full, every
+    strobe of every stream is exact and on its cycle, and CFG shows the new phase after the take."""
+    bench = await start(dut, 209)
+    plans = engine_plans()
+    home = plans[3].cfg
+    home.coef_set = 6
+    pending = PendingConfig(rate=0, L=3, M=2, coef_set=home.coef_set, gain=home.gain, phase=1)
+    frame = await engine_switch(bench, pending, {}, plans)
+    bench.traffic(frame + 2)
+    await bench.watch_take(3, frame)
+    await bench.readback(3, frame, pending)
+    phase = (await bench.env.read(regs.stream_reg(3, regs.CFG)) & regs.PHASE_MASK) >> regs.PHASE_SHIFT
+    if phase != 1:
+        bench.faults.append(f"stream 3: CFG phase {phase} after the switch, expected 1")
+    await bench.read_zero_filled()
+    await bench.finish(pcap="switch_phase_full_engine.pcap")

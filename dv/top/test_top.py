@@ -592,15 +592,16 @@ def nr_waveform(samples, backoff_db=12.0, seed=1):
     return list(zip(i.tolist(), q.tolist()))
 
 
-@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
-async def test_nr_waveform(dut):
-    """100 MHz NR downlink at 12 dB backoff: error power and 1 LSB against a float64 reference."""
+async def nr_waveform_run(dut, phase, tap_count, pcap):
+    """The NR waveform on stream 7 at 5/4, against a float64 reference whose set has the same D + phase zeros
+    in front."""
     env, first, faults = await bring_up(dut)
     arm = await env.frame_now() + 2
     L, M = 5, 4
-    taps = design_taps(L, M, 48)
+    taps = design_taps(L, M, tap_count)
     await env.set_coefficients(6, taps)
-    cfg = StreamConfig(rate=0, packing=PACK_16, L=L, M=M, coef_set=6, K=0, early=EARLY, late=LATE, ta=400, arm=arm)
+    cfg = StreamConfig(rate=0, packing=PACK_16, L=L, M=M, coef_set=6, K=0, early=EARLY, late=LATE, ta=400, arm=arm,
+                       phase=phase)
     plan = StreamPlan(7, cfg, 1, 0x0307, 2, 360)
     await program_stream(env, plan)
     n_in = cfg.n_in(P)
@@ -624,7 +625,7 @@ async def test_nr_waveform(dut):
     from scipy.signal import upfirdn
     got = np.array([complex(i, q) for _, i, q in env.duc.samples[7][:2 * cfg.n_out(P)]])
     x = np.array([complex(i, q) for i, q in wave])
-    padded = np.concatenate([np.zeros(prefix_delay(L, M)), np.asarray(taps, dtype=np.float64) / 2 ** 17])
+    padded = np.concatenate([np.zeros(prefix_delay(L, M) + phase), np.asarray(taps, dtype=np.float64) / 2 ** 17])
     reference = upfirdn(padded, x, L, M)[:len(got)] * cfg.gain / 2 ** 17
     if len(got) < 2 * cfg.n_out(P):
         faults.append(f"only {len(got)} output samples")
@@ -635,10 +636,22 @@ async def test_nr_waveform(dut):
         error_power = np.mean(np.abs(error) ** 2)
         ratio_db = 10 * np.log10(signal_power / error_power)
         worst = max(np.max(np.abs(error.real)), np.max(np.abs(error.imag)))
-        cocotb.log.info(f"error power {ratio_db:.1f} dB below the signal, worst {worst:.3f} LSB")
+        cocotb.log.info(f"phase {phase}: error power {ratio_db:.1f} dB below the signal, worst {worst:.3f} LSB")
         if ratio_db < 80:
             faults.append(f"error power only {ratio_db:.1f} dB below the signal")
         if worst > 1.0:
             faults.append(f"output {worst:.3f} LSB from the float64 reference")
-    env.write_pcap("nr_waveform.pcap")
+    env.write_pcap(pcap)
     report(env, faults)
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_nr_waveform(dut):
+    """100 MHz NR downlink at 12 dB backoff: error power and 1 LSB against a float64 reference."""
+    await nr_waveform_run(dut, phase=0, tap_count=48, pcap="nr_waveform.pcap")
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_nr_waveform_phase(dut):
+    """The NR waveform at phase 1, on 47 taps so that the shifted set fits the engine."""
+    await nr_waveform_run(dut, phase=1, tap_count=47, pcap="nr_waveform_phase.pcap")
