@@ -96,7 +96,6 @@ module bby_csr
   localparam int unsigned EAXC_VALID_BIT = 31;
   localparam int unsigned SWITCH_OFFSET_W = 2;
   localparam int unsigned SWITCH_REGS = 3;
-  localparam int unsigned ARM_BIT = 31;
   localparam int unsigned ARM_HOLD_CYCLES = 5;
 
   // Global register word index
@@ -262,7 +261,7 @@ module bby_csr
       .rst_ni          (rst_ni),
       .stream_i        (stream_index),
       .offset_i        (stream_offset),
-      .data_i          (wdata_q[LIMIT_W-1:0]),
+      .data_i          (wdata_q),
       .write_i         (commit && (region_q == REGION_STREAM)),
       .enable_ok_i     (enable_ok),
       .refuse_o        (stream_refuse),
@@ -309,8 +308,7 @@ module bby_csr
       .rst_ni        (rst_ni),
       .stream_i      (stream_index),
       .offset_i      (switch_offset),
-      .data_i        (wdata_q[GAIN_W-1:0]),
-      .arm_bit_i     (wdata_q[ARM_BIT]),
+      .data_i        (wdata_q),
       .write_i       (commit && (region_q == REGION_SWITCH)),
       .refuse_o      (switch_refuse),
       .arm_access_o  (switch_arm_access),

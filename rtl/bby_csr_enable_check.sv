@@ -3,8 +3,8 @@
 // Each stream gets a flag that its configuration, the frame period, its arm
 // frame and the block-rate budget would all allow an enable now, at most three
 // cycles after its inputs. The same rules run once more on the pending view of
-// the stream of the current access, its pending rate, L, M and coefficient set
-// with its other fields from CFG, which together with the budget in
+// the stream of the current access, its pending rate, L, M, coefficient set and
+// phase with its other fields from CFG, which together with the budget in
 // bby_csr_budget gives the arm flag. Divisibility of the period by 3, 5 and 7 uses digit
 // sums in base 4, 16 and 8, each of which is 1 modulo its divisor, so no
 // divider is needed. The late limit must leave room for the delay drop,
@@ -128,6 +128,7 @@ module bby_csr_enable_check
     arm_view_d.interp = pending_i[stream_i].interp;
     arm_view_d.decim = pending_i[stream_i].decim;
     arm_view_d.coef_set = pending_i[stream_i].coef_set;
+    arm_view_d.phase = pending_i[stream_i].phase;
     for (int s = 0; s < NUM_STREAMS; s++) begin
       view_cfg[s] = stream_cfg_i[s];
     end
@@ -216,6 +217,7 @@ module bby_csr_enable_check
       logic ratio_ok;
       logic codes_ok;
       logic taps_ok;
+      logic phase_ok;
       logic output_rate_ok;
       logic period_ok;
       logic limits_ok;
@@ -228,7 +230,8 @@ module bby_csr_enable_check
           COPRIME[{3'(cfg.interp-4'd1), 3'(cfg.decim-4'd1)}];
       codes_ok = (cfg.rate inside {RATE_122M88, RATE_61M44, RATE_30M72})
           && (cfg.packing inside {PACK_16BIT, PACK_BFP9, PACK_BFP12});
-      taps_ok = (taps != '0) && (taps <= TAP_W'(TAPS_MAX));
+      taps_ok = (taps != '0) && (taps <= TAP_W'(TAPS_MAX) - TAP_W'(cfg.phase));
+      phase_ok = ratio_t'(cfg.phase) < cfg.decim;
       output_rate_ok = (8'(cfg.interp) <= (8'(cfg.decim) << rate_shift(cfg.rate)));
 
       low_mask = 8'((9'd1 << block_twos(cfg.rate, cfg.decim)) - 9'd1);
@@ -243,8 +246,8 @@ module bby_csr_enable_check
       limits_ok = (cfg.late_limit >= LIMIT_W'(LATE_MIN)) && (cfg.early_limit > cfg.late_limit);
       advance_ok = advance_q[c] < (PERIOD_W + 1)'(period_now_q);
 
-      static_ok_d[c] = ratio_ok && codes_ok && taps_ok && output_rate_ok && period_ok
-          && limits_ok && advance_ok;
+      static_ok_d[c] = ratio_ok && codes_ok && taps_ok && phase_ok && output_rate_ok
+          && period_ok && limits_ok && advance_ok;
     end
     for (int s = 0; s < NUM_STREAMS; s++) begin
       ahead_d[s] = stream_cfg_i[s].arm_frame - frame_now_q;

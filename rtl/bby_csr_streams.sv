@@ -16,7 +16,7 @@ module bby_csr_streams
     // Access, stable from the decode cycle to the commit
     input  stream_t                         stream_i,
     input  logic         [STREAM_REG_W-1:0] offset_i,
-    input  logic         [     LIMIT_W-1:0] data_i,
+    input  logic         [  APB_DATA_W-1:0] data_i,
     input  logic                            write_i,
     input  logic         [ NUM_STREAMS-1:0] enable_ok_i,
     output logic                            refuse_o,
@@ -63,6 +63,7 @@ module bby_csr_streams
   localparam int unsigned CFG_DECIM_LSB = 8;
   localparam int unsigned CFG_COEF_SET_LSB = 12;
   localparam int unsigned CFG_DELAY_DROP_LSB = 16;
+  localparam int unsigned CFG_PHASE_LSB = 24;
   localparam int unsigned RATE_W = $bits(rate_e);
   localparam int unsigned PACKING_W = $bits(packing_e);
   localparam int unsigned ENABLE_BIT = 0;
@@ -170,6 +171,7 @@ module bby_csr_streams
           cfg_q[s].interp   <= switch_cfg_i[s].interp;
           cfg_q[s].decim    <= switch_cfg_i[s].decim;
           cfg_q[s].coef_set <= switch_cfg_i[s].coef_set;
+          cfg_q[s].phase    <= switch_cfg_i[s].phase;
           cfg_q[s].gain     <= switch_cfg_i[s].gain;
         end
       end
@@ -182,6 +184,7 @@ module bby_csr_streams
             cfg_q[stream_i].decim      <= data_i[CFG_DECIM_LSB+:RATIO_W];
             cfg_q[stream_i].coef_set   <= data_i[CFG_COEF_SET_LSB+:COEF_SET_W];
             cfg_q[stream_i].delay_drop <= data_i[CFG_DELAY_DROP_LSB+:K_W];
+            cfg_q[stream_i].phase      <= data_i[CFG_PHASE_LSB+:PHASE_W];
           end
           SREG_EARLY_LIMIT:    cfg_q[stream_i].early_limit <= data_i[LIMIT_W-1:0];
           SREG_LATE_LIMIT:     cfg_q[stream_i].late_limit <= data_i[LIMIT_W-1:0];
@@ -292,6 +295,7 @@ module bby_csr_streams
         word_d[CFG_DECIM_LSB+:RATIO_W]       = pick_q.cfg.decim;
         word_d[CFG_COEF_SET_LSB+:COEF_SET_W] = pick_q.cfg.coef_set;
         word_d[CFG_DELAY_DROP_LSB+:K_W]      = pick_q.cfg.delay_drop;
+        word_d[CFG_PHASE_LSB+:PHASE_W]       = pick_q.cfg.phase;
       end
       SREG_EARLY_LIMIT: word_d = APB_DATA_W'(pick_q.cfg.early_limit);
       SREG_LATE_LIMIT: word_d = APB_DATA_W'(pick_q.cfg.late_limit);
@@ -342,6 +346,7 @@ module bby_csr_streams
     `BBY_ASSERT(a_take_copies,
         switch_take_i[s] |=> cfg_q[s].interp == $past(switch_cfg_i[s].interp)
         && cfg_q[s].decim == $past(switch_cfg_i[s].decim)
+        && cfg_q[s].phase == $past(switch_cfg_i[s].phase)
         && cfg_q[s].gain == $past(switch_cfg_i[s].gain))
     `BBY_ASSERT(a_take_while_running, switch_take_i[s] |-> enable_q[s])
     `BBY_ASSERT(a_enable_only_when_stopped, $rose(enable_q[s]) |-> $past(stopped[s]))

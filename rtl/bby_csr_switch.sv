@@ -18,8 +18,7 @@ module bby_csr_switch
     // Access, stable from the decode cycle to the commit
     input  stream_t                        stream_i,
     input  logic         [   OFFSET_W-1:0] offset_i,
-    input  logic         [     GAIN_W-1:0] data_i,
-    input  logic                           arm_bit_i,
+    input  logic         [ APB_DATA_W-1:0] data_i,
     input  logic                           write_i,
     output logic                           refuse_o,
     output logic                           arm_access_o,
@@ -55,6 +54,7 @@ module bby_csr_switch
   localparam int unsigned CFG_INTERP_LSB = 4;
   localparam int unsigned CFG_DECIM_LSB = 8;
   localparam int unsigned CFG_COEF_SET_LSB = 12;
+  localparam int unsigned CFG_PHASE_LSB = 24;
   localparam int unsigned RATE_W = $bits(rate_e);
   localparam int unsigned ARM_BIT = 31;
 
@@ -162,9 +162,10 @@ module bby_csr_switch
           pending_q[s].interp   <= data_i[CFG_INTERP_LSB+:RATIO_W];
           pending_q[s].decim    <= data_i[CFG_DECIM_LSB+:RATIO_W];
           pending_q[s].coef_set <= data_i[CFG_COEF_SET_LSB+:COEF_SET_W];
+          pending_q[s].phase    <= data_i[CFG_PHASE_LSB+:PHASE_W];
         end
         if (pending_write[s] && (offset_i == SWREG_PENDING_GAIN)) begin
-          pending_q[s].gain <= data_i;
+          pending_q[s].gain <= data_i[GAIN_W-1:0];
         end
       end
     end
@@ -173,8 +174,8 @@ module bby_csr_switch
   // Refusals known at the check and in the commit cycle. The late ones follow
   // the registers in the commit cycle itself, so a write there meets a take as
   // if the switch were still armed.
-  assign refuse_o = (offset_i == SWREG_SWITCH) && !arm_bit_i;
-  assign arm_access_o = (offset_i == SWREG_SWITCH) && arm_bit_i;
+  assign refuse_o = (offset_i == SWREG_SWITCH) && !data_i[ARM_BIT];
+  assign arm_access_o = (offset_i == SWREG_SWITCH) && data_i[ARM_BIT];
 
   // An arm also waits out the low time of the stream's last switch. Every arm
   // is the longest access, so this refuses exactly an arm whose switch was
@@ -368,6 +369,7 @@ module bby_csr_switch
         word_d[CFG_INTERP_LSB+:RATIO_W]      = pick_q.pending.interp;
         word_d[CFG_DECIM_LSB+:RATIO_W]       = pick_q.pending.decim;
         word_d[CFG_COEF_SET_LSB+:COEF_SET_W] = pick_q.pending.coef_set;
+        word_d[CFG_PHASE_LSB+:PHASE_W]       = pick_q.pending.phase;
       end
       SWREG_PENDING_GAIN: word_d = APB_DATA_W'(pick_q.pending.gain);
       default: begin
@@ -402,7 +404,7 @@ module bby_csr_switch
   // verilog_format: off
   `BBY_ASSERT(a_inputs_known, !$isunknown({write_i, stop_i, stop_event_i, enable_i}))
   `BBY_ASSERT(a_event_stops_counted, (stop_event_i & ~stop_i) == '0)
-  `BBY_ASSERT(a_arm_bit_set, write_i && (offset_i == SWREG_SWITCH) |-> arm_bit_i)
+  `BBY_ASSERT(a_arm_bit_set, write_i && (offset_i == SWREG_SWITCH) |-> data_i[ARM_BIT])
   `BBY_ASSERT_INIT(a_tree_shape, ROWS == 18,
       "bby_csr_switch: the window tree is wired for 18 rows")
 

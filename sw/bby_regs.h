@@ -134,6 +134,8 @@
 #define BBY_CFG_COEF_SET_MASK  0x00007000u
 #define BBY_CFG_K_SHIFT        16
 #define BBY_CFG_K_MASK         0x003F0000u
+#define BBY_CFG_PHASE_SHIFT    24
+#define BBY_CFG_PHASE_MASK     0x07000000u
 
 #define BBY_RATE_122M88 0u
 #define BBY_RATE_61M44  1u
@@ -161,10 +163,10 @@
 #define BBY_SSTATUS_SWITCH_DONE      (1u << 3)
 #define BBY_SSTATUS_SWITCH_CANCELLED (1u << 4)
 
-/* Hitless switch: PENDING_CFG uses the rate, L, M and coefficient set fields of CFG */
+/* Hitless switch: PENDING_CFG uses the rate, L, M, coefficient set and phase fields of CFG */
 #define BBY_PENDING_CFG_RESET  0x00000110u
 #define BBY_PENDING_CFG_MASK   (BBY_CFG_RATE_MASK | BBY_CFG_L_MASK | BBY_CFG_M_MASK | \
-                                BBY_CFG_COEF_SET_MASK)
+                                BBY_CFG_COEF_SET_MASK | BBY_CFG_PHASE_MASK)
 #define BBY_PENDING_GAIN_RESET BBY_GAIN_UNITY
 #define BBY_SWITCH_FRAME_MASK  0x0000FFFFu
 #define BBY_SWITCH_ARM         (1u << 31)

@@ -135,6 +135,7 @@ class StreamConfig:
     interp: int = 1
     decim: int = 1
     coef_set: int = 0
+    phase: int = 0
     delay_drop: int = 0
     early_limit: int = 0
     late_limit: int = 0
@@ -144,7 +145,7 @@ class StreamConfig:
 
     def cfg_word(self):
         return (self.rate | self.packing << 2 | self.interp << 4 | self.decim << 8
-                | self.coef_set << 12 | self.delay_drop << 16)
+                | self.coef_set << 12 | self.delay_drop << 16 | self.phase << 24)
 
     def set_cfg_word(self, word):
         self.rate = word & 3
@@ -153,47 +154,51 @@ class StreamConfig:
         self.decim = (word >> 8) & 15
         self.coef_set = (word >> 12) & 7
         self.delay_drop = (word >> 16) & 63
+        self.phase = (word >> 24) & 7
 
     def packed(self):
         """The stream_cfg_t bit pattern, first field highest."""
         fields = [(self.rate, 2), (self.packing, 2), (self.interp, 4), (self.decim, 4),
-                  (self.coef_set, 3), (self.delay_drop, 6), (self.early_limit, 24),
-                  (self.late_limit, 24), (self.timing_advance, 24), (self.arm_frame, 16),
-                  (self.gain, 18)]
+                  (self.coef_set, 3), (self.phase, 3), (self.delay_drop, 6),
+                  (self.early_limit, 24), (self.late_limit, 24), (self.timing_advance, 24),
+                  (self.arm_frame, 16), (self.gain, 18)]
         value = 0
         for item, width in fields:
             value = (value << width) | (item & ((1 << width) - 1))
         return value
 
 
-STREAM_CFG_W = 127
+STREAM_CFG_W = 130
 
 
 @dataclass
 class PendingConfig:
-    """The values a switch puts in place: rate, L, M, coefficient set and gain."""
+    """The values a switch puts in place: rate, L, M, coefficient set, phase and gain."""
     rate: int = 0
     interp: int = 1
     decim: int = 1
     coef_set: int = 0
+    phase: int = 0
     gain: int = 0x20000
 
     def word(self):
-        return self.rate | self.interp << 4 | self.decim << 8 | self.coef_set << 12
+        return (self.rate | self.interp << 4 | self.decim << 8 | self.coef_set << 12
+                | self.phase << 24)
 
     def set_word(self, word):
         self.rate = word & 3
         self.interp = (word >> 4) & 15
         self.decim = (word >> 8) & 15
         self.coef_set = (word >> 12) & 7
+        self.phase = (word >> 24) & 7
 
     def packed(self):
         """The switch_cfg_t bit pattern, first field highest."""
-        return (self.rate << 29 | self.interp << 25 | self.decim << 21 | self.coef_set << 18
-                | self.gain)
+        return (self.rate << 32 | self.interp << 28 | self.decim << 24 | self.coef_set << 21
+                | self.phase << 18 | self.gain)
 
 
-SWITCH_CFG_W = 31
+SWITCH_CFG_W = 34
 
 
 def frame_distance(frame, frame_now):
@@ -299,6 +304,16 @@ class CsrModel:
         return sum((self.stream_load(s) for s in range(NUM_STREAMS)
                     if s != skip and self.not_stopped(s)), Fraction(0))
 
+    @staticmethod
+    def phase_refusals(cfg, taps):
+        """The phase must name a branch below M and leave room for the set's taps."""
+        broken = []
+        if 1 <= cfg.decim <= 8 and cfg.phase >= cfg.decim:
+            broken.append("phase")
+        if 1 <= taps <= TAPS_MAX and taps + cfg.phase > TAPS_MAX:
+            broken.append("phase_taps")
+        return broken
+
     def config_refusals(self, cfg, taps):
         """The configuration rules that an enable and an arm share."""
         broken = []
@@ -309,6 +324,7 @@ class CsrModel:
             broken.append("codes")
         if not 1 <= taps <= TAPS_MAX:
             broken.append("taps")
+        broken += self.phase_refusals(cfg, taps)
         if ratio_ok and cfg.rate in CYCLES_PER_SAMPLE:
             cps = CYCLES_PER_SAMPLE[cfg.rate]
             if cfg.interp > cfg.decim * cps:
@@ -332,6 +348,7 @@ class CsrModel:
             broken.append("delay_drop")
         if not 1 <= self.taps[cfg.coef_set] <= TAPS_MAX:
             broken.append("taps")
+        broken += self.phase_refusals(cfg, self.taps[cfg.coef_set])
         if ratio_ok and cfg.rate in CYCLES_PER_SAMPLE:
             cps = CYCLES_PER_SAMPLE[cfg.rate]
             if cfg.interp > cfg.decim * cps:
@@ -367,7 +384,8 @@ class CsrModel:
         if self.switch_armed[stream]:
             broken.append("armed")
         view = StreamConfig(**{**cfg.__dict__, "rate": pending.rate, "interp": pending.interp,
-                               "decim": pending.decim, "coef_set": pending.coef_set})
+                               "decim": pending.decim, "coef_set": pending.coef_set,
+                               "phase": pending.phase})
         broken += self.config_refusals(view, self.taps[pending.coef_set])
         distance = frame_distance(frame, env.frame_now)
         if not 2 <= distance <= 32767:
@@ -414,7 +432,7 @@ class CsrModel:
         cfg = self.cfg[stream]
         pending = self.pending[stream]
         cfg.rate, cfg.interp, cfg.decim = pending.rate, pending.interp, pending.decim
-        cfg.coef_set, cfg.gain = pending.coef_set, pending.gain
+        cfg.coef_set, cfg.phase, cfg.gain = pending.coef_set, pending.phase, pending.gain
         self.switch_armed[stream] = False
         self.switch_done[stream] = True
         self.irq_status |= 1 << IRQ_SWITCH_DONE

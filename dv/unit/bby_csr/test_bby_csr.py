@@ -1178,10 +1178,11 @@ async def test_register_header(dut):
     for name in ("RADIO_RESET", "ALIGN_ERROR", "ARM_MISSED", "NO_CELL", "SATURATION",
                  "LAST_GUARD", "UNCORRECTABLE", "CORRECTED", "SWITCH_DONE"):
         checks[f"BBY_IRQ_{name}"] = 1 << getattr(m, f"IRQ_{name}")
-    cfg = StreamConfig(rate=3, packing=3, interp=15, decim=15, coef_set=7, delay_drop=63)
+    cfg = StreamConfig(rate=3, packing=3, interp=15, decim=15, coef_set=7, phase=7,
+                       delay_drop=63)
     full = cfg.cfg_word()
     for field, shift in (("RATE", 0), ("PACKING", 2), ("L", 4), ("M", 8), ("COEF_SET", 12),
-                         ("K", 16)):
+                         ("K", 16), ("PHASE", 24)):
         checks[f"BBY_CFG_{field}_SHIFT"] = shift
     checks["BBY_CFG_RATE_MASK"] = full & 0x3
     checks["BBY_CFG_PACKING_MASK"] = full & 0xC
@@ -1189,6 +1190,7 @@ async def test_register_header(dut):
     checks["BBY_CFG_M_MASK"] = full & 0xF00
     checks["BBY_CFG_COEF_SET_MASK"] = full & 0x7000
     checks["BBY_CFG_K_MASK"] = full & 0x3F0000
+    checks["BBY_CFG_PHASE_MASK"] = full & 0x7000000
     for port in range(m.NUM_PORTS):
         for entry in (0, 15):
             checks[f"BBY_EAXC({port}, {entry})"] = m.eaxc_addr(port, entry)
@@ -1200,7 +1202,8 @@ async def test_register_header(dut):
     checks["BBY_SWITCH_ARM"] = m.SWITCH_ARM
     checks["BBY_SWITCH_FRAME_MASK"] = 0xFFFF
     checks["BBY_PENDING_CFG_RESET"] = m.PendingConfig().word()
-    checks["BBY_PENDING_CFG_MASK"] = m.PendingConfig(rate=3, interp=15, decim=15, coef_set=7).word()
+    checks["BBY_PENDING_CFG_MASK"] = m.PendingConfig(rate=3, interp=15, decim=15, coef_set=7,
+                                                     phase=7).word()
     checks["BBY_PENDING_GAIN_RESET"] = m.PendingConfig().gain
     for s in (0, 7):
         checks[f"BBY_STREAM({s}, BBY_SSTATUS)"] = m.stream_addr(s, m.SSTATUS)

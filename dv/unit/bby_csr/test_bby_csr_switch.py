@@ -139,7 +139,7 @@ class SwitchBench(Bench):
     async def set_pending(self, stream, pending, expect=True):
         junk = self.rng.getrandbits(32)
         await self.checked_write(m.stream_addr(stream, m.PENDING_CFG),
-                                 pending.word() | (junk & ~0x7FF3), expect=expect)
+                                 pending.word() | (junk & ~0x7007FF3), expect=expect)
         await self.checked_write(m.stream_addr(stream, m.PENDING_GAIN),
                                  pending.gain | (junk & ~0x3FFFF), expect=expect)
 
@@ -867,5 +867,258 @@ async def test_write_meets_take(dut):
     assert outcomes[0] == 0 and outcomes[-1] == 1, f"refused by offset {outcomes}"
     assert outcomes == sorted(outcomes), f"refused by offset {outcomes}"
     await bench.read(m.IRQ_STATUS)
+    await bench.read_all()
+    bench.check_outputs()
+
+
+# Sub-sample timing advance
+
+def phase_config(bench, phase, rate=0, interp=1, decim=1, coef_set=0):
+    cfg = bench.plain_config(rate, interp, decim, coef_set)
+    cfg.phase = phase
+    return cfg
+
+
+@cocotb.test()
+async def test_phase_registers(dut):
+    """The phase fields of CFG and PENDING_CFG read back and reach the outputs."""
+    bench = await switch_bench(dut)
+    rng = bench.rng
+    model = bench.model
+    for s in range(m.NUM_STREAMS):
+        assert await bench.read(m.stream_addr(s, m.CFG)) == 0x110
+        assert await bench.read(m.stream_addr(s, m.PENDING_CFG)) == 0x110
+
+    # Every value in every stream, the other fields and reserved bits random
+    for phase in range(8):
+        for s in range(m.NUM_STREAMS):
+            for offset in (m.CFG, m.PENDING_CFG):
+                data = (rng.getrandbits(32) & ~0x7000000) | phase << 24
+                await bench.checked_write(m.stream_addr(s, offset), data, expect=True)
+            assert model.cfg[s].phase == phase and model.pending[s].phase == phase
+        for s in range(m.NUM_STREAMS):
+            for offset in (m.CFG, m.PENDING_CFG):
+                await bench.read(m.stream_addr(s, offset))
+        bench.check_outputs()
+
+    # A phase field alone, with the neighbouring bits left clear
+    for s in (0, 4, 7):
+        for offset in (m.CFG, m.PENDING_CFG):
+            await bench.checked_write(m.stream_addr(s, offset), 5 << 24, expect=True)
+            assert await bench.read(m.stream_addr(s, offset)) == 5 << 24
+    bench.check_outputs()
+
+    # CFG of a running stream is refused and keeps its phase, PENDING_CFG is not
+    await bench.set_taps({0: 20})
+    await bench.run_stream(2, phase_config(bench, 3, decim=4))
+    await refused_unchanged(bench, 2, lambda: bench.checked_write(
+        m.stream_addr(2, m.CFG), phase_config(bench, 1, decim=4).cfg_word(), expect=False))
+    assert model.cfg[2].phase == 3
+    await bench.checked_write(m.stream_addr(2, m.PENDING_CFG),
+                              PendingConfig(decim=4, phase=2).word(), expect=True)
+    await bench.status_reads(2)
+    bench.check_outputs()
+
+
+@cocotb.test()
+async def test_phase_enable(dut):
+    """Enable refused when the phase reaches M or leaves too few taps, accepted at the edges."""
+    bench = await switch_bench(dut)
+    rng = bench.rng
+    model = bench.model
+    await bench.set_period(PERIOD_ALL)
+    stream = 3
+
+    async def attempt(cfg, taps, reason):
+        if model.taps[cfg.coef_set] != taps:
+            await bench.checked_write(m.taps_addr(cfg.coef_set), taps, expect=True)
+        await bench.configure(stream, cfg)
+        refusals = model.enable_refusals(stream)
+        assert refusals == ([reason] if reason else []), f"set-up breaks {refusals}"
+        error, _ = await bench.checked_write(m.stream_addr(stream, m.ENABLE), 1,
+                                             expect=reason is None)
+        await bench.read(m.stream_addr(stream, m.CFG))
+        if not error:
+            await bench.checked_write(m.stream_addr(stream, m.ENABLE), 0, expect=True)
+            await bench.settle()
+
+    # The phase against M, with M = 1 allowing only phase 0
+    for decim in range(1, 9):
+        await attempt(phase_config(bench, decim - 1, decim=decim), 24, None)
+        if decim < 8:
+            await attempt(phase_config(bench, decim, decim=decim), 24, "phase")
+        for phase in range(decim + 1, 8):
+            await attempt(phase_config(bench, phase, decim=decim), 24, "phase")
+
+    # Tap count plus phase against 48
+    for decim, phase in ((2, 1), (5, 4), (8, 7), (3, 2)):
+        taps = m.TAPS_MAX - phase
+        await attempt(phase_config(bench, phase, decim=decim, coef_set=phase), taps, None)
+        await attempt(phase_config(bench, phase, decim=decim, coef_set=phase), taps + 1,
+                      "phase_taps")
+    await attempt(phase_config(bench, 0, decim=3, coef_set=5), m.TAPS_MAX, None)
+    await attempt(phase_config(bench, 1, interp=2, decim=3, coef_set=5), m.TAPS_MAX,
+                  "phase_taps")
+
+    # The set of a running stream at the edge keeps its tap count
+    await bench.checked_write(m.taps_addr(6), m.TAPS_MAX - 5, expect=True)
+    await bench.run_stream(stream, phase_config(bench, 5, rate=1, interp=3, decim=7, coef_set=6))
+    for taps in (m.TAPS_MAX, m.TAPS_MAX - 5, 1):
+        await refused_unchanged(bench, stream, lambda: bench.checked_write(
+            m.taps_addr(6), taps, expect=False))
+    await bench.checked_write(m.stream_addr(stream, m.ENABLE), 0, expect=True)
+    await bench.settle()
+
+    # Random phases, ratios and tap counts against the model
+    ratios = [(l, d) for l in range(1, 9) for d in range(1, 9) if m.gcd(l, d) == 1 and l <= 4 * d]
+    for _ in range(60):
+        interp, decim = rng.choice(ratios)
+        coef_set = rng.randrange(8)
+        cfg = phase_config(bench, rng.randrange(8), interp=interp, decim=decim, coef_set=coef_set)
+        await bench.checked_write(m.taps_addr(coef_set), rng.choice([1, 40, 41, 44, 47, 48]),
+                                  expect=True)
+        await bench.configure(stream, cfg)
+        error, _ = await bench.checked_write(m.stream_addr(stream, m.ENABLE), 1)
+        if not error:
+            await bench.checked_write(m.stream_addr(stream, m.ENABLE), 0, expect=True)
+            await bench.settle()
+    await bench.read_all()
+    bench.check_outputs()
+
+
+@cocotb.test()
+async def test_phase_arm(dut):
+    """The arm checks the pending phase against the pending M and the pending set's taps."""
+    bench = await switch_bench(dut)
+    model = bench.model
+    env = bench.env
+    await bench.set_period(PERIOD_ALL)
+    await bench.set_taps({0: 30, 1: 48, 2: 45, 3: 42, 4: 20, 5: 44})
+
+    # CFG with a large phase, which the pending view must not use
+    await bench.run_stream(1, phase_config(bench, 6, interp=3, decim=7, coef_set=0))
+    await bench.step_frames(2)
+    frame = env.frame_now + 10
+
+    async def attempt(pending, reason):
+        await bench.set_pending(1, pending)
+        if reason:
+            await refused_unchanged(bench, 1, lambda: bench.arm(1, frame, reason=reason))
+        else:
+            await bench.arm(1, frame, reason=None, expect=True)
+            assert await bench.take(1)
+            await bench.status_reads(1)
+
+    # Pending phase against pending M
+    for decim, interp in ((1, 1), (2, 3), (4, 1), (7, 2), (8, 3)):
+        await attempt(PendingConfig(rate=0, interp=interp, decim=decim, coef_set=4,
+                                    phase=decim - 1), None)
+        for phase in range(decim, 8):
+            await attempt(PendingConfig(rate=0, interp=interp, decim=decim, coef_set=4,
+                                        phase=phase), "phase")
+
+    # Pending set's taps plus pending phase against 48
+    for coef_set, phase in ((2, 3), (3, 6), (5, 4)):
+        await attempt(PendingConfig(rate=0, interp=1, decim=8, coef_set=coef_set, phase=phase),
+                      None)
+        await attempt(PendingConfig(rate=0, interp=1, decim=8, coef_set=coef_set,
+                                    phase=phase + 1), "phase_taps")
+    await attempt(PendingConfig(rate=1, interp=1, decim=2, coef_set=1, phase=0), None)
+    await attempt(PendingConfig(rate=1, interp=1, decim=2, coef_set=1, phase=1), "phase_taps")
+    await bench.read_all()
+    bench.check_outputs()
+
+
+@cocotb.test()
+async def test_phase_take_and_cancel(dut):
+    """A take copies the pending phase into CFG, a cancel leaves CFG's phase as it was."""
+    bench = await switch_bench(dut, stop_delay=(40, 80))
+    model = bench.model
+    env = bench.env
+    await bench.set_taps({c: 24 for c in range(8)})
+    await bench.run_stream(4, phase_config(bench, 1, interp=3, decim=4, coef_set=1))
+    await bench.run_stream(6, phase_config(bench, 2, rate=1, interp=1, decim=3, coef_set=2))
+    await bench.step_frames(2)
+
+    # Taken: CFG gets the phase with the other switched fields
+    await bench.set_pending(4, PendingConfig(rate=0, interp=1, decim=6, coef_set=3, phase=5,
+                                             gain=0x1F00F))
+    await bench.arm(4, env.frame_now + 3, expect=True)
+    assert await bench.take(4)
+    assert model.cfg[4].phase == 5
+    await bench.status_reads(4)
+
+    # A second switch back to phase 0
+    await bench.set_pending(4, PendingConfig(rate=0, interp=3, decim=4, coef_set=1, phase=0))
+    await bench.arm(4, env.frame_now + 3, expect=True)
+    assert await bench.take(4)
+    assert model.cfg[4].phase == 0
+    await bench.status_reads(4)
+
+    # Cancelled by the write that clears ENABLE
+    await bench.set_pending(6, PendingConfig(rate=1, interp=1, decim=5, coef_set=2, phase=4))
+    await bench.arm(6, env.frame_now + 3, expect=True)
+    await bench.checked_write(m.stream_addr(6, m.ENABLE), 0, expect=True)
+    assert model.switch_cancelled[6] and model.cfg[6].phase == 2
+    assert not await bench.take(6)
+    await bench.status_reads(6)
+    bench.check_outputs()
+
+    # Cancelled by an arm-missed stop
+    await bench.set_pending(4, PendingConfig(rate=0, interp=3, decim=4, coef_set=1, phase=3))
+    await bench.arm(4, env.frame_now + 3, expect=True)
+    await bench.pulse_events(radio_bits(4, "arm_missed"))
+    model.radio_event(4, arm_missed=True)
+    await bench.cycles(3)
+    assert model.switch_cancelled[4] and model.cfg[4].phase == 0
+    assert not await bench.take(4)
+    await bench.settle()
+    await bench.status_reads(4)
+    await bench.read_all()
+    bench.check_outputs()
+
+
+@cocotb.test()
+async def test_phase_full_engine(dut):
+    """A switch of the phase alone is allowed on a full engine, as its block rates do not change."""
+    bench = await switch_bench(dut)
+    model = bench.model
+    env = bench.env
+    await bench.set_taps({c: 40 + c for c in range(8)})
+
+    # Eight streams at 3/2 from 122.88 Msps fill the engine
+    for s in range(m.NUM_STREAMS):
+        await bench.run_stream(s, phase_config(bench, s % 2, interp=3, decim=2, coef_set=s))
+    await bench.step_frames(2)
+    assert model.running_load() == m.RATE_BUDGET
+
+    def phase_only(stream, phase):
+        cfg = model.cfg[stream]
+        return PendingConfig(rate=cfg.rate, interp=cfg.interp, decim=cfg.decim,
+                             coef_set=cfg.coef_set, phase=phase, gain=cfg.gain)
+
+    # Two at once, then taken
+    await bench.set_pending(0, phase_only(0, 1))
+    await bench.arm(0, env.frame_now + 4, expect=True)
+    await bench.set_pending(5, phase_only(5, 0))
+    await bench.arm(5, env.frame_now + 6, expect=True)
+    await bench.set_pending(3, phase_only(3, 0))
+    await bench.arm(3, env.frame_now + 5, expect=True)
+    for s in (0, 3, 5):
+        assert await bench.take(s)
+    assert [model.cfg[s].phase for s in (0, 3, 5)] == [1, 0, 0]
+
+    # The phase with the coefficient set, and a phase at M still refused
+    pending = phase_only(6, 1)
+    pending.coef_set = 7
+    await bench.set_pending(6, pending)
+    await bench.arm(6, env.frame_now + 4, expect=True)
+    assert await bench.take(6)
+    await bench.set_pending(1, phase_only(1, 2))
+    await refused_unchanged(bench, 1, lambda: bench.arm(1, env.frame_now + 4, reason="phase"))
+
+    # A faster switch still meets the budget
+    await bench.set_pending(2, PendingConfig(rate=0, interp=1, decim=1, coef_set=2, phase=0))
+    await refused_unchanged(bench, 2, lambda: bench.arm(2, env.frame_now + 4, reason="budget"))
     await bench.read_all()
     bench.check_outputs()
