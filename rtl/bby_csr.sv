@@ -83,7 +83,7 @@ module bby_csr
     output logic                                                      irq_o
 );
 
-  localparam logic [APB_DATA_W-1:0] BLOCK_ID = 32'h4242_4A12;
+  localparam logic [APB_DATA_W-1:0] BLOCK_ID = 32'h4242_4A13;
   localparam period_t PERIOD_RESET = period_t'(4_915_200);
   localparam int unsigned PERIOD_MIN = 1024;
   localparam int unsigned STREAM_COUNTERS = 13;

@@ -5,7 +5,7 @@
 #include <stdint.h>
 
 /* ID: "BBJ" in bits 31:8, release major.minor in bits 7:4 and 3:0 */
-#define BBY_ID_VALUE 0x42424A12u
+#define BBY_ID_VALUE 0x42424A13u
 
 /* Global registers */
 #define BBY_ID             0x0000u

@@ -1330,7 +1330,7 @@ async def log_event(bench, entry, words=1):
 async def test_ecc_reset_values(dut):
     """The release number and the reset values of the protection registers and counters."""
     bench = await new_bench(dut)
-    assert await bench.read(m.ID) == 0x42424A12
+    assert await bench.read(m.ID) == 0x42424A13
     for addr in (m.ECC_LOG, m.ECC_INJECT, m.ECC_STATUS, m.CORRECTED, m.CORRECTED + 4,
                  m.UNCORRECTABLE, m.UNCORRECTABLE + 4):
         assert await bench.read(addr) == 0, f"0x{addr:04x} after reset"
