@@ -83,7 +83,7 @@ module bby_csr
     output logic                                                      irq_o
 );
 
-  localparam logic [APB_DATA_W-1:0] BLOCK_ID = 32'h4242_4A12;
+  localparam logic [APB_DATA_W-1:0] BLOCK_ID = 32'h4242_4A13;
   localparam period_t PERIOD_RESET = period_t'(4_915_200);
   localparam int unsigned PERIOD_MIN = 1024;
   localparam int unsigned STREAM_COUNTERS = 13;
@@ -96,7 +96,6 @@ module bby_csr
   localparam int unsigned EAXC_VALID_BIT = 31;
   localparam int unsigned SWITCH_OFFSET_W = 2;
   localparam int unsigned SWITCH_REGS = 3;
-  localparam int unsigned ARM_BIT = 31;
   localparam int unsigned ARM_HOLD_CYCLES = 5;
 
   // Global register word index
@@ -262,7 +261,7 @@ module bby_csr
       .rst_ni          (rst_ni),
       .stream_i        (stream_index),
       .offset_i        (stream_offset),
-      .data_i          (wdata_q[LIMIT_W-1:0]),
+      .data_i          (wdata_q),
       .write_i         (commit && (region_q == REGION_STREAM)),
       .enable_ok_i     (enable_ok),
       .refuse_o        (stream_refuse),
@@ -309,8 +308,7 @@ module bby_csr
       .rst_ni        (rst_ni),
       .stream_i      (stream_index),
       .offset_i      (switch_offset),
-      .data_i        (wdata_q[GAIN_W-1:0]),
-      .arm_bit_i     (wdata_q[ARM_BIT]),
+      .data_i        (wdata_q),
       .write_i       (commit && (region_q == REGION_SWITCH)),
       .refuse_o      (switch_refuse),
       .arm_access_o  (switch_arm_access),
