@@ -214,6 +214,19 @@ module bby_csr_switch
 
   assign pick_cfg = stream_cfg_i[stream_i];
 
+  // The arm frame is picked a cycle ahead, which keeps the stream decode off
+  // the subtractor. CFG cannot change while the stream runs, and the access
+  // holds its address for longer than the pipeline takes to settle.
+  frame_t arm_frame_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      arm_frame_q <= '0;
+    end else begin
+      arm_frame_q <= pick_cfg.arm_frame;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       distance_q     <= '0;
@@ -225,8 +238,8 @@ module bby_csr_switch
       period_q       <= '0;
     end else begin
       distance_q <= data_i[FRAME_W-1:0] - epoch_i.frame;
-      arm_distance_q <= pick_cfg.arm_frame - epoch_i.frame;
-      started_now_q <= started_q[stream_i] || (epoch_i.frame == pick_cfg.arm_frame);
+      arm_distance_q <= arm_frame_q - epoch_i.frame;
+      started_now_q <= started_q[stream_i] || (epoch_i.frame == arm_frame_q);
       elapsed_q <= time_now_i - epoch_i.epoch;
       advance_q <= pick_cfg.timing_advance;
       early_q <= pick_cfg.early_limit;
