@@ -10,7 +10,7 @@ import ecc
 from ecpri import RX_ACCEPTED, RX_NOT_ECPRI, parse_frame
 from playout import CLASS_DELAY, FrameLayout, Message, PendingConfig, StreamConfig, StreamState
 from resampler import D_ALIGN, OUT_MAX, OUT_MIN, output_offset, outputs_from_flag
-from switch import Switch, SwitchHistory, arm_refusals, boundary_dropped, stream_load
+from switch import Switch, SwitchHistory, arm_refusals, boundary_dropped, earliest_take, stream_load
 from timebase import FRAME_RESET, TimeBase, frame_distance
 
 NUM_STREAMS = 8
@@ -159,6 +159,8 @@ class BbyModel:
         self.switch_arms = {}
         self.radio_resets = []
         self.histories = {}
+        self.flag_writes = {}
+        self.strobe_cycles = {}
 
     # Setup
     def set_eaxc(self, port, entry, eaxc_id, stream, valid=True):
@@ -182,6 +184,11 @@ class BbyModel:
         """A radio reset from cycle `time`. It cancels every armed switch. The streams' own stop is not modelled
         here, so a test gives the model a stop() where it needs one."""
         self.radio_resets.append(time)
+
+    def flag_written(self, stream, frame, cycle):
+        """The sample FIFO word that carries the switch flag of frame `frame` was written at radio cycle
+        `cycle` or later."""
+        self.flag_writes[(stream, frame & 0xFFFF)] = cycle
 
     def underrun(self, stream, start, end):
         """The stream's FIFO offers the resampler no input from cycle start to cycle end."""
@@ -253,7 +260,9 @@ class BbyModel:
                     continue
                 switch = Switch(frame, pending, time, before, pending.applied_to(before))
                 pulse = self.timebase.pulse_of(frame, time)
-                take = None if pulse is None else pulse + cfg.ta + D_ALIGN
+                take = None if pulse is None else earliest_take(pulse + cfg.ta + D_ALIGN,
+                                                                self.flag_writes.get((stream, frame)),
+                                                                switch.after.M)
                 cancel = next((t for t in cancels if t >= time), None)
                 if cancel is not None and (take is None or cancel <= take):
                     switch.cancel_time = cancel
@@ -330,6 +339,30 @@ class BbyModel:
         """Radio cycles at which the stream's switches were taken. The registers follow within 64 cycles."""
         history = self._resolve_switches().get(stream)
         return [] if history is None else [sw.take_time for sw in history.switches if sw.take_time is not None]
+
+    def switch_take_windows(self, stream):
+        """(earliest, latest) radio cycle of the take of each taken switch of the stream, after outputs().
+
+        The latest is the first strobe of frame S, or where an underrun's guard span holds that strobe, the
+        first strobe after the span. That strobe carries its own output, so the flagged block has landed."""
+        history = self._resolve_switches().get(stream)
+        if history is None:
+            return []
+        if stream not in self.strobe_cycles:
+            raise RuntimeError(f"stream {stream}: take windows asked for before the outputs")
+        cycles = [c for c in self.strobe_cycles[stream] if c is not None]
+        windows = []
+        for sw in history.switches:
+            if sw.take_time is None:
+                continue
+            first_strobe = self.timebase.pulse_of(sw.frame, sw.arm_time) + history.cfg.ta + D_ALIGN
+            latest = first_strobe
+            for span in self.guard_spans.get(stream, []):
+                end = self._span_end(span, cycles)
+                if span.cause == "underrun" and span.first <= first_strobe <= end:
+                    latest = max(latest, next((c for c in cycles if c > end), float("inf")))
+            windows.append((sw.take_time, latest))
+        return windows
 
     def switch_cancelled(self, stream):
         """Radio cycles of the stops and radio resets that cancelled an armed switch of the stream."""
@@ -506,6 +539,7 @@ class BbyModel:
                     strobes[k].span = number
         self.guard_spans[stream] = spans
         self.early_pulses[stream] = early
+        self.strobe_cycles[stream] = cycles
 
     def _underrun_end(self, layout, cfg, arm_pulse, start, end):
         """E of an underrun from cycle start to cycle end, with the configuration of every frame whose strobes

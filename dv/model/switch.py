@@ -107,6 +107,22 @@ def arm_refusals(cfg, pending, tap_counts, period, frame_now, switch_frame, arm_
     return reasons
 
 
+# Radio side take
+# the sample FIFO is refilled across the clock crossing in two or three radio cycles
+CROSSING_LEAST = 2
+LANDING_CYCLES = 16
+
+
+def earliest_take(first_strobe, written, M):
+    """Earliest take of a switch whose flagged word was written into the sample FIFO at radio cycle `written`,
+    with M of the new configuration. The flagged sample is offered at the read side after the crossing, the
+    block is granted M + 1 cycles after that at the soonest and lands 16 cycles after its grant. With no
+    write given the inputs are taken to be in the FIFO well ahead of frame S."""
+    if written is None:
+        return first_strobe
+    return max(first_strobe, written + CROSSING_LEAST + M + 1 + LANDING_CYCLES)
+
+
 # Packet side
 def boundary_dropped(boundary, frame_now):
     """True when FRAME_NOW has gone far enough past a kept boundary for the stream to drop it."""

@@ -1343,6 +1343,65 @@ def test_switch_underrun_bound_takes_the_later_end():
     assert alone.guard_spans[0][0].last == start - 2 * SWITCH_P + 60 + 20 + 160
 
 
+def test_switch_take_earliest_from_the_flag_write():
+    # write + 2 for the crossing + (M + 1) + 16 from the grant to the landing, never before the first strobe
+    assert switch.earliest_take(500, None, 2) == 500
+    assert switch.earliest_take(500, 470, 2) == 500
+    assert switch.earliest_take(500, 490, 2) == 490 + 2 + 3 + 16
+    assert switch.earliest_take(500, 490, 1) == 490 + 2 + 2 + 16
+    first_strobe = 1000 + 4 * SWITCH_P + 364
+    model = switch_plan_model()
+    model.flag_written(0, 4, first_strobe - 200)
+    assert model.switch_taken(0) == [first_strobe]
+    # the switch goes to 3/1, so M + 1 = 2
+    model = switch_plan_model()
+    model.flag_written(0, 4, first_strobe + 100)
+    take = first_strobe + 100 + 2 + 2 + 16
+    assert model.switch_taken(0) == [take]
+    assert model.config_at(0, take - 1).M == 2 and model.config_at(0, take).M == 1
+    # a flag write of another frame leaves the take alone
+    model = switch_plan_model()
+    model.flag_written(0, 5, first_strobe + 100)
+    assert model.switch_taken(0) == [first_strobe]
+
+
+def test_switch_take_window_from_the_underrun_span():
+    # 3/2 at 122.88 Msps goes to 3/1 at 61.44 Msps at frame 4, both with a strobe at ceil(8k / 3), and the
+    # FIFO runs dry from 50 cycles before the first strobe of frame 4 to 100 after it
+    first_strobe = 1000 + 4 * SWITCH_P + 364
+    start, end = first_strobe - 50, first_strobe + 100
+
+    def built(underrun, written):
+        model = switch_plan_model()
+        if underrun is not None:
+            model.underrun(0, *underrun)
+        if written is not None:
+            model.flag_written(0, 4, written)
+        model.run(until=1000 + 7 * SWITCH_P)
+        return model
+
+    model = built((start, end), end + 10)
+    with pytest.raises(RuntimeError):
+        model.switch_take_windows(0)
+    model.outputs(0, 4)
+    # E = b + ceil(150 x 3 / 5) + 160 with the old 3/2, later than b + ceil(150 x 2 / 6) + 160 with 3/1
+    last = end + 90 + 160
+    frame_s = [first_strobe + -(-8 * k // 3) for k in range(1260)]
+    refill = next(c for c in frame_s if c > last)
+    latest = next(c for c in frame_s if c > refill)
+    assert latest == first_strobe + 355
+    assert model.switch_take_windows(0) == [(end + 10 + 2 + 2 + 16, latest)]
+    assert model.switch_taken(0) == [end + 30]
+    # with the inputs in the FIFO the take is the first strobe exactly
+    model = built(None, None)
+    model.outputs(0, 4)
+    assert model.switch_take_windows(0) == [(first_strobe, first_strobe)]
+    # an underrun that ends before frame S leaves the first strobe to carry its output
+    model = built((first_strobe - 1500, first_strobe - 1400), None)
+    model.outputs(0, 4)
+    assert model.switch_take_windows(0) == [(first_strobe, first_strobe)]
+
+
 # Engine budget and arm checks
 
 def test_largest_rate_examples():
