@@ -11,7 +11,7 @@ sys.meta_path[:0] = _rewriters
 
 import cocotb  # noqa: E402
 from cocotb.handle import Force, Release  # noqa: E402
-from cocotb.triggers import RisingEdge  # noqa: E402
+from cocotb.triggers import FallingEdge, RisingEdge  # noqa: E402
 
 import regs  # noqa: E402
 from bby_model import (CNT_ALIGN_ERROR, CNT_LAST_GUARD, CNT_SATURATED, CNT_ZERO_FILLED,  # noqa: E402
@@ -35,6 +35,9 @@ UNDERRUNS = (90, 400)
 # three radio cycles. We allow 64 radio cycles for the first input to reach the FIFO's read side.
 REFILL = 64
 DRY_LIMIT = 5000
+# lane switch flags of a sample FIFO word, bits 131:128, with the frame tags at 135:132
+FLAG_LSB = 128
+TAG_LSB = 132
 STREAM_UNDER_TEST = 3
 # short underrun sweep, in radio cycles that keep every attempt on the same phase of the 8-cycle block period
 ATTEMPT_GAP = 1200
@@ -99,6 +102,24 @@ async def hold_writes(env, stream):
 def release_writes(env, stream):
     env.dut.u_unpack.fifo_free_i[stream].value = Release()
     return env.radio_cycle()
+
+
+async def flag_write(env, stream, limit):
+    """Radio cycle of unpack's next write of a word with a switch flag into the stream's sample FIFO, or None
+    when none comes within `limit` radio cycles. Also returns whether every flagged lane carries the frame tag.
+
+    The ports are sampled at the falling packet edge, so the write takes place at the next rising edge, on
+    the radio cycle returned or a later one."""
+    unpack = env.dut.u_unpack
+    begin = env.radio_cycle()
+    while env.radio_cycle() - begin < limit:
+        await FallingEdge(env.dut.clk_pkt_i)
+        if int(unpack.fifo_wr_valid_o.value) and int(unpack.fifo_wr_stream_o.value) == stream:
+            word = int(unpack.fifo_wr_word_o.value)
+            flags = word >> FLAG_LSB & 0xF
+            if flags:
+                return env.radio_cycle(), flags & word >> TAG_LSB == flags
+    return None, False
 
 
 def zeros_between(env, stream, first, last):

@@ -21,7 +21,8 @@ from stimulus import (StreamPlan, build_switch_messages, check_port_counters, ch
                       counter_faults, frame_configs, matched_taps, output_delay, packet_of, program_stream,
                       read_stream_counters, switch_schedule)
 from switch import budget_ok  # noqa: E402
-from test_alignment import REFILL, guard_counter_faults, run_dry, saturation_faults, span_faults  # noqa: E402
+from test_alignment import (DRY_LIMIT, REFILL, flag_write, guard_counter_faults, run_dry,  # noqa: E402
+                            saturation_faults, span_faults)
 from test_scenarios import irq_faults  # noqa: E402
 from test_top import bring_up, log_model, report  # noqa: E402
 
@@ -86,6 +87,8 @@ class Bench:
         self.takes = []
         self.probes = []
         self.rearm_spans = {}
+        # (stream, frame S, radio cycle) of each flagged word written into a sample FIFO after a hold
+        self.flag_writes = []
 
     # Pulses
     async def early_pulse(self, frame, cycles):
@@ -314,6 +317,8 @@ class Bench:
         model = env.model()
         for stream, hold, release in underruns:
             model.underrun(stream, hold, release + REFILL)
+        for stream, frame, cycle in self.flag_writes:
+            model.flag_written(stream, frame, cycle)
         faults = self.faults + model.warnings
         log_model(model)
 
@@ -363,41 +368,40 @@ class Bench:
         report(env, faults)
 
     def take_faults(self, model):
-        """Registers against the take: before it ARM reads 1 and SWITCH_DONE 0, from 64 cycles after it the
-        reverse, with the interrupt following SWITCH_DONE.
-
-        The take waits for the flagged block, so where an underrun's span holds the first strobe of frame S,
-        the registers are given until the end of that span."""
+        """Registers against the model's take window: before its earliest cycle ARM reads 1 and SWITCH_DONE 0,
+        from 64 cycles after its latest the reverse, with the interrupt following SWITCH_DONE."""
         faults = []
         taken = {}
         for take in self.takes:
             s = take.stream
-            cycles = model.switch_taken(s)
+            windows = model.switch_take_windows(s)
             number = taken.get(s, 0)
             taken[s] = number + 1
-            if number >= len(cycles):
-                faults.append(f"stream {s}: model takes {len(cycles)} switches, the test watched more")
+            if number >= len(windows):
+                faults.append(f"stream {s}: model takes {len(windows)} switches, the test watched more")
                 continue
-            cycle = cycles[number]
-            if cycle < take.first_strobe:
-                faults.append(f"stream {s}: model takes the switch at frame {take.frame} on cycle {cycle}, "
+            earliest, latest = windows[number]
+            if earliest < take.first_strobe:
+                faults.append(f"stream {s}: model takes the switch at frame {take.frame} on cycle {earliest}, "
                               f"before the first strobe of the frame at {take.first_strobe}")
-            done = next((r.begin for r in take.reads if r.status & regs.STATUS_SWITCH_DONE), None)
-            cocotb.log.info(f"stream {s}: switch at frame {take.frame} taken at cycle {cycle}, first strobe "
-                            f"{take.first_strobe}, {len(take.reads)} register reads from {take.reads[0].begin} to "
-                            f"{take.reads[-1].end}, SWITCH_DONE first read 1 from cycle {done}")
-            latest = max([cycle] + [span.last for span in model.guard_spans.get(s, [])
-                                    if span.cause == "underrun" and span.first <= cycle <= span.last])
-            before = [r for r in take.reads if r.end < cycle]
+            if latest < earliest:
+                faults.append(f"stream {s}: model's take window for frame {take.frame} runs from cycle "
+                              f"{earliest} back to {latest}")
+            done = next((r for r in take.reads if r.status & regs.STATUS_SWITCH_DONE), None)
+            cocotb.log.info(f"stream {s}: switch at frame {take.frame} taken from cycle {earliest} to {latest}, "
+                            f"first strobe {take.first_strobe}, {len(take.reads)} register reads from "
+                            f"{take.reads[0].begin} to {take.reads[-1].end}, SWITCH_DONE first read 1 from cycle "
+                            f"{None if done is None else done.begin} to {None if done is None else done.end}")
+            before = [r for r in take.reads if r.end < earliest]
             after = [r for r in take.reads if r.begin > latest + TAKE_SLACK]
             if not before:
-                faults.append(f"stream {s}: no register read ended before the take at cycle {cycle}")
-            if not any(r.status & regs.STATUS_SWITCH_DONE for r in take.reads):
+                faults.append(f"stream {s}: no register read ended before the take at cycle {earliest}")
+            if done is None:
                 faults.append(f"stream {s}: SWITCH_DONE never read 1 after the switch at frame {take.frame}")
             armed = regs.SWITCH_ARM | take.frame
             for r in before:
                 if r.status & regs.STATUS_SWITCH_DONE or r.switch != armed or r.irq:
-                    faults.append(f"stream {s}: read from cycle {r.begin} to {r.end} before the take at {cycle}: "
+                    faults.append(f"stream {s}: read from cycle {r.begin} to {r.end} before the take at {earliest}: "
                                   f"STATUS {r.status:#x}, SWITCH {r.switch:#x}, irq_o {r.irq}, "
                                   f"expected SWITCH {armed:#x}, SWITCH_DONE and irq_o 0")
                     break
@@ -687,7 +691,13 @@ async def test_switch_underrun(dut):
     back at S2, which fills it again. The testbench shows unpack a full sample FIFO for stream 3 from shortly
     before the flagged sample would enter it until the stream strobes a zero, and some cycles more. Last-guard
     zeros may fall only within the model's bound, taken with the configuration that gives the later end, and
-    every other strobe of every stream is exact."""
+    every other strobe of every stream is exact.
+
+    The take waits for the flagged block to land. We watch unpack's FIFO writes for the word that carries the
+    switch flag, and the model takes the switch no earlier than that write plus the crossing, M + 1 cycles to
+    the grant and 16 to the landing, and no earlier than the first strobe of S. It takes it no later than the
+    first strobe after the underrun's guard span, which carries its own output. SWITCH_DONE must read 0 up to
+    the earliest take and 1 from 64 cycles after the latest."""
     bench = await start(dut, 207)
     stream = 3
     env = bench.env
@@ -709,12 +719,22 @@ async def test_switch_underrun(dut):
         ahead = 64 * cfg.cps + -(-32 * cfg.M * cfg.cps // cfg.L) + 100
         watch = cocotb.start_soon(bench.watch_take(stream, frame))
         await env.wait_radio(strobe - ahead)
+        flagged = cocotb.start_soon(flag_write(env, stream, ahead + DRY_LIMIT + extra + 2 * REFILL))
         hold, dry, release = await run_dry(env, stream, extra)
         underruns.append((stream, hold, release))
+        written, tagged = await flagged
         cocotb.log.info(f"stream {stream}: writes held from {hold}, first zero at {dry}, released at {release}, "
-                        f"first strobe of frame {frame} at {strobe}")
+                        f"flagged word written at {written}, first strobe of frame {frame} at {strobe}")
         if dry is None:
             bench.faults.append(f"stream {stream}: no zero after the hold at cycle {hold}")
+        if written is None or not release <= written:
+            bench.faults.append(f"setup: the flagged word of frame {frame} was written at cycle {written}, "
+                                f"not after the release at {release}")
+        else:
+            bench.flag_writes.append((stream, frame, written))
+        if written is not None and not tagged:
+            bench.faults.append(f"stream {stream}: the word with the switch flag of frame {frame} lacks the frame "
+                                f"tag on the flagged lane")
         if not hold < strobe < release:
             bench.faults.append(f"setup: the hold from {hold} to {release} does not span the first strobe of "
                                 f"frame {frame} at {strobe}")
