@@ -508,81 +508,65 @@ async def return_backpressure(dut):
     check_finished(bench)
 
 
+async def poison_cases(dut, seed, packing, limit, cases):
+    """One message per case (stream, count, poisoned words, zeroed) and a flush, then each stream's zeroed
+    total. A case with zeroed None takes the model's count, which must not be zero."""
+    bench = await start(dut, seed)
+    commands = {}
+    for stream, count, poison, _ in cases:
+        commands[stream] = [bench.data_command(stream, packing, count, sof=1, poison=poison)]
+        flush(bench, stream)
+    await run_until_done(bench, limit)
+    check_finished(bench)
+    for stream, _, _, zeroed in cases:
+        if zeroed is None:
+            zeroed = sum(commands[stream][0].zeroed)
+            bench.check(zeroed > 0, f"stream {stream}: nothing zeroed")
+        check_zeroed(bench, stream, commands[stream], zeroed)
+
+
 @cocotb.test()
 async def poison_plain(dut):
     """16-bit messages: a poisoned word zeroes its four samples, padding zeroes nothing."""
-    bench = await start(dut, 8)
     # 369 samples fill 1,476 bytes, so cell 23 holds sample 368 and then padding
-    cases = [
+    await poison_cases(dut, 8, PACK_16BIT, 20000, [
         (0, 369, [(0, 0), (5, 2), (23, 1)], 8),
         (1, 369, [(23, 0), (23, 3)], 1),
         (2, 5, [(0, 1)], 1),
         (3, 5, [(0, 2), (0, 3)], 0),
         (4, 369, [(c, w) for c in range(24) for w in range(CELL_WORDS)], 369),
         (5, 7, [(0, 0), (0, 1)], 7),
-    ]
-    commands = {}
-    for stream, count, poison, _ in cases:
-        commands[stream] = [bench.data_command(stream, PACK_16BIT, count, sof=1, poison=poison)]
-        flush(bench, stream)
-    await run_until_done(bench, 20000)
-    check_finished(bench)
-    for stream, _, _, zeroed in cases:
-        check_zeroed(bench, stream, commands[stream], zeroed)
+    ])
 
 
 @cocotb.test()
 async def poison_bfp9(dut):
     """BFP9: pairs that share a byte with a poisoned word, and groups straddling two cells."""
-    bench = await start(dut, 9)
     # Groups of 28 bytes. Group 1 starts at byte 28 in word 1, and group 2
     # spans bytes 56 to 83 across the first two cells.
-    cases = [
+    await poison_cases(dut, 9, PACK_BFP9, 30000, [
         (0, 12, [(0, 1)], 6),
         (1, 12, [(0, 2), (0, 3)], 0),
         (2, 48, [(0, 3)], 16),
         (3, 48, [(1, 0)], 8),
         (4, 48, [(0, 1), (1, 0)], 26),
         (5, 624, [(0, 0), (3, 1), (7, 2), (12, 3), (19, 0), (27, 3)], None),
-    ]
-    commands = {}
-    for stream, count, poison, _ in cases:
-        commands[stream] = [bench.data_command(stream, PACK_BFP9, count, sof=1, poison=poison)]
-        flush(bench, stream)
-    await run_until_done(bench, 30000)
-    check_finished(bench)
-    for stream, _, _, zeroed in cases:
-        if zeroed is None:
-            zeroed = sum(commands[stream][0].zeroed)
-            bench.check(zeroed > 0, f"stream {stream}: nothing zeroed")
-        check_zeroed(bench, stream, commands[stream], zeroed)
+    ])
 
 
 @cocotb.test()
 async def poison_bfp12(dut):
     """BFP12: a poisoned shift byte zeroes its whole group, in either cell of a straddle."""
-    bench = await start(dut, 10)
     # Groups of 37 bytes. Group 3 starts at byte 111, the last of word 2 of cell
     # 1, and group 19 at byte 703, the last of cell 10.
-    cases = [
+    await poison_cases(dut, 10, PACK_BFP12, 30000, [
         (0, 48, [(1, 2)], 17),
         (1, 288, [(10, 3)], 17),
         (2, 288, [(11, 0)], 6),
         (3, 12, [(0, 3)], 0),
         (4, 12, [(0, 2)], 2),
         (5, 468, [(1, 1), (2, 3), (4, 0), (4, 1), (4, 2), (4, 3), (8, 2)], None),
-    ]
-    commands = {}
-    for stream, count, poison, _ in cases:
-        commands[stream] = [bench.data_command(stream, PACK_BFP12, count, sof=1, poison=poison)]
-        flush(bench, stream)
-    await run_until_done(bench, 30000)
-    check_finished(bench)
-    for stream, _, _, zeroed in cases:
-        if zeroed is None:
-            zeroed = sum(commands[stream][0].zeroed)
-            bench.check(zeroed > 0, f"stream {stream}: nothing zeroed")
-        check_zeroed(bench, stream, commands[stream], zeroed)
+    ])
 
 
 @cocotb.test()
