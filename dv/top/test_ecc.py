@@ -202,6 +202,15 @@ def log_faults(where, value, allowed):
     return []
 
 
+async def ecc_read_faults(env, model, streams, where, exact=True, since=None, now=True):
+    """The ECC counters and ECC_LOG against the model. The log is judged at the cycle after its read, or with
+    now False at the end of the model's run. Returns the faults and the log read."""
+    faults = await check_ecc_counters(env, model, streams, where, exact)
+    log = await env.read(regs.ECC_LOG)
+    faults += log_faults(where, log, model.ecc_log(since=since, t=env.radio_cycle() if now else None))
+    return faults, log
+
+
 async def check_irq(env, faults, status, enable, where):
     await env.clocks(4)
     seen = await env.read(regs.IRQ_STATUS)
@@ -386,9 +395,8 @@ async def test_ecc_packings(dut):
 
     async def middle():
         model = model_with(env, injector.injections)
-        faults.extend(await check_ecc_counters(env, model, range(3), "after frame arm"))
-        log = await env.read(regs.ECC_LOG)
-        faults.extend(log_faults("after frame arm", log, model.ecc_log(t=env.radio_cycle())))
+        found, log = await ecc_read_faults(env, model, range(3), "after frame arm")
+        faults.extend(found)
         await env.write(regs.ECC_LOG, log & ~regs.ECC_LOG_VALID)
         seen = await env.read(regs.ECC_LOG)
         if seen != log:
@@ -430,9 +438,7 @@ async def test_ecc_packings(dut):
     for plan in plans:
         faults += compare_outputs(env, model, plan.stream, 3)
     log_model(model)
-    faults += await check_ecc_counters(env, model, range(3), "after frame arm + 2")
-    log = await env.read(regs.ECC_LOG)
-    faults += log_faults("after frame arm + 2", log, model.ecc_log(since=cleared.get("at"), t=env.radio_cycle()))
+    faults += (await ecc_read_faults(env, model, range(3), "after frame arm + 2", since=cleared.get("at")))[0]
     await check_irq(env, faults, regs.IRQ_UNCORRECTABLE | regs.IRQ_CORRECTED,
                     regs.IRQ_UNCORRECTABLE | regs.IRQ_CORRECTED, "after frame arm + 2")
     for plan in plans:
@@ -504,13 +510,11 @@ async def test_ecc_stop(dut):
                       f"difference at strobe {differ}: seen {seen[differ:differ + 1]}, expected "
                       f"{expected[differ:differ + 1]}")
     log_model(model)
-    faults += await check_ecc_counters(env, model, [4], "after the stop", exact=False)
+    faults += (await ecc_read_faults(env, model, [4], "after the stop", exact=False, now=False))[0]
     bounds = model.ecc_count_bounds()
     if bounds != ((0, 1), (1, 2)) or model.ecc_zeroed_bounds(4) != (4, 8):
         faults.append(f"model bounds {bounds} and {model.ecc_zeroed_bounds(4)}, the test was built for one finished "
                       "double flip, one cut and one single flip after it")
-    log = await env.read(regs.ECC_LOG)
-    faults += log_faults("after the stop", log, model.ecc_log())
     certain, possible = model.ecc_irq()
     status = await env.read(regs.IRQ_STATUS)
     if status & certain != certain or status & ~possible:
