@@ -246,6 +246,36 @@ def guard_counter_faults(stream, values, zeros, unsure):
     return []
 
 
+async def underrun_faults(env, faults, plans, frames, arm, epochs, stream, holds, zero_faults, pcap):
+    """After the last frame, every strobe and counter against the model with the stream's holds as underruns.
+
+    zero_faults(stream, zeros) adds the test's own checks of the zeros of each guard span."""
+    await env.wait_radio(epochs[arm + frames] + max(p.cfg.ta for p in plans) + D_ALIGN + 200)
+    model = env.model()
+    for hold, release in holds:
+        model.underrun(stream, hold, release + REFILL)
+    faults += model.warnings
+    log_model(model)
+    total = 0
+    for plan in plans:
+        s = plan.stream
+        found, zeros, unsure, expected = check_strobes(env, model, s, frames)
+        faults += found + span_faults(model, s, expected, zeros)
+        faults += zero_faults(s, zeros)
+        total += sum(zeros)
+        values, start, end = await read_stream_counters(env, s)
+        faults += counter_faults(model, s, values, start, end,
+                                 skip=(CNT_ZERO_FILLED, CNT_LAST_GUARD, CNT_SATURATED, CNT_ALIGN_ERROR))
+        faults += saturation_faults(model, s, values)
+        faults += guard_counter_faults(s, values, sum(zeros), unsure)
+        if values[CNT_ALIGN_ERROR] != 0:
+            faults.append(f"stream {s}: alignment error counter {values[CNT_ALIGN_ERROR]} after underruns alone")
+    faults += await irq_faults(env, env.dut, regs.IRQ_LAST_GUARD if total else 0,
+                               regs.IRQ_LAST_GUARD | regs.IRQ_ALIGN_ERROR)
+    env.write_pcap(pcap)
+    report(env, faults)
+
+
 async def underrun_full_engine(dut, ratio, streams, seed, pcap):
     frames = 5
     env, faults, plans, arm, epochs = await start_streams(dut, ratio, streams, seed, frames)
@@ -263,31 +293,12 @@ async def underrun_full_engine(dut, ratio, streams, seed, pcap):
                         f"released at {release}")
         holds.append((hold, release))
 
-    await env.wait_radio(epochs[arm + frames] + max(p.cfg.ta for p in plans) + D_ALIGN + 200)
-    model = env.model()
-    for hold, release in holds:
-        model.underrun(STREAM_UNDER_TEST, hold, release + REFILL)
-    faults += model.warnings
-    log_model(model)
-    total = 0
-    for plan in plans:
-        s = plan.stream
-        found, zeros, unsure, expected = check_strobes(env, model, s, frames)
-        faults += found + span_faults(model, s, expected, zeros)
+    def zero_faults(s, zeros):
         if s == STREAM_UNDER_TEST and 0 in zeros:
-            faults.append(f"stream {s}: an underrun without a last-guard zero ({zeros} per span)")
-        total += sum(zeros)
-        values, start, end = await read_stream_counters(env, s)
-        faults += counter_faults(model, s, values, start, end,
-                                 skip=(CNT_ZERO_FILLED, CNT_LAST_GUARD, CNT_SATURATED, CNT_ALIGN_ERROR))
-        faults += saturation_faults(model, s, values)
-        faults += guard_counter_faults(s, values, sum(zeros), unsure)
-        if values[CNT_ALIGN_ERROR] != 0:
-            faults.append(f"stream {s}: alignment error counter {values[CNT_ALIGN_ERROR]} after underruns alone")
-    faults += await irq_faults(env, dut, regs.IRQ_LAST_GUARD if total else 0,
-                               regs.IRQ_LAST_GUARD | regs.IRQ_ALIGN_ERROR)
-    env.write_pcap(pcap)
-    report(env, faults)
+            return [f"stream {s}: an underrun without a last-guard zero ({zeros} per span)"]
+        return []
+
+    await underrun_faults(env, faults, plans, frames, arm, epochs, STREAM_UNDER_TEST, holds, zero_faults, pcap)
 
 
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
@@ -407,32 +418,12 @@ async def test_short_underrun_spare_engine(dut):
     cocotb.log.info(f"stream {stream}: holds of {low} cycles give no zero, of {high} cycles "
                     f"{seen[high][1]} zeros")
 
-    await env.wait_radio(epochs[arm + frames] + max(p.cfg.ta for p in plans) + D_ALIGN + 200)
-    model = env.model()
-    for hold, release in holds:
-        model.underrun(stream, hold, release + REFILL)
-    faults += model.warnings
-    log_model(model)
-    total = 0
-    for plan in plans:
-        s = plan.stream
-        found, zeros, unsure, expected = check_strobes(env, model, s, frames)
-        faults += found + span_faults(model, s, expected, zeros)
-        total += sum(zeros)
-        if s == stream:
-            shortest = zeros[seen[high][0]]
-            if not 1 <= shortest <= zeros_most:
-                faults.append(f"stream {s}: {shortest} last-guard zeros for a hold of {high} cycles, one cycle "
-                              f"longer than one that gave none, expected 1 to {zeros_most} (no skip past "
-                              "the debt)")
-        values, start, end = await read_stream_counters(env, s)
-        faults += counter_faults(model, s, values, start, end,
-                                 skip=(CNT_ZERO_FILLED, CNT_LAST_GUARD, CNT_SATURATED, CNT_ALIGN_ERROR))
-        faults += saturation_faults(model, s, values)
-        faults += guard_counter_faults(s, values, sum(zeros), unsure)
-        if values[CNT_ALIGN_ERROR] != 0:
-            faults.append(f"stream {s}: alignment error counter {values[CNT_ALIGN_ERROR]} after underruns alone")
-    faults += await irq_faults(env, dut, regs.IRQ_LAST_GUARD if total else 0,
-                               regs.IRQ_LAST_GUARD | regs.IRQ_ALIGN_ERROR)
-    env.write_pcap("short_underrun_spare_engine.pcap")
-    report(env, faults)
+    def zero_faults(s, zeros):
+        shortest = zeros[seen[high][0]] if s == stream else None
+        if shortest is not None and not 1 <= shortest <= zeros_most:
+            return [f"stream {s}: {shortest} last-guard zeros for a hold of {high} cycles, one cycle longer than "
+                    f"one that gave none, expected 1 to {zeros_most} (no skip past the debt)"]
+        return []
+
+    await underrun_faults(env, faults, plans, frames, arm, epochs, stream, holds, zero_faults,
+                          "short_underrun_spare_engine.pcap")
