@@ -467,6 +467,13 @@ async def read_back(bench, chains):
                        1, "ms")
 
 
+async def flip_bench(dut, offset, cells):
+    """A bench holding written chains of at least `cells` cells, the chains and their cells in order."""
+    bench = Bench(dut, seed() + offset)
+    chains = await written_chains(bench, cells)
+    return bench, chains, [cell for chain in chains for cell in chain.cells]
+
+
 def random_data_bit(rng):
     return rng.randrange(ecc.DATA_BITS)
 
@@ -478,10 +485,8 @@ def random_check_bit(rng):
 @cocotb.test()
 async def ecc_single_flips(dut):
     """One flipped bit in a word, data or check, is corrected and counted."""
-    bench = Bench(dut, seed() + 20)
-    chains = await written_chains(bench, 120)
+    bench, chains, cells = await flip_bench(dut, 20, 120)
     rng = bench.rng
-    cells = [cell for chain in chains for cell in chain.cells]
 
     # Every check bit and a spread of data bits, some cells with all four words hit
     flips = 0
@@ -506,10 +511,8 @@ async def ecc_single_flips(dut):
 @cocotb.test()
 async def ecc_double_flips(dut):
     """Two flipped bits in one word poison that word alone and fill the log."""
-    bench = Bench(dut, seed() + 21)
-    chains = await written_chains(bench, 60)
+    bench, chains, cells = await flip_bench(dut, 21, 60)
     rng = bench.rng
-    cells = [cell for chain in chains for cell in chain.cells]
 
     # Data and data, data and check, check and check, in every word position
     expected = []
@@ -536,10 +539,8 @@ async def ecc_double_flips(dut):
 @cocotb.test()
 async def ecc_several_bad_words(dut):
     """Several bad words in one cell: each is counted, and the lowest is logged."""
-    bench = Bench(dut, seed() + 22)
-    chains = await written_chains(bench, 40)
+    bench, chains, cells = await flip_bench(dut, 22, 40)
     rng = bench.rng
-    cells = [cell for chain in chains for cell in chain.cells]
 
     # A random pattern of clean, corrected and uncorrectable words in every cell
     expected_log = []
