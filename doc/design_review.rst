@@ -225,3 +225,29 @@ coefficients were reviewed the same way before their RTL.
      - Data loss, permanent
      - The arm is refused unless S comes after the stream's arm frame, compared by signed distance from FRAME_NOW while the arm frame has not started.
      - ``test_switch_regs.test_switch_refusals`` (an arm for a frame before the arm frame refused while the arm frame has not started, one for the frame after it accepted), ``test_bby_csr_switch.test_arm_refusals``
+
+Sub-sample timing advance and corrections after release 1.2
+------------------------------------------------------------
+
+The plan for the phase of the output commutator and the corrections after
+release 1.2 were reviewed the same way before their RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 10 30 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 27
+     - At 8/1 from 61.44 Msps the output buffer needs exactly 32 samples (7 + 7 + 16 + 2), so it has none to spare. A phase shift that adds an engine stage needs 33, and it also moves the grant-to-buffer latency, the due-strobe counts, the exact early-pulse bound and the landing of a switch take that the specification states.
+     - Missed target
+     - The shift adds no engine cycle. The phase is registered with the grant as one select per group of four taps and per phase, and the shift sits between the set select and the L select. The margin is stated as zero.
+     - ``test_bby_src.test_phase_impulse`` and every other resampler bench test with the block checked at eight cycles from grant to output, the early-pulse, underrun and skip tests unchanged (``test_alignment.test_early_pulse_spare_engine``, ``test_early_pulse_eight_streams_3_2``, ``test_early_pulse_four_streams_4_1``, ``test_underrun_eight_streams_3_2``, ``test_underrun_four_streams_4_1``, ``test_short_underrun_spare_engine``, ``test_bby_align_src`` and ``test_bby_src.test_short_skip``)
+   * - 28
+     - The plan had the model take a delayed switch at the flagged block's landing "as the specification says", but the specification took it at the grant and the RTL at the landing, 16 cycles later. A test windowed on the landing lets a take 16 cycles past the specified bound pass.
+     - Test gap
+     - The specification takes the switch at the later of the first strobe of frame S and the landing of the flagged block, 16 cycles after its grant, and the model follows it. The flagged block carries the frame tag and is never skipped.
+     - ``test_switch.test_switch_underrun`` (SWITCH_DONE compared with the model's take window, whose early end comes from the observed write of the flagged word into the sample FIFO, with the 64-cycle bound after its late end), the model's take tests

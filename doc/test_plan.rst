@@ -284,6 +284,55 @@ exact.
        ``test_switch_underrun`` and ``test_switch_early_pulse`` (within the
        bounds) (23)
 
+Sub-sample timing advance
+-------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 30 42
+
+   * - Feature or risk
+     - Cover points
+     - Tests
+   * - The shifted coefficients against upfirdn with D + φ leading zeros,
+       for every coprime (L, M), every φ below M and tap counts 1, 15 and
+       48 - φ, from zero history
+     - ``bby_src``: ``c_phase_granted``
+     - ``test_bby_src.test_phase_impulse``, the model's phase tests
+   * - The reference document's 3/5 example with 15 taps at every φ from 0
+       to 4: the branch of every output and one coefficient per path
+     - ``bby_src``: ``c_ratio_3_5_taps_15``
+     - ``test_bby_src.test_paper_example_phase``
+   * - φ carried per block across a switch, alone, with a set change and
+       with a ratio change
+     - ``bby_src_history``: ``c_switch_phase``
+     - ``test_bby_src.test_switch_phase``,
+       ``test_switch.test_switch_phase_full_engine`` (a switch of φ alone on
+       a full engine, no last-guard zero)
+   * - Refusals of φ >= M and of T + φ > 48 at enable and at arm, acceptance
+       at the edges, CFG and PENDING_CFG read-back, the take copying φ
+     - None
+     - ``test_bby_csr_switch.test_phase_enable``, ``test_phase_arm``,
+       ``test_phase_registers``, ``test_phase_take_and_cancel``,
+       ``test_phase_full_engine``, ``test_phase.test_phase_refusals``
+   * - Bit-exact output at φ = 1 beside φ = 0 on the same input, every first
+       sample on the model's cycle
+     - None at the top level
+     - ``test_phase.test_phase_side_by_side``
+   * - The NR waveform at φ = 1 against a float64 reference with the same
+       delay: within 1 LSB and error power at least 80 dB below the signal
+     - None at the top level
+     - ``test_top.test_nr_waveform_phase``
+   * - No engine cycle added by the phase (review finding 27)
+     - None
+     - every resampler bench test checks each block at eight cycles from
+       its grant, and the early-pulse, underrun and skip tests pass unchanged
+   * - The switch taken at the later of the first strobe of S and the
+       landing of its flagged block (review finding 28)
+     - ``bby_align_switch``: ``c_flagged_after_window``
+     - ``test_switch.test_switch_underrun`` (SWITCH_DONE against the model's
+       take window), the model's take tests
+
 Corner cases and review findings
 --------------------------------
 
