@@ -3,7 +3,9 @@
 // An entry is pushed with the number of cell writes still queued ahead of it.
 // Every write that transfers counts down each waiting entry, and the head is
 // offered only when its count has reached zero. Writes leave in order, so the
-// count of an entry never exceeds that of a later one.
+// count of an entry never exceeds that of a later one. The offer and the head
+// entry are worked out a cycle ahead and leave from registers, because the
+// window and the cell manager decode them in the cycle they arrive.
 
 `include "bby_assert.svh"
 
@@ -27,10 +29,13 @@ module bby_rx_parse_release #(
   localparam int unsigned PTR_W = DEPTH > 1 ? $clog2(DEPTH) : 1;
   localparam int unsigned COUNT_W = $clog2(DEPTH + 1);
 
-  logic [DEPTH-1:0][ WIDTH-1:0] data_q;
-  logic [DEPTH-1:0][WAIT_W-1:0] wait_q;
-  logic [PTR_W-1:0] read_q, write_q;
-  logic [COUNT_W-1:0] count_q;
+  logic [DEPTH-1:0][WIDTH-1:0] data_q;
+  logic [DEPTH-1:0][WAIT_W-1:0] wait_q, wait_d;
+  logic [PTR_W-1:0] read_q, read_d;
+  logic [PTR_W-1:0] write_q, write_d;
+  logic [COUNT_W-1:0] count_q, count_d;
+  logic valid_q, valid_d;
+  logic [WIDTH-1:0] head_q, head_d;
   logic pop;
 
   function automatic logic [PTR_W-1:0] advance(logic [PTR_W-1:0] pointer);
@@ -38,9 +43,27 @@ module bby_rx_parse_release #(
   endfunction
 
   assign full_o  = count_q == COUNT_W'(DEPTH);
-  assign valid_o = count_q != '0 && wait_q[read_q] == '0;
-  assign data_o  = data_q[read_q];
-  assign pop     = valid_o && ready_i;
+  assign valid_o = valid_q;
+  assign data_o  = head_q;
+  assign pop     = valid_q && ready_i;
+
+  // Next state
+  always_comb begin
+    wait_d = wait_q;
+    for (int unsigned entry = 0; entry < DEPTH; entry++) begin
+      if (write_done_i && wait_q[entry] != '0) begin
+        wait_d[entry] = wait_q[entry] - 1'b1;
+      end
+    end
+    if (push_i) begin
+      wait_d[write_q] = push_wait_i;
+    end
+    write_d = push_i ? advance(write_q) : write_q;
+    read_d  = pop ? advance(read_q) : read_q;
+    count_d = count_q + COUNT_W'(push_i) - COUNT_W'(pop);
+    valid_d = count_d != '0 && wait_d[read_d] == '0;
+    head_d  = (push_i && write_q == read_d) ? push_data_i : data_q[read_d];
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -48,20 +71,13 @@ module bby_rx_parse_release #(
       write_q <= '0;
       count_q <= '0;
       wait_q  <= '0;
+      valid_q <= 1'b0;
     end else begin
-      for (int unsigned entry = 0; entry < DEPTH; entry++) begin
-        if (write_done_i && wait_q[entry] != '0) begin
-          wait_q[entry] <= wait_q[entry] - 1'b1;
-        end
-      end
-      if (push_i) begin
-        wait_q[write_q] <= push_wait_i;
-        write_q <= advance(write_q);
-      end
-      if (pop) begin
-        read_q <= advance(read_q);
-      end
-      count_q <= count_q + COUNT_W'(push_i) - COUNT_W'(pop);
+      read_q  <= read_d;
+      write_q <= write_d;
+      count_q <= count_d;
+      wait_q  <= wait_d;
+      valid_q <= valid_d;
     end
   end
 
@@ -69,9 +85,14 @@ module bby_rx_parse_release #(
     if (push_i) begin
       data_q[write_q] <= push_data_i;
     end
+    head_q <= head_d;
   end
 
+  // verilog_format: off
   `BBY_ASSERT(a_no_overflow, push_i |-> !full_o)
   `BBY_ASSERT(a_stable, valid_o && !ready_i |=> valid_o && $stable(data_o))
+  `BBY_ASSERT(a_valid_ahead, valid_q == (count_q != '0 && wait_q[read_q] == '0))
+  `BBY_ASSERT(a_head_ahead, count_q != '0 |-> head_q == data_q[read_q])
+  // verilog_format: on
 
 endmodule
