@@ -21,7 +21,7 @@ CELL_WRITE = [("cell_id", 13), ("has_next", 1), ("next", 13), ("code", CODE_BITS
 CHAIN = [("head", 13), ("tail", 13), ("length", 5)]
 DESC = [("stream", 3), ("seq", 8), ("arrival", 40), ("frame", 16), ("index", 24),
         ("count", 12), ("packing", 2)] + CHAIN
-STREAM_CFG = [("rate", 2), ("packing", 2), ("interp", 4), ("decim", 4), ("coef_set", 3),
+STREAM_CFG = [("rate", 2), ("packing", 2), ("interp", 4), ("decim", 4), ("coef_set", 3), ("phase", 3),
               ("delay_drop", 6), ("early", 24), ("late", 24), ("ta", 24), ("arm", 16),
               ("gain", 18)]
 STREAM_CFG_W = sum(width for _, width in STREAM_CFG)
