@@ -78,6 +78,7 @@ module bby_rx_parse_pack
   logic storing_q, no_cell_q, shift_bad_q;
   logic [BYTES_W-1:0] remaining_q;
   logic [CELL_SLOT_W-1:0] slot_q;
+  logic [WORDS_PER_CELL-1:0] slot_select_q;
   logic [GROUP_W-1:0] group_q;
   cell_t head_q, tail_q;
   logic [CHAIN_LEN_W-1:0] length_q;
@@ -88,22 +89,24 @@ module bby_rx_parse_pack
   packing_e packing_now;
   logic [BYTES_W-1:0] remaining_now, bytes_now;
   logic [CELL_SLOT_W-1:0] slot_now;
+  logic [WORDS_PER_CELL-1:0] slot_select_now;
   logic [GROUP_W-1:0] group_now;
   logic [CHAIN_LEN_W-1:0] length_now;
 
-  assign first         = token_valid_i && token_first_i;
-  assign malformed_now = first ? hdr_malformed_i : ctx_malformed_q;
-  assign fragment_now  = first ? hdr_fragment_i : ctx_fragment_q;
-  assign hit_now       = first ? hdr_hit_i : ctx_hit_q;
-  assign packing_now   = first ? hdr_packing_i : ctx_packing_q;
-  assign bytes_now     = first ? hdr_bytes_i : ctx_bytes_q;
-  assign storing_now   = first ? hdr_store_ok_i : storing_q;
-  assign remaining_now = first ? hdr_bytes_i : remaining_q;
-  assign no_cell_now   = first ? 1'b0 : no_cell_q;
-  assign shift_bad_now = first ? 1'b0 : shift_bad_q;
-  assign slot_now      = first ? '0 : slot_q;
-  assign group_now     = first ? '0 : group_q;
-  assign length_now    = first ? '0 : length_q;
+  assign first           = token_valid_i && token_first_i;
+  assign malformed_now   = first ? hdr_malformed_i : ctx_malformed_q;
+  assign fragment_now    = first ? hdr_fragment_i : ctx_fragment_q;
+  assign hit_now         = first ? hdr_hit_i : ctx_hit_q;
+  assign packing_now     = first ? hdr_packing_i : ctx_packing_q;
+  assign bytes_now       = first ? hdr_bytes_i : ctx_bytes_q;
+  assign storing_now     = first ? hdr_store_ok_i : storing_q;
+  assign remaining_now   = first ? hdr_bytes_i : remaining_q;
+  assign no_cell_now     = first ? 1'b0 : no_cell_q;
+  assign shift_bad_now   = first ? 1'b0 : shift_bad_q;
+  assign slot_now        = first ? '0 : slot_q;
+  assign slot_select_now = first ? WORDS_PER_CELL'(1) : slot_select_q;
+  assign group_now       = first ? '0 : group_q;
+  assign length_now      = first ? '0 : length_q;
 
   // Block floating point shifts
   logic word, in_message, bfp9, bfp12, group_here, shift_bad_word;
@@ -145,8 +148,9 @@ module bby_rx_parse_pack
   assign current_cell = need_first ? alloc_cell_i : tail_q;
 
   always_comb begin
-    cell_merged = cell_data_q;
-    cell_merged[slot_now] = token_word_i;
+    for (int unsigned slot = 0; slot < WORDS_PER_CELL; slot++) begin
+      cell_merged[slot] = slot_select_now[slot] ? token_word_i : cell_data_q[slot];
+    end
   end
 
   assign write_valid_o = store_word && (last_word || cell_full) &&
@@ -194,15 +198,16 @@ module bby_rx_parse_pack
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      storing_q   <= 1'b0;
-      no_cell_q   <= 1'b0;
-      shift_bad_q <= 1'b0;
-      remaining_q <= '0;
-      slot_q      <= '0;
-      group_q     <= '0;
-      length_q    <= '0;
-      head_q      <= '0;
-      tail_q      <= '0;
+      storing_q     <= 1'b0;
+      no_cell_q     <= 1'b0;
+      shift_bad_q   <= 1'b0;
+      remaining_q   <= '0;
+      slot_q        <= '0;
+      slot_select_q <= WORDS_PER_CELL'(1);
+      group_q       <= '0;
+      length_q      <= '0;
+      head_q        <= '0;
+      tail_q        <= '0;
     end else if (token_valid_i) begin
       storing_q   <= storing_next;
       no_cell_q   <= no_cell_next;
@@ -214,8 +219,10 @@ module bby_rx_parse_pack
       tail_q      <= tail_next;
       if (store_word) begin
         slot_q <= slot_now + 1'b1;
+        slot_select_q <= {slot_select_now[WORDS_PER_CELL-2:0], slot_select_now[WORDS_PER_CELL-1]};
       end else begin
         slot_q <= slot_now;
+        slot_select_q <= slot_select_now;
       end
     end
   end
@@ -223,10 +230,14 @@ module bby_rx_parse_pack
   // Every word of a frame is written, stored or not, which keeps the store
   // decision off the wide slot enable. A word that is not stored goes to a
   // slot that the next stored words overwrite in order, or to one past the
-  // end of a message, where a cell carries stale words anyway.
+  // end of a message, where a cell carries stale words anyway. The slot is
+  // also kept one-hot, so each slot's enable is a single gate ahead of its
+  // 64 flops instead of a decode of the slot count.
   always_ff @(posedge clk_i) begin
-    if (word) begin
-      cell_data_q[slot_now] <= token_word_i;
+    for (int unsigned slot = 0; slot < WORDS_PER_CELL; slot++) begin
+      if (word && slot_select_now[slot]) begin
+        cell_data_q[slot] <= token_word_i;
+      end
     end
   end
 
@@ -304,6 +315,7 @@ module bby_rx_parse_pack
       token_valid_i |-> length_next == length_now + CHAIN_LEN_W'(took))
   `BBY_ASSERT(a_one_take_per_token, !(need_first && need_next))
   `BBY_ASSERT(a_store_in_message, store_word |-> in_message)
+  `BBY_ASSERT(a_slot_select, slot_select_q == WORDS_PER_CELL'(1) << slot_q)
   // verilog_format: on
 
 endmodule
