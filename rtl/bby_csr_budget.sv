@@ -168,36 +168,72 @@ module bby_csr_budget
     end
   end
 
-  // Stage 2: L_old x base as two shift-and-add halves
-  weight_t part_low_q;
-  weight_t part_high_q;
+  // Stage 2: L_old x base as four shifted rows, compressed to two, and the
+  // low half of their sum. The adders come out as ripple chains, so the sum
+  // is split over stages 2 and 3 and neither carries through all the bits.
+  localparam int unsigned LOW_W = WEIGHT_W / 2;
+  localparam int unsigned HIGH_W = WEIGHT_W - LOW_W;
+
+  typedef struct packed {
+    weight_t sum;
+    weight_t carry;
+  } weight_rows_t;
+
+  function automatic weight_rows_t compress_weight(weight_t a, weight_t b, weight_t c);
+    weight_rows_t result;
+    result.sum   = a ^ b ^ c;
+    result.carry = ((a & b) | (a & c) | (b & c)) << 1;
+    return result;
+  endfunction
+
+  weight_t base;
+  weight_t [RATIO_W-1:0] part;
+  weight_rows_t part_rows_first;
+  weight_rows_t part_rows;
+  weight_t rows_sum;
+  weight_t rows_carry;
+  logic [LOW_W:0] junction_low_q;
+  logic [HIGH_W-1:0] junction_sum_high_q;
+  logic [HIGH_W-1:0] junction_carry_high_q;
   weight_t larger_q;
   weight_t old_2_q;
   logic [1:0] shift_2_q;
-  weight_t base;
 
   assign base = weight_t'(base_q);
 
+  always_comb begin
+    for (int bit_index = 0; bit_index < RATIO_W; bit_index++) begin
+      part[bit_index] = (base << bit_index) & {WEIGHT_W{interp_q[bit_index]}};
+    end
+  end
+
+  assign part_rows_first = compress_weight(part[0], part[1], part[2]);
+  assign part_rows = compress_weight(part_rows_first.sum, part_rows_first.carry, part[3]);
+  assign rows_sum = part_rows.sum;
+  assign rows_carry = part_rows.carry;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      part_low_q  <= '0;
-      part_high_q <= '0;
-      larger_q    <= '0;
-      old_2_q     <= '0;
-      shift_2_q   <= '0;
+      junction_low_q        <= '0;
+      junction_sum_high_q   <= '0;
+      junction_carry_high_q <= '0;
+      larger_q              <= '0;
+      old_2_q               <= '0;
+      shift_2_q             <= '0;
     end else begin
-      part_low_q <= (base & {WEIGHT_W{interp_q[0]}}) + ((base << 1) & {WEIGHT_W{interp_q[1]}});
-      part_high_q <= ((base << 2) & {WEIGHT_W{interp_q[2]}})
-          + ((base << 3) & {WEIGHT_W{interp_q[3]}});
+      junction_low_q <= {1'b0, rows_sum[LOW_W-1:0]} + {1'b0, rows_carry[LOW_W-1:0]};
+      junction_sum_high_q <= rows_sum[WEIGHT_W-1:LOW_W];
+      junction_carry_high_q <= rows_carry[WEIGHT_W-1:LOW_W];
       larger_q <= (new_q > old_q) ? new_q : old_q;
       old_2_q <= old_q;
       shift_2_q <= shift_q;
     end
   end
 
-  // Stage 3: junction rate before its rate shift. The shift moves to the
-  // other side of the compare, which is exact because every junction value
-  // divides by 4, and keeps the shifter out of the adder's cycle.
+  // Stage 3: junction rate before its rate shift, from the high half and the
+  // low half's carry. The shift moves to the other side of the compare, which
+  // is exact because every junction value divides by 4, and keeps the shifter
+  // out of the adder's cycle.
   weight_t junction_q;
   weight_t larger_3_q;
   weight_t larger_up_q;
@@ -212,11 +248,14 @@ module bby_csr_budget
       old_3_q     <= '0;
       shift_3_q   <= '0;
     end else begin
-      junction_q  <= part_low_q + part_high_q;
-      larger_3_q  <= larger_q;
+      junction_q <= {
+        junction_sum_high_q + junction_carry_high_q + HIGH_W'(junction_low_q[LOW_W]),
+        junction_low_q[LOW_W-1:0]
+      };
+      larger_3_q <= larger_q;
       larger_up_q <= larger_q << shift_2_q;
-      old_3_q     <= old_2_q;
-      shift_3_q   <= shift_2_q;
+      old_3_q <= old_2_q;
+      shift_3_q <= shift_2_q;
     end
   end
 
@@ -332,11 +371,26 @@ module bby_csr_budget
   assign enable_ok_o = enable_ok_q;
   assign arm_ok_o    = arm_ok_q;
 
+  // L_old x base of stage 2 in one piece, for the check of its split sum
+`ifndef SYNTHESIS
+  weight_t product_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      product_q <= '0;
+    end else begin
+      product_q <= weight_t'(base * weight_t'(interp_q));
+    end
+  end
+`endif
+
   // verilog_format: off
   `BBY_ASSERT_INIT(a_table_exact, junction_table_exact(),
       "bby_csr_budget: the rate unit must be a multiple of every 16 x M x L")
   `BBY_ASSERT(a_inputs_known, !$isunknown({running_i, counted_i, capture_i}))
   `BBY_ASSERT(a_one_capture, $onehot0(capture_i))
+  `BBY_ASSERT(a_junction_rows, weight_t'({junction_sum_high_q, LOW_W'(0)}
+      + {junction_carry_high_q, LOW_W'(0)} + weight_t'(junction_low_q)) == product_q)
   `BBY_ASSERT(a_total_fits, sum_t'(total_sum_q + total_carry_q) < (sum_t'(1) << (SUM_W - 2)))
   // verilog_format: on
 
