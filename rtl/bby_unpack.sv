@@ -70,8 +70,18 @@ module bby_unpack
   localparam int unsigned CHUNK_COUNT_W = LANE_W + 1;
 
   typedef struct packed {
+    logic                      started;
+    count_t                    left;
+    logic [OFFSET_W-1:0]       carry_length;
+    logic [OFFSET_W-1:0]       bytes_available;
+    logic [OFFSET_W-1:0]       groups_bytes;
+    logic [STEP_SAMPLES_W-1:0] step_limit;
+  } plan_t;
+
+  typedef struct packed {
     stream_t stream;
     logic    read;
+    plan_t   plan;
   } step_t;
 
   typedef enum logic [1:0] {
@@ -90,6 +100,54 @@ module bby_unpack
       PACK_BFP12: return FREE_W'((RESIDUAL_LANES + 2 * GROUP_SAMPLES) / LANES);
       default:    return FREE_W'((RESIDUAL_LANES + PLAIN_STEP) / LANES);
     endcase
+  endfunction
+
+  // Size of a step from its command and its stream's context
+  function automatic plan_t plan_of(run_kind_e kind, packing_e packing, count_t count,
+                                    logic started, count_t left, logic [OFFSET_W-1:0] carry_stored);
+    plan_t plan;
+    logic zero;
+    logic bfp;
+    logic [OFFSET_W-1:0] group_size;
+    logic [GROUPS_W-1:0] groups_fit;
+    logic [GROUPS_W-1:0] groups_needed;
+    logic [GROUPS_W-1:0] groups;
+
+    zero = kind == RUN_ZERO;
+    bfp = !zero && packing != PACK_16BIT;
+    plan.started = started;
+    plan.left = started ? left : count;
+    plan.carry_length = started ? carry_stored : '0;
+    plan.bytes_available = plan.carry_length + OFFSET_W'(CELL_BYTES);
+    group_size = packing == PACK_BFP12 ? OFFSET_W'(BFP12_GROUP) : OFFSET_W'(BFP9_GROUP);
+
+    if (packing == PACK_BFP12) begin
+      groups_fit = plan.bytes_available >= OFFSET_W'(2 * BFP12_GROUP) ? GROUPS_W'(2) : GROUPS_W'(1);
+    end else begin
+      groups_fit = plan.bytes_available >= OFFSET_W'(3 * BFP9_GROUP) ? GROUPS_W'(3) : GROUPS_W'(2);
+    end
+    if (plan.left > count_t'(2 * GROUP_SAMPLES)) begin
+      groups_needed = GROUPS_W'(3);
+    end else if (plan.left > count_t'(GROUP_SAMPLES)) begin
+      groups_needed = GROUPS_W'(2);
+    end else begin
+      groups_needed = GROUPS_W'(1);
+    end
+    groups = groups_fit < groups_needed ? groups_fit : groups_needed;
+    unique case (groups)
+      GROUPS_W'(1): plan.groups_bytes = group_size;
+      GROUPS_W'(2): plan.groups_bytes = OFFSET_W'(2 * group_size);
+      default: plan.groups_bytes = OFFSET_W'(3 * group_size);
+    endcase
+
+    if (zero) begin
+      plan.step_limit = STEP_SAMPLES_W'(ZERO_STEP);
+    end else if (bfp) begin
+      plan.step_limit = STEP_SAMPLES_W'(groups * GROUP_SAMPLES);
+    end else begin
+      plan.step_limit = STEP_SAMPLES_W'(PLAIN_STEP);
+    end
+    return plan;
   endfunction
 
   // Command queues
@@ -226,7 +284,21 @@ module bby_unpack
       .pop_i         (data_pop)
   );
 
-  assign step_push_entry = '{stream: pick_stream_q, read: pick_read};
+  // The step is sized when it is queued, which keeps the plan off the take.
+  // The picked stream is busy until the step's last word, so its command and
+  // context stay as they are until the take.
+  logic [OFFSET_W-1:0] pick_carry_stored;
+  plan_t pick_plan;
+
+  assign pick_plan = plan_of(
+      head_cmd[pick_stream_q].kind,
+      head_cmd[pick_stream_q].packing,
+      head_cmd[pick_stream_q].count,
+      started_q[pick_stream_q],
+      left_q[pick_stream_q],
+      pick_carry_stored
+  );
+  assign step_push_entry = '{stream: pick_stream_q, read: pick_read, plan: pick_plan};
 
   bby_fifo #(
       .WIDTH($bits(step_t)),
@@ -272,64 +344,15 @@ module bby_unpack
       (engine_state_q == ENGINE_RUN && last_chunk && run_advance));
   assign step_pop = take;
 
-  // Engine: plan the step
-  //
-  // We size the step from the take's own values and register the plan with
-  // the snapshot. The carry length also steers the wide window shift, and its
-  // fan-out left no time for the plan in the build cycle.
-  logic take_started;
+  // Engine: the planned step and the stream's carry
   logic [CARRY_W-1:0] take_carry;
   logic [CARRY_BYTES-1:0] take_carry_poison;
   logic [OFFSET_W-1:0] take_carry_stored;
   logic take_zero;
-  logic take_bfp;
-  count_t take_left;
-  logic [OFFSET_W-1:0] take_carry_length;
-  logic [OFFSET_W-1:0] bytes_available;
-  logic [OFFSET_W-1:0] take_group_bytes;
-  logic [GROUPS_W-1:0] groups_fit;
-  logic [GROUPS_W-1:0] groups_needed;
-  logic [GROUPS_W-1:0] groups;
-  logic [OFFSET_W-1:0] groups_bytes;
-  logic [STEP_SAMPLES_W-1:0] step_limit;
+  plan_t take_plan;
 
-  assign take_started = started_q[take_step.stream];
+  assign take_plan = take_step.plan;
   assign take_zero = take_cmd.kind == RUN_ZERO;
-  assign take_bfp = !take_zero && take_cmd.packing != PACK_16BIT;
-  assign take_left = take_started ? left_q[take_step.stream] : take_cmd.count;
-  assign take_carry_length = take_started ? take_carry_stored : '0;
-  assign bytes_available = take_carry_length + OFFSET_W'(CELL_BYTES);
-  assign take_group_bytes = take_cmd.packing == PACK_BFP12 ? OFFSET_W'(BFP12_GROUP) :
-      OFFSET_W'(BFP9_GROUP);
-
-  always_comb begin
-    if (take_cmd.packing == PACK_BFP12) begin
-      groups_fit = bytes_available >= OFFSET_W'(2 * BFP12_GROUP) ? GROUPS_W'(2) : GROUPS_W'(1);
-    end else begin
-      groups_fit = bytes_available >= OFFSET_W'(3 * BFP9_GROUP) ? GROUPS_W'(3) : GROUPS_W'(2);
-    end
-    if (take_left > count_t'(2 * GROUP_SAMPLES)) begin
-      groups_needed = GROUPS_W'(3);
-    end else if (take_left > count_t'(GROUP_SAMPLES)) begin
-      groups_needed = GROUPS_W'(2);
-    end else begin
-      groups_needed = GROUPS_W'(1);
-    end
-    groups = groups_fit < groups_needed ? groups_fit : groups_needed;
-    unique case (groups)
-      GROUPS_W'(1): groups_bytes = take_group_bytes;
-      GROUPS_W'(2): groups_bytes = OFFSET_W'(2 * take_group_bytes);
-      default: groups_bytes = OFFSET_W'(3 * take_group_bytes);
-    endcase
-
-    if (take_zero) begin
-      step_limit = STEP_SAMPLES_W'(ZERO_STEP);
-    end else if (take_bfp) begin
-      step_limit = STEP_SAMPLES_W'(groups * GROUP_SAMPLES);
-    end else begin
-      step_limit = STEP_SAMPLES_W'(PLAIN_STEP);
-    end
-  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -352,16 +375,16 @@ module bby_unpack
       engine_read_q <= take_step.read;
       engine_zero_q <= take_cmd.kind == RUN_ZERO;
       engine_packing_q <= take_cmd.packing;
-      engine_sof_q <= take_cmd.start_of_frame && !take_started;
-      engine_switch_q <= take_cmd.switch_flag && !take_started;
-      engine_left_q <= take_left;
+      engine_sof_q <= take_cmd.start_of_frame && !take_plan.started;
+      engine_switch_q <= take_cmd.switch_flag && !take_plan.started;
+      engine_left_q <= take_plan.left;
       engine_chain_q <= take_cmd.chain;
-      engine_carry_q <= take_started ? take_carry : '0;
-      engine_carry_poison_q <= take_started ? take_carry_poison : '0;
-      engine_carry_length_q <= take_carry_length;
-      engine_bytes_available_q <= bytes_available;
-      engine_groups_bytes_q <= groups_bytes;
-      engine_step_limit_q <= step_limit;
+      engine_carry_q <= take_plan.started ? take_carry : '0;
+      engine_carry_poison_q <= take_plan.started ? take_carry_poison : '0;
+      engine_carry_length_q <= take_plan.carry_length;
+      engine_bytes_available_q <= take_plan.bytes_available;
+      engine_groups_bytes_q <= take_plan.groups_bytes;
+      engine_step_limit_q <= take_plan.step_limit;
     end
   end
 
@@ -688,6 +711,8 @@ module bby_unpack
       .read_bytes_o   (take_carry),
       .read_poison_o  (take_carry_poison),
       .read_length_o  (take_carry_stored),
+      .plan_stream_i  (pick_stream_q),
+      .plan_length_o  (pick_carry_stored),
       .write_i        (engine_step_end),
       .write_stream_i (engine_stream_q),
       .window_i       (window_q),
@@ -762,6 +787,12 @@ module bby_unpack
         fifo_wr_valid_o && fifo_wr_stream_o == stream_t'(s) |-> room_q[s] != '0)
   end
 `endif
+
+  // The plan made at the push still holds at the take
+  `BBY_ASSERT(a_plan_holds,
+      take |-> take_plan == plan_of(take_cmd.kind, take_cmd.packing, take_cmd.count,
+                                    started_q[take_step.stream], left_q[take_step.stream],
+                                    take_carry_stored))
 
   `BBY_ASSERT(a_return_stable,
       ret_valid_o && !ret_ready_i |=> ret_valid_o && $stable(ret_chain_o))

@@ -16,6 +16,8 @@ module bby_unpack_carry
     output logic    [ CARRY_BYTES*8-1:0] read_bytes_o,
     output logic    [   CARRY_BYTES-1:0] read_poison_o,
     output logic    [      OFFSET_W-1:0] read_length_o,
+    input  stream_t                      plan_stream_i,
+    output logic    [      OFFSET_W-1:0] plan_length_o,
     input  logic                         write_i,
     input  stream_t                      write_stream_i,
     input  logic    [WINDOW_BYTES*8-1:0] window_i,
@@ -63,6 +65,7 @@ module bby_unpack_carry
   assign read_bytes_o  = carry_q[read_stream_i];
   assign read_poison_o = poison_q[read_stream_i];
   assign read_length_o = length_q[read_stream_i];
+  assign plan_length_o = length_q[plan_stream_i];
 
   // verilog_format: off
 `ifndef SYNTHESIS
