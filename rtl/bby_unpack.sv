@@ -443,7 +443,11 @@ module bby_unpack
   logic engine_return;
   logic [OFFSET_W-1:0] chunk_bytes;
 
-  assign last_chunk = run_left_q <= STEP_SAMPLES_W'(LANES);
+  // The last-chunk flag is kept in a register beside the count, because it
+  // enables the take and with it the wide snapshot.
+  logic last_chunk_q;
+
+  assign last_chunk = last_chunk_q;
   assign chunk_samples = last_chunk ? CHUNK_COUNT_W'(run_left_q) : CHUNK_COUNT_W'(LANES);
   assign engine_return = engine_state_q == ENGINE_RUN && last_chunk && message_end_q &&
       engine_read_q;
@@ -505,6 +509,16 @@ module bby_unpack
           run_offset_q <= run_offset_q + chunk_bytes;
         end
       end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      last_chunk_q <= 1'b1;
+    end else if (build) begin
+      last_chunk_q <= (step_samples <= STEP_SAMPLES_W'(LANES));
+    end else if (run_advance) begin
+      last_chunk_q <= (run_left_q - STEP_SAMPLES_W'(chunk_samples) <= STEP_SAMPLES_W'(LANES));
     end
   end
 
@@ -793,6 +807,8 @@ module bby_unpack
       take |-> take_plan == plan_of(take_cmd.kind, take_cmd.packing, take_cmd.count,
                                     started_q[take_step.stream], left_q[take_step.stream],
                                     take_carry_stored))
+
+  `BBY_ASSERT(a_last_chunk, last_chunk_q == (run_left_q <= STEP_SAMPLES_W'(LANES)))
 
   `BBY_ASSERT(a_return_stable,
       ret_valid_o && !ret_ready_i |=> ret_valid_o && $stable(ret_chain_o))
