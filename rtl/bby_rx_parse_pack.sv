@@ -25,6 +25,10 @@ module bby_rx_parse_pack
     input  logic                          token_not_ecpri_i,
     input  logic                          token_length_bad_i,
     input  time_t                         token_arrival_i,
+    // Token flags of the next cycle
+    input  logic                          ahead_valid_i,
+    input  logic                          ahead_word_valid_i,
+    input  logic                          ahead_first_i,
     // Header verdict of the frame whose first token is here
     input  logic                          hdr_store_ok_i,
     input  logic                          hdr_malformed_i,
@@ -198,16 +202,15 @@ module bby_rx_parse_pack
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      storing_q     <= 1'b0;
-      no_cell_q     <= 1'b0;
-      shift_bad_q   <= 1'b0;
-      remaining_q   <= '0;
-      slot_q        <= '0;
-      slot_select_q <= WORDS_PER_CELL'(1);
-      group_q       <= '0;
-      length_q      <= '0;
-      head_q        <= '0;
-      tail_q        <= '0;
+      storing_q   <= 1'b0;
+      no_cell_q   <= 1'b0;
+      shift_bad_q <= 1'b0;
+      remaining_q <= '0;
+      slot_q      <= '0;
+      group_q     <= '0;
+      length_q    <= '0;
+      head_q      <= '0;
+      tail_q      <= '0;
     end else if (token_valid_i) begin
       storing_q   <= storing_next;
       no_cell_q   <= no_cell_next;
@@ -219,10 +222,8 @@ module bby_rx_parse_pack
       tail_q      <= tail_next;
       if (store_word) begin
         slot_q <= slot_now + 1'b1;
-        slot_select_q <= {slot_select_now[WORDS_PER_CELL-2:0], slot_select_now[WORDS_PER_CELL-1]};
       end else begin
         slot_q <= slot_now;
-        slot_select_q <= slot_select_now;
       end
     end
   end
@@ -231,11 +232,36 @@ module bby_rx_parse_pack
   // decision off the wide slot enable. A word that is not stored goes to a
   // slot that the next stored words overwrite in order, or to one past the
   // end of a message, where a cell carries stale words anyway. The slot is
-  // also kept one-hot, so each slot's enable is a single gate ahead of its
-  // 64 flops instead of a decode of the slot count.
+  // kept one-hot, and each slot's write enable is worked out a cycle ahead
+  // from the next token's flags, so the enables of the 64 flops of a slot
+  // start at a register.
+  logic [WORDS_PER_CELL-1:0] slot_select_d;
+  logic [WORDS_PER_CELL-1:0] write_select_d;
+  logic [WORDS_PER_CELL-1:0] write_enable_q;
+
+  always_comb begin
+    slot_select_d = slot_select_q;
+    if (token_valid_i) begin
+      slot_select_d = store_word ?
+          {slot_select_now[WORDS_PER_CELL-2:0], slot_select_now[WORDS_PER_CELL-1]} :
+          slot_select_now;
+    end
+    write_select_d = (ahead_valid_i && ahead_first_i) ? WORDS_PER_CELL'(1) : slot_select_d;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_select_q  <= WORDS_PER_CELL'(1);
+      write_enable_q <= '0;
+    end else begin
+      slot_select_q  <= slot_select_d;
+      write_enable_q <= {WORDS_PER_CELL{ahead_valid_i && ahead_word_valid_i}} & write_select_d;
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     for (int unsigned slot = 0; slot < WORDS_PER_CELL; slot++) begin
-      if (word && slot_select_now[slot]) begin
+      if (write_enable_q[slot]) begin
         cell_data_q[slot] <= token_word_i;
       end
     end
@@ -316,6 +342,7 @@ module bby_rx_parse_pack
   `BBY_ASSERT(a_one_take_per_token, !(need_first && need_next))
   `BBY_ASSERT(a_store_in_message, store_word |-> in_message)
   `BBY_ASSERT(a_slot_select, slot_select_q == WORDS_PER_CELL'(1) << slot_q)
+  `BBY_ASSERT(a_write_enable, write_enable_q == ({WORDS_PER_CELL{word}} & slot_select_now))
   // verilog_format: on
 
 endmodule
