@@ -285,19 +285,32 @@ module bby_unpack
   );
 
   // The step is sized when it is queued, which keeps the plan off the take.
-  // The picked stream is busy until the step's last word, so its command and
-  // context stay as they are until the take.
-  logic [OFFSET_W-1:0] pick_carry_stored;
+  // Each stream's plan is registered every cycle from its own head and
+  // context, so the push only selects one. A stream's head and context do not
+  // change in the cycle of its pick, and it stays busy from then until the
+  // step's last word, so the plan holds from the pick to the take.
+  logic [NUM_STREAMS-1:0][OFFSET_W-1:0] carry_lengths;
+  plan_t [NUM_STREAMS-1:0] plan_q;
   plan_t pick_plan;
 
-  assign pick_plan = plan_of(
-      head_cmd[pick_stream_q].kind,
-      head_cmd[pick_stream_q].packing,
-      head_cmd[pick_stream_q].count,
-      started_q[pick_stream_q],
-      left_q[pick_stream_q],
-      pick_carry_stored
-  );
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      plan_q <= '0;
+    end else begin
+      for (int s = 0; s < NUM_STREAMS; s++) begin
+        plan_q[s] <= plan_of(
+            head_cmd[s].kind,
+            head_cmd[s].packing,
+            head_cmd[s].count,
+            started_q[s],
+            left_q[s],
+            carry_lengths[s]
+        );
+      end
+    end
+  end
+
+  assign pick_plan = plan_q[pick_stream_q];
   assign step_push_entry = '{stream: pick_stream_q, read: pick_read, plan: pick_plan};
 
   bby_fifo #(
@@ -725,8 +738,7 @@ module bby_unpack
       .read_bytes_o   (take_carry),
       .read_poison_o  (take_carry_poison),
       .read_length_o  (take_carry_stored),
-      .plan_stream_i  (pick_stream_q),
-      .plan_length_o  (pick_carry_stored),
+      .lengths_o      (carry_lengths),
       .write_i        (engine_step_end),
       .write_stream_i (engine_stream_q),
       .window_i       (window_q),

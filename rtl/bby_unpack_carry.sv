@@ -10,21 +10,20 @@ module bby_unpack_carry
     parameter int unsigned WINDOW_BYTES = 100,
     parameter int unsigned OFFSET_W = 7
 ) (
-    input  logic                         clk_i,
-    input  logic                         rst_ni,
-    input  stream_t                      read_stream_i,
-    output logic    [ CARRY_BYTES*8-1:0] read_bytes_o,
-    output logic    [   CARRY_BYTES-1:0] read_poison_o,
-    output logic    [      OFFSET_W-1:0] read_length_o,
-    input  stream_t                      plan_stream_i,
-    output logic    [      OFFSET_W-1:0] plan_length_o,
-    input  logic                         write_i,
-    input  stream_t                      write_stream_i,
-    input  logic    [WINDOW_BYTES*8-1:0] window_i,
-    input  logic    [  WINDOW_BYTES-1:0] window_poison_i,
-    input  logic    [      OFFSET_W-1:0] shift_i,
-    input  logic    [      OFFSET_W-1:0] length_i,
-    input  logic    [   NUM_STREAMS-1:0] clear_i
+    input  logic                                       clk_i,
+    input  logic                                       rst_ni,
+    input  stream_t                                    read_stream_i,
+    output logic    [ CARRY_BYTES*8-1:0]               read_bytes_o,
+    output logic    [   CARRY_BYTES-1:0]               read_poison_o,
+    output logic    [      OFFSET_W-1:0]               read_length_o,
+    output logic    [   NUM_STREAMS-1:0][OFFSET_W-1:0] lengths_o,
+    input  logic                                       write_i,
+    input  stream_t                                    write_stream_i,
+    input  logic    [WINDOW_BYTES*8-1:0]               window_i,
+    input  logic    [  WINDOW_BYTES-1:0]               window_poison_i,
+    input  logic    [      OFFSET_W-1:0]               shift_i,
+    input  logic    [      OFFSET_W-1:0]               length_i,
+    input  logic    [   NUM_STREAMS-1:0]               clear_i
 );
 
   localparam int unsigned CARRY_W = CARRY_BYTES * 8;
@@ -65,7 +64,7 @@ module bby_unpack_carry
   assign read_bytes_o  = carry_q[read_stream_i];
   assign read_poison_o = poison_q[read_stream_i];
   assign read_length_o = length_q[read_stream_i];
-  assign plan_length_o = length_q[plan_stream_i];
+  assign lengths_o     = length_q;
 
   // verilog_format: off
 `ifndef SYNTHESIS
