@@ -279,16 +279,25 @@ module bby_csr_budget
     end
   end
 
-  // Largest rate of every armed switch, taken from its accepted arm
+  // Largest rate of every armed switch, taken from its accepted arm. The
+  // capture comes late from the address decode, so it is registered with the
+  // largest rate of its cycle and lands in the stream's rate a cycle later.
+  // In that cycle the sum reads the registered copy instead.
   weight_t [NUM_STREAMS-1:0] armed_rate_q;
+  logic [NUM_STREAMS-1:0] capture_q;
+  weight_t capture_rate_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      armed_rate_q <= '0;
+      capture_q      <= '0;
+      capture_rate_q <= '0;
+      armed_rate_q   <= '0;
     end else begin
+      capture_q      <= capture_i;
+      capture_rate_q <= largest_q;
       for (int s = 0; s < NUM_STREAMS; s++) begin
-        if (capture_i[s]) begin
-          armed_rate_q[s] <= largest_q;
+        if (capture_q[s]) begin
+          armed_rate_q[s] <= capture_rate_q;
         end
       end
     end
@@ -308,7 +317,7 @@ module bby_csr_budget
         if (!running_i[s]) begin
           share_q[s] <= '0;
         end else if (counted_i[s]) begin
-          share_q[s] <= armed_rate_q[s];
+          share_q[s] <= capture_q[s] ? capture_rate_q : armed_rate_q[s];
         end else begin
           share_q[s] <= own_d[s];
         end
