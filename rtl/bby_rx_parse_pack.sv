@@ -25,6 +25,10 @@ module bby_rx_parse_pack
     input  logic                          token_not_ecpri_i,
     input  logic                          token_length_bad_i,
     input  time_t                         token_arrival_i,
+    // Token flags of the next cycle
+    input  logic                          ahead_valid_i,
+    input  logic                          ahead_word_valid_i,
+    input  logic                          ahead_first_i,
     // Header verdict of the frame whose first token is here
     input  logic                          hdr_store_ok_i,
     input  logic                          hdr_malformed_i,
@@ -78,6 +82,7 @@ module bby_rx_parse_pack
   logic storing_q, no_cell_q, shift_bad_q;
   logic [BYTES_W-1:0] remaining_q;
   logic [CELL_SLOT_W-1:0] slot_q;
+  logic [WORDS_PER_CELL-1:0] slot_select_q;
   logic [GROUP_W-1:0] group_q;
   cell_t head_q, tail_q;
   logic [CHAIN_LEN_W-1:0] length_q;
@@ -88,22 +93,24 @@ module bby_rx_parse_pack
   packing_e packing_now;
   logic [BYTES_W-1:0] remaining_now, bytes_now;
   logic [CELL_SLOT_W-1:0] slot_now;
+  logic [WORDS_PER_CELL-1:0] slot_select_now;
   logic [GROUP_W-1:0] group_now;
   logic [CHAIN_LEN_W-1:0] length_now;
 
-  assign first         = token_valid_i && token_first_i;
-  assign malformed_now = first ? hdr_malformed_i : ctx_malformed_q;
-  assign fragment_now  = first ? hdr_fragment_i : ctx_fragment_q;
-  assign hit_now       = first ? hdr_hit_i : ctx_hit_q;
-  assign packing_now   = first ? hdr_packing_i : ctx_packing_q;
-  assign bytes_now     = first ? hdr_bytes_i : ctx_bytes_q;
-  assign storing_now   = first ? hdr_store_ok_i : storing_q;
-  assign remaining_now = first ? hdr_bytes_i : remaining_q;
-  assign no_cell_now   = first ? 1'b0 : no_cell_q;
-  assign shift_bad_now = first ? 1'b0 : shift_bad_q;
-  assign slot_now      = first ? '0 : slot_q;
-  assign group_now     = first ? '0 : group_q;
-  assign length_now    = first ? '0 : length_q;
+  assign first           = token_valid_i && token_first_i;
+  assign malformed_now   = first ? hdr_malformed_i : ctx_malformed_q;
+  assign fragment_now    = first ? hdr_fragment_i : ctx_fragment_q;
+  assign hit_now         = first ? hdr_hit_i : ctx_hit_q;
+  assign packing_now     = first ? hdr_packing_i : ctx_packing_q;
+  assign bytes_now       = first ? hdr_bytes_i : ctx_bytes_q;
+  assign storing_now     = first ? hdr_store_ok_i : storing_q;
+  assign remaining_now   = first ? hdr_bytes_i : remaining_q;
+  assign no_cell_now     = first ? 1'b0 : no_cell_q;
+  assign shift_bad_now   = first ? 1'b0 : shift_bad_q;
+  assign slot_now        = first ? '0 : slot_q;
+  assign slot_select_now = first ? WORDS_PER_CELL'(1) : slot_select_q;
+  assign group_now       = first ? '0 : group_q;
+  assign length_now      = first ? '0 : length_q;
 
   // Block floating point shifts
   logic word, in_message, bfp9, bfp12, group_here, shift_bad_word;
@@ -145,8 +152,9 @@ module bby_rx_parse_pack
   assign current_cell = need_first ? alloc_cell_i : tail_q;
 
   always_comb begin
-    cell_merged = cell_data_q;
-    cell_merged[slot_now] = token_word_i;
+    for (int unsigned slot = 0; slot < WORDS_PER_CELL; slot++) begin
+      cell_merged[slot] = slot_select_now[slot] ? token_word_i : cell_data_q[slot];
+    end
   end
 
   assign write_valid_o = store_word && (last_word || cell_full) &&
@@ -223,10 +231,39 @@ module bby_rx_parse_pack
   // Every word of a frame is written, stored or not, which keeps the store
   // decision off the wide slot enable. A word that is not stored goes to a
   // slot that the next stored words overwrite in order, or to one past the
-  // end of a message, where a cell carries stale words anyway.
+  // end of a message, where a cell carries stale words anyway. The slot is
+  // kept one-hot, and each slot's write enable is worked out a cycle ahead
+  // from the next token's flags, so the enables of the 64 flops of a slot
+  // start at a register.
+  logic [WORDS_PER_CELL-1:0] slot_select_d;
+  logic [WORDS_PER_CELL-1:0] write_select_d;
+  logic [WORDS_PER_CELL-1:0] write_enable_q;
+
+  always_comb begin
+    slot_select_d = slot_select_q;
+    if (token_valid_i) begin
+      slot_select_d = store_word ?
+          {slot_select_now[WORDS_PER_CELL-2:0], slot_select_now[WORDS_PER_CELL-1]} :
+          slot_select_now;
+    end
+    write_select_d = (ahead_valid_i && ahead_first_i) ? WORDS_PER_CELL'(1) : slot_select_d;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_select_q  <= WORDS_PER_CELL'(1);
+      write_enable_q <= '0;
+    end else begin
+      slot_select_q  <= slot_select_d;
+      write_enable_q <= {WORDS_PER_CELL{ahead_valid_i && ahead_word_valid_i}} & write_select_d;
+    end
+  end
+
   always_ff @(posedge clk_i) begin
-    if (word) begin
-      cell_data_q[slot_now] <= token_word_i;
+    for (int unsigned slot = 0; slot < WORDS_PER_CELL; slot++) begin
+      if (write_enable_q[slot]) begin
+        cell_data_q[slot] <= token_word_i;
+      end
     end
   end
 
@@ -304,6 +341,8 @@ module bby_rx_parse_pack
       token_valid_i |-> length_next == length_now + CHAIN_LEN_W'(took))
   `BBY_ASSERT(a_one_take_per_token, !(need_first && need_next))
   `BBY_ASSERT(a_store_in_message, store_word |-> in_message)
+  `BBY_ASSERT(a_slot_select, slot_select_q == WORDS_PER_CELL'(1) << slot_q)
+  `BBY_ASSERT(a_write_enable, write_enable_q == ({WORDS_PER_CELL{word}} & slot_select_now))
   // verilog_format: on
 
 endmodule
