@@ -39,10 +39,10 @@ DECIDE_REQ = Field(("stream", 3), ("frame", 16), ("index", 24), ("ready_count", 
 DECIDE_RSP = Field(("stream", 3), ("outcome", 2), ("zero_count", 24), ("body", BODY.width), ("empty", 1))
 RUN_CMD = Field(("kind", 1), ("sof", 1), ("switch", 1), ("count", 12), ("packing", 2),
                 ("chain", CHAIN.width))
-STREAM_CFG = Field(("rate", 2), ("packing", 2), ("interp", 4), ("decim", 4), ("coef_set", 3),
+STREAM_CFG = Field(("rate", 2), ("packing", 2), ("interp", 4), ("decim", 4), ("coef_set", 3), ("phase", 3),
                    ("delay_drop", 6), ("early", 24), ("late", 24), ("ta", 24), ("arm", 16), ("gain", 18))
 EPOCH = Field(("frame", 16), ("epoch", 40), ("period", 24))
-SWITCH_CFG = Field(("rate", 2), ("interp", 4), ("decim", 4), ("coef_set", 3), ("gain", 18))
+SWITCH_CFG = Field(("rate", 2), ("interp", 4), ("decim", 4), ("coef_set", 3), ("phase", 3), ("gain", 18))
 
 
 def signed(value, bits):

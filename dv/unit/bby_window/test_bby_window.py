@@ -16,11 +16,11 @@ STREAMS = 8
 CPS_SHIFT = {0: 2, 1: 3, 2: 4}
 
 # stream_cfg_t, most significant field first
-CFG = [("rate", 2), ("packing", 2), ("interp", 4), ("decim", 4), ("coef_set", 3), ("delay_drop", 6),
+CFG = [("rate", 2), ("packing", 2), ("interp", 4), ("decim", 4), ("coef_set", 3), ("phase", 3), ("delay_drop", 6),
        ("early_limit", 24), ("late_limit", 24), ("timing_advance", 24), ("arm_frame", 16), ("gain", 18)]
 EPOCH = [("frame", 16), ("epoch", 40), ("period", 24)]
 # switch_cfg_t
-SWITCH_CFG = [("rate", 2), ("interp", 4), ("decim", 4), ("coef_set", 3), ("gain", 18)]
+SWITCH_CFG = [("rate", 2), ("interp", 4), ("decim", 4), ("coef_set", 3), ("phase", 3), ("gain", 18)]
 RATE_122M88, RATE_61M44, RATE_30M72 = 0, 1, 2
 
 
