@@ -342,4 +342,21 @@ package bby_pkg;
     endcase
   endfunction
 
+  // Frames are placed on the frame-number circle cut half a range behind the
+  // frame now. Their order there is the order of their signed distances, and
+  // we get it from three compares instead of two subtractions and a compare
+  // in a row.
+  function automatic logic at_or_after(frame_t frame, frame_t mark, frame_t now);
+    frame_t cut;
+    logic   frame_high;
+    logic   mark_high;
+    cut = now ^ (frame_t'(1) << (FRAME_W - 1));
+    frame_high = frame >= cut;
+    mark_high = mark >= cut;
+    if (frame_high == mark_high) begin
+      return frame >= mark;
+    end
+    return !frame_high;
+  endfunction
+
 endpackage

@@ -26,23 +26,6 @@ module bby_playout_rate
     output logic        [NUM_STREAMS-1:0] at_switch_o
 );
 
-  localparam frame_t HALF_RANGE = frame_t'(1) << (FRAME_W - 1);
-
-  // Frames are placed on the frame-number circle cut half a range behind
-  // FRAME_NOW, where their order is the order of their signed distances.
-  function automatic logic at_or_after(frame_t frame, frame_t mark, frame_t now);
-    frame_t cut;
-    logic   frame_high;
-    logic   mark_high;
-    cut = now ^ HALF_RANGE;
-    frame_high = frame >= cut;
-    mark_high = mark >= cut;
-    if (frame_high == mark_high) begin
-      return frame >= mark;
-    end
-    return !frame_high;
-  endfunction
-
   // Border registers
   rate_e  [NUM_STREAMS-1:0] cfg_rate_q;
   rate_e  [NUM_STREAMS-1:0] switch_rate_q;

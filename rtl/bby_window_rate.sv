@@ -35,23 +35,6 @@ module bby_window_rate
     rate_e  rate_before;
   } boundary_t;
 
-  // Frames are placed on the frame-number circle cut half a range behind
-  // FRAME_NOW. Their order there is the order of their signed distances,
-  // and we get it from three compares instead of two subtractions and a
-  // compare in a row.
-  function automatic logic at_or_after(frame_t frame, frame_t mark, frame_t now);
-    frame_t cut;
-    logic   frame_high;
-    logic   mark_high;
-    cut = now ^ HALF_RANGE;
-    frame_high = frame >= cut;
-    mark_high = mark >= cut;
-    if (frame_high == mark_high) begin
-      return frame >= mark;
-    end
-    return !frame_high;
-  endfunction
-
   function automatic logic expired(frame_t boundary, frame_t now);
     frame_t behind;
     behind = now - boundary;
