@@ -18,9 +18,11 @@ OBUF_DEPTH = 32
 D_ALIGN = 64
 CPS = {0: 4, 1: 8, 2: 16}
 CFG_FIELDS = ("rate", 2), ("packing", 2), ("interp", 4), ("decim", 4), ("coef_set", 3), \
-    ("delay_drop", 6), ("early", 24), ("late", 24), ("ta", 24), ("arm", 16), ("gain", 18)
+    ("phase", 3), ("delay_drop", 6), ("early", 24), ("late", 24), ("ta", 24), ("arm", 16), \
+    ("gain", 18)
 CFG_W = sum(w for _, w in CFG_FIELDS)
-SWITCH_FIELDS = ("rate", 2), ("interp", 4), ("decim", 4), ("coef_set", 3), ("gain", 18)
+SWITCH_FIELDS = ("rate", 2), ("interp", 4), ("decim", 4), ("coef_set", 3), ("phase", 3), \
+    ("gain", 18)
 SWITCH_W = sum(w for _, w in SWITCH_FIELDS)
 FRAME_W = 16
 EVENT_LAST_GUARD, EVENT_SATURATED, EVENT_ALIGN_ERROR, EVENT_ARM_MISSED, EVENT_SWITCH_TAKEN = range(5)

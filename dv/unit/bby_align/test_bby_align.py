@@ -491,7 +491,7 @@ async def test_switch_cadence_gain_credit(dut):
         assert set(before) == {due_strobes(*old[:3])}, f"stream {s}: due before S {set(before)}"
         assert set(after) == {due_strobes(*new[:3])}, f"stream {s}: due from S on {set(after)}"
         assert bench.switch_cfg_of(s) == {"rate": new[0], "interp": new[1], "decim": new[2],
-                                          "coef_set": s, "gain": new[3]}
+                                          "coef_set": s, "phase": 0, "gain": new[3]}
         dut._log.info(f"stream {s}: taken {taken - start} cycles after the first strobe of S,"
                       f" {len(after_pulse)} strobes of S - 1 after its pulse")
 
@@ -631,7 +631,8 @@ async def test_switch_cancel(dut):
     ArmDropper(bench)
     pulses = await start_streams(bench, frames)
     await bench.run_until(pulses[2] + 300)
-    values = {"rate": new[0], "interp": new[1], "decim": new[2], "coef_set": 5, "gain": new[3]}
+    values = {"rate": new[0], "interp": new[1], "decim": new[2], "coef_set": 5, "phase": 6,
+              "gain": new[3]}
     for s in range(4):
         bench.set_switch(s, SWITCH_FRAME, values)
     arm_cycle = pulses[2] + 310
