@@ -124,8 +124,9 @@ module bby_align_stream
   logic [GAP_W-1:0] head_zeros_d, head_zeros_q;
   logic [PTR_W-1:0] head_d, head_q;
   logic [PTR_W-1:0] tail_d, tail_q;
-  logic [ADDR_W-1:0] tail_neg_q;
+  logic [ADDR_W-1:0] tail_neg_d, tail_neg_q;
   logic [ADDR_W-1:0] head_neg_q;
+  logic [RATIO_MAX-1:0] write_lane_q;
   sample_t [OBUF_DEPTH-1:0] read_i_by_neg;
   sample_t [OBUF_DEPTH-1:0] read_q_by_neg;
   logic [OBUF_DEPTH-1:0] read_sat_by_neg;
@@ -148,6 +149,20 @@ module bby_align_stream
   logic starve;
   logic sent;
 
+  // Mark and gap of the head entry, kept a cycle ahead
+  logic head_mark_d, head_mark_q;
+  logic head_gap_d, head_gap_q;
+  logic [1:0][ADDR_W-1:0] next_index;
+  logic [1:0] next_at_tail;
+  logic [1:0] next_mark;
+  logic [1:0] next_gap;
+  logic [1:0][ADDR_W-1:0] settle_index;
+  logic [1:0] settle_mark;
+  logic [1:0] settle_gap;
+  logic [K_W:0] stay_offset;
+  logic stay_mark;
+  logic [GAP_W-1:0] stay_gap;
+
   // Flush search, one cycle ahead of its use
   logic found_d, found_q;
   logic [PTR_W-1:0] found_ptr_d, found_ptr_q;
@@ -164,6 +179,10 @@ module bby_align_stream
   logic mark_in_block;
   logic mark_in_skip;
   logic flushing_d, flushing_q;
+  // The flush state split by the search result, so the payment selects
+  // each load a register of their own
+  logic flush_found_q;
+  logic flush_search_q;
   logic seeking;
   logic settle;
   logic skip_ends_flush;
@@ -192,6 +211,7 @@ module bby_align_stream
   radio_event_t event_d, event_q;
 
   assign fill = tail_q - head_q;
+  assign tail_neg_d = -tail_d[ADDR_W-1:0];
   assign head_index = head_q[ADDR_W-1:0];
   assign found_index = found_ptr_q[ADDR_W-1:0];
   // The search ran a cycle ago, so its mark may have left since. With nothing
@@ -257,7 +277,7 @@ module bby_align_stream
   // Strobe decision
   assign owing = flushing_q || (debt_q != '0);
   assign owing_last_d = owing;
-  assign sent_mark_d = jump || (sent && entry_mark_q[head_index]);
+  assign sent_mark_d = jump || (sent && head_mark_q);
 
   always_comb begin
     restart   = 1'b0;
@@ -281,8 +301,8 @@ module bby_align_stream
       // the frame's first sample may already wait behind the head, and then
       // it is sent and the entries before it are dropped.
       if (window_start) begin
-        jump    = !owing && !entry_mark_q[head_index] && found_q && found_live;
-        restart = (owing || empty_q || !entry_mark_q[head_index]) && !jump;
+        jump    = !owing && !head_mark_q && found_q && found_live;
+        restart = (owing || empty_q || !head_mark_q) && !jump;
         sent    = !restart;
       end else if (owing) begin
         debt_step = (debt_q != DEBT_MAX);
@@ -293,7 +313,7 @@ module bby_align_stream
           debt_step = 1'b1;
           starve    = 1'b1;
         end
-      end else if (entry_gap_q[head_index] > head_zeros_q) begin
+      end else if (head_gap_q) begin
         gap_zero = 1'b1;
       end else begin
         sent = 1'b1;
@@ -346,25 +366,28 @@ module bby_align_stream
     // From registered state and the inputs alone. A written block pays from
     // its first sample outside a flush. Otherwise the entries from a found
     // mark pay first, then a skip.
-    if (!flushing_q) begin
-      base = head_q;
-      pay  = skip_pay;
-    end else if (found_q && !write) begin
+    if (flush_found_q && !write) begin
       base = found_ptr_q;
       pay  = skip_pay;
-    end else begin
-      base = found_q ? head_q : search_end_q;
+    end else if (flush_found_q) begin
+      base = head_q;
       pay  = mark_pay;
-    end
-    write_avail = flushing_q ? '0 : PTR_W'(block_count_i);
-    skip_avail  = (flushing_q && found_q) ? found_fill_q : '0;
-    // Sums with the skip prepared a cycle ahead
-    if (!flushing_q) begin
-      skip_payable = PAY_W'(skip_pay);
-    end else if (found_q) begin
-      skip_payable = PAY_W'(skip ? found_pay_q : found_fill_q);
+    end else if (flush_search_q) begin
+      base = search_end_q;
+      pay  = mark_pay;
     end else begin
+      base = head_q;
+      pay  = skip_pay;
+    end
+    write_avail = (flush_found_q || flush_search_q) ? '0 : PTR_W'(block_count_i);
+    skip_avail  = flush_found_q ? found_fill_q : '0;
+    // Sums with the skip prepared a cycle ahead
+    if (flush_found_q) begin
+      skip_payable = PAY_W'(skip ? found_pay_q : found_fill_q);
+    end else if (flush_search_q) begin
       skip_payable = PAY_W'(mark_pay);
+    end else begin
+      skip_payable = PAY_W'(skip_pay);
     end
 
     // Outcomes for a strobe that adds no debt and one that adds one
@@ -488,6 +511,62 @@ module bby_align_stream
     end
   end
 
+  // Mark and gap of the next head entry. The strobe decision only reads them
+  // with nothing owed and samples buffered, and the head then got there in one
+  // of four ways: it sent one entry or jumped past the found mark, it stayed or
+  // moved into a block written to an empty buffer, or a flush ended and dropped
+  // what was owed from the mark on. An entry written in this cycle is read from
+  // the block. The entry after a sent one or after the found mark is only
+  // written when it is the tail, and the fill counts tell that without the
+  // tail pointer, which already drives every entry's write decode.
+  always_comb begin
+    next_index[0]   = head_index + ADDR_W'(1);
+    next_index[1]   = found_index + ADDR_W'(1);
+    next_at_tail[0] = (fill == PTR_W'(1));
+    next_at_tail[1] = (found_fill_q == PTR_W'(1));
+    for (int c = 0; c < 2; c++) begin
+      if (write && next_at_tail[c]) begin
+        next_mark[c] = mark_in_block && (distance_now == '0);
+        next_gap[c]  = (gap_now != '0);
+      end else begin
+        next_mark[c] = entry_mark_q[next_index[c]];
+        next_gap[c]  = (entry_gap_q[next_index[c]] != '0);
+      end
+    end
+
+    // A flush only ends at its mark in a cycle without a write
+    for (int step = 0; step < 2; step++) begin
+      settle_index[step] = found_index + ADDR_W'(debt_q) + ADDR_W'(step);
+      settle_mark[step]  = entry_mark_q[settle_index[step]];
+      settle_gap[step]   = (entry_gap_q[settle_index[step]] != '0);
+    end
+
+    // A block written to an empty buffer pays what is owed from its first
+    // entry, and it only carries a gap when nothing is owed
+    stay_offset = (K_W + 1)'(debt_q) + (K_W + 1)'(debt_step);
+    if (write && empty_q) begin
+      stay_mark = mark_in_block && (distance_now == stay_offset);
+      stay_gap  = gap_now;
+    end else begin
+      stay_mark = entry_mark_q[head_index];
+      stay_gap  = entry_gap_q[head_index];
+    end
+
+    if (jump) begin
+      head_mark_d = next_mark[1];
+      head_gap_d  = next_gap[1];
+    end else if (sent) begin
+      head_mark_d = next_mark[0];
+      head_gap_d  = next_gap[0];
+    end else if (!flushing_q) begin
+      head_mark_d = stay_mark;
+      head_gap_d  = gap_zero ? (stay_gap > head_zeros_q + GAP_W'(1)) : (stay_gap > head_zeros_q);
+    end else begin
+      head_mark_d = settle_mark[debt_step];
+      head_gap_d  = settle_gap[debt_step] && (debt_step || (debt_q != '0));
+    end
+  end
+
   // Skip requests and buffer credit
   bby_align_credit #(
       .GRANT_LATENCY(GRANT_LATENCY),
@@ -525,10 +604,13 @@ module bby_align_stream
       tail_q          <= '0;
       tail_neg_q      <= '0;
       head_neg_q      <= '0;
+      write_lane_q    <= RATIO_MAX'(1);
       empty_q         <= 1'b1;
       mark_pending_q  <= 1'b0;
       mark_distance_q <= '0;
       flushing_q      <= 1'b0;
+      flush_found_q   <= 1'b0;
+      flush_search_q  <= 1'b0;
       found_q         <= 1'b0;
       found_ptr_q     <= '0;
       found_fill_q    <= '0;
@@ -544,15 +626,20 @@ module bby_align_stream
       event_q         <= '0;
       owing_last_q    <= 1'b1;
       sent_mark_q     <= 1'b0;
+      head_mark_q     <= 1'b0;
+      head_gap_q      <= 1'b0;
     end else begin
       head_q          <= head_d;
       tail_q          <= tail_d;
-      tail_neg_q      <= -tail_d[ADDR_W-1:0];
+      tail_neg_q      <= tail_neg_d;
       head_neg_q      <= -head_d[ADDR_W-1:0];
+      write_lane_q    <= RATIO_MAX'(1) << tail_neg_d[RATIO_W-2:0];
       empty_q         <= empty_d;
       mark_pending_q  <= active ? mark_pending_d : 1'b0;
       mark_distance_q <= mark_distance_d;
       flushing_q      <= flushing_d;
+      flush_found_q   <= flushing_d && found_d;
+      flush_search_q  <= flushing_d && !found_d;
       found_q         <= found_d;
       found_ptr_q     <= found_ptr_d;
       found_fill_q    <= found_fill_d;
@@ -568,20 +655,38 @@ module bby_align_stream
       event_q         <= clear_i ? '0 : event_d;
       owing_last_q    <= owing_last_d || !active;
       sent_mark_q     <= sent_mark_d;
+      head_mark_q     <= head_mark_d;
+      head_gap_q      <= head_gap_d;
     end
   end
 
   // Buffer entries, data only. The entry offset from the tail comes from a
-  // negated copy of the tail, which keeps the wide write decode off the tail
-  // pointer and cannot be merged with it.
+  // negated copy of the tail, which keeps the write decode off the tail
+  // pointer. Bit 0 of the copy still equals that of the tail, and synthesis
+  // joins the two flops, so the lane that each entry takes its data from
+  // comes from a one-hot register instead. Entry e takes lane k when bit
+  // (k - e) mod RATIO_MAX of it is set.
   always_ff @(posedge clk_i) begin
     for (int e = 0; e < OBUF_DEPTH; e++) begin
       logic [ADDR_W-1:0] offset;
+      sample_t in_i;
+      sample_t in_q;
+      logic in_sat;
       offset = ADDR_W'(e) + tail_neg_q;
+      in_i   = '0;
+      in_q   = '0;
+      in_sat = 1'b0;
+      for (int k = 0; k < RATIO_MAX; k++) begin
+        if (write_lane_q[(k-e)&(RATIO_MAX-1)]) begin
+          in_i   = in_i | block_i_i[k];
+          in_q   = in_q | block_q_i[k];
+          in_sat = in_sat | block_saturated_i[k];
+        end
+      end
       if (write && (PTR_W'(offset) < PTR_W'(block_count_i))) begin
-        entry_i_q[e]    <= block_i_i[offset[RATIO_W-2:0]];
-        entry_q_q[e]    <= block_q_i[offset[RATIO_W-2:0]];
-        entry_sat_q[e]  <= block_saturated_i[offset[RATIO_W-2:0]];
+        entry_i_q[e]    <= in_i;
+        entry_q_q[e]    <= in_q;
+        entry_sat_q[e]  <= in_sat;
         entry_mark_q[e] <= mark_in_block && ((K_W + 1)'(offset) == distance_now);
         entry_gap_q[e]  <= (offset == '0) ? gap_now : '0;
       end
@@ -652,6 +757,16 @@ module bby_align_stream
   `BBY_ASSERT_MESSAGE(a_live_mark_in_buffer,
       found_q && found_live && !owing |-> ((found_ptr_q - head_q) < fill),
       "align_stream: mark already sent is still offered to a frame start")
+
+  `BBY_ASSERT_MESSAGE(a_split_copies,
+      (write_lane_q == RATIO_MAX'(1) << tail_neg_q[RATIO_W-2:0])
+      && (flush_found_q == (flushing_q && found_q)) && (flush_search_q == (flushing_q && !found_q)),
+      "align_stream: lane or flush copy differs from its source")
+
+  `BBY_ASSERT_MESSAGE(a_head_flags,
+      !owing && !empty_q |-> (head_mark_q == entry_mark_q[head_index])
+      && (head_gap_q == (entry_gap_q[head_index] > head_zeros_q)),
+      "align_stream: registered head flag differs from the head entry")
 
   `BBY_ASSERT_MESSAGE(a_sent_owes_nothing, sent |-> debt_now == '0 && !seeking,
       "align_stream: sample sent while samples are owed")
