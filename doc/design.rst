@@ -522,10 +522,18 @@ reaches the low seven bits of the debt, whose high bits take a copy stepped
 by the carry. The mark at the head is only read at the first strobe of a
 frame, where it chooses between a restart and a sent sample, so it never
 reaches the debt adders. The frame window, the countdown load, the empty
-flag and the payments of a skip are prepared a cycle ahead. The buffer
-writes take their entry offset from a negated copy of the tail and the
-sample read its index from a negated copy of the head, which keeps the wide
-decoders off the pointers. Stream control and the cadence are in
+flag and the payments of a skip are prepared a cycle ahead. So are the two
+facts the strobe decision needs from the head entry, its frame mark and
+whether zeros are still owed for its gap. They are kept in two flags for the
+entry that will be at the head in the next cycle, with a bypass for an entry
+written in that cycle, so the decision and the output gate read flops and
+never the buffer. An assertion compares both flags with a direct read of the
+head entry wherever the decision uses them. In release 1.2 the read of the
+head entry's gap and its compare sat in front of the output register and
+missed the radio clock by 4.6 ps in full-size synthesis. The buffer writes
+take their lane from a one-hot register of their own, and the sample read
+its index from a negated copy of the head, which keeps the wide decoders off
+the pointers. Stream control and the cadence are in
 ``bby_align_cadence``, the flush search in ``bby_align_search`` and the
 switch state in ``bby_align_switch``. Most of a stream's flops (1,280) are
 in its 32-entry buffer.
