@@ -495,12 +495,27 @@ module bby_playout
 
   assign radio_run_o = radio_run_q;
 
+  // The drop to unpack leaves from a flop of its own, decoded from the next
+  // state, because unpack's drop return path is long.
+  logic [NUM_STREAMS-1:0] unpack_drop_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      unpack_drop_q <= '0;
+    end else begin
+      for (int s = 0; s < NUM_STREAMS; s++) begin
+        unpack_drop_q[s] <= state_d[s] == STATE_DRAINING || state_d[s] == STATE_FLUSHING ||
+            state_d[s] == STATE_RADIO_STOP;
+      end
+    end
+  end
+
+  assign unpack_drop_o = unpack_drop_q;
+
   always_comb begin
     for (int s = 0; s < NUM_STREAMS; s++) begin
       stream_active_o[s] = state_q[s] == STATE_RUNNING;
       stream_stopped_o[s] = state_q[s] == STATE_STOPPED;
-      unpack_drop_o[s]    = state_q[s] == STATE_DRAINING || state_q[s] == STATE_FLUSHING ||
-          state_q[s] == STATE_RADIO_STOP;
     end
   end
 
@@ -529,6 +544,8 @@ module bby_playout
     `BBY_ASSERT(a_stopped_quiet,
         stream_stopped_o[s] |-> !busy_q[s] && !radio_run_o[s] && !unpack_drop_o[s])
     `BBY_ASSERT(a_run_with_state, radio_run_o[s] == (state_q[s] == STATE_RUNNING))
+    `BBY_ASSERT(a_drop_with_state,
+        unpack_drop_o[s] == (state_q[s] inside {STATE_DRAINING, STATE_FLUSHING, STATE_RADIO_STOP}))
     `BBY_ASSERT(a_cursor_loads,
         cursor_frame_d[s] != cursor_frame_q[s] |-> cursor_start[s] || cursor_wrap[s])
     `BBY_ASSERT(a_cursor_in_frame,
