@@ -148,6 +148,25 @@ module bby_csr_budget
   assign pick_cfg = stream_cfg_i[stream_i];
   assign pick_pending = pending_i[stream_i];
 
+  // Junction base of every stream, looked up a cycle ahead of the pick, which
+  // keeps the table off the access's stream decode. CFG and PENDING_CFG are
+  // written at least two cycles before the next access reaches stage 1.
+  logic [NUM_STREAMS-1:0][BASE_W-1:0] stream_base_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stream_base_q <= '0;
+    end else begin
+      for (int s = 0; s < NUM_STREAMS; s++) begin
+        if (ratio_in_range(stream_cfg_i[s].decim) && ratio_in_range(pending_i[s].interp)) begin
+          stream_base_q[s] <= JUNCTION_BASE[{3'(stream_cfg_i[s].decim-4'd1), 3'(pending_i[s].interp-4'd1)}];
+        end else begin
+          stream_base_q[s] <= '0;
+        end
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       old_q    <= '0;
@@ -158,11 +177,7 @@ module bby_csr_budget
     end else begin
       old_q <= own_d[stream_i];
       new_q <= block_weight(pick_pending.rate, pick_pending.decim);
-      if (ratio_in_range(pick_cfg.decim) && ratio_in_range(pick_pending.interp)) begin
-        base_q <= JUNCTION_BASE[{3'(pick_cfg.decim-4'd1), 3'(pick_pending.interp-4'd1)}];
-      end else begin
-        base_q <= '0;
-      end
+      base_q <= stream_base_q[stream_i];
       interp_q <= pick_cfg.interp;
       shift_q  <= 2'(rate_shift(pick_cfg.rate) - 3'(CPS_SHIFT_MIN));
     end

@@ -181,12 +181,33 @@ module bby_csr_switch
   // is the longest access, so this refuses exactly an arm whose switch was
   // still armed in its first access cycle. An arm meets only the stops that
   // events start, because the write that clears ENABLE is an access of its own.
-  always_comb begin
-    if (offset_i == SWREG_SWITCH) begin
-      late_refuse_o = armed_q[stream_i] || !settled[stream_i] || !enable_i[stream_i]
-          || stop_event_i[stream_i];
+  //
+  // The late refusal is only read in the commit cycle, at least two cycles
+  // after the address was captured, so it selects its stream and register
+  // with flops of its own instead of the shared address decode.
+  logic [NUM_STREAMS-1:0] late_stream_q;
+  logic late_switch_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      late_stream_q <= NUM_STREAMS'(1);
+      late_switch_q <= 1'b0;
     end else begin
-      late_refuse_o = armed_q[stream_i];
+      late_stream_q <= NUM_STREAMS'(1) << stream_i;
+      late_switch_q <= offset_i == SWREG_SWITCH;
+    end
+  end
+
+  always_comb begin
+    late_refuse_o = 1'b0;
+    for (int s = 0; s < NUM_STREAMS; s++) begin
+      if (late_stream_q[s]) begin
+        if (late_switch_q) begin
+          late_refuse_o |= armed_q[s] || !settled[s] || !enable_i[s] || stop_event_i[s];
+        end else begin
+          late_refuse_o |= armed_q[s];
+        end
+      end
     end
   end
 
@@ -214,16 +235,20 @@ module bby_csr_switch
 
   assign pick_cfg = stream_cfg_i[stream_i];
 
-  // The arm frame is picked a cycle ahead, which keeps the stream decode off
-  // the subtractor. CFG cannot change while the stream runs, and the access
-  // holds its address for longer than the pipeline takes to settle.
+  // The written frame and the stream's arm frame are registered here a cycle
+  // ahead, which keeps the write data's fan-out and the stream decode off the
+  // subtractors. CFG cannot change while the stream runs, and the access holds
+  // its address and data for longer than the pipeline takes to settle.
+  frame_t switch_frame_q;
   frame_t arm_frame_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      arm_frame_q <= '0;
+      switch_frame_q <= '0;
+      arm_frame_q    <= '0;
     end else begin
-      arm_frame_q <= pick_cfg.arm_frame;
+      switch_frame_q <= data_i[FRAME_W-1:0];
+      arm_frame_q    <= pick_cfg.arm_frame;
     end
   end
 
@@ -237,7 +262,7 @@ module bby_csr_switch
       early_q        <= '0;
       period_q       <= '0;
     end else begin
-      distance_q <= data_i[FRAME_W-1:0] - epoch_i.frame;
+      distance_q <= switch_frame_q - epoch_i.frame;
       arm_distance_q <= arm_frame_q - epoch_i.frame;
       started_now_q <= started_q[stream_i] || (epoch_i.frame == arm_frame_q);
       elapsed_q <= time_now_i - epoch_i.epoch;
@@ -418,6 +443,9 @@ module bby_csr_switch
   `BBY_ASSERT(a_inputs_known, !$isunknown({write_i, stop_i, stop_event_i, enable_i}))
   `BBY_ASSERT(a_event_stops_counted, (stop_event_i & ~stop_i) == '0)
   `BBY_ASSERT(a_arm_bit_set, write_i && (offset_i == SWREG_SWITCH) |-> data_i[ARM_BIT])
+  `BBY_ASSERT(a_late_select,
+      $stable(stream_i) && $stable(offset_i) |->
+      late_stream_q == (NUM_STREAMS'(1) << stream_i) && late_switch_q == (offset_i == SWREG_SWITCH))
   `BBY_ASSERT_INIT(a_tree_shape, ROWS == 18,
       "bby_csr_switch: the window tree is wired for 18 rows")
 
