@@ -45,9 +45,9 @@ test-model:
 coverage:
 	$(PYTHON) dv/coverage/run_coverage.py --build $(BUILD)/coverage --jobs $(JOBS)
 
-# Formal proofs at small sizes, and their concurrent versions in simulation
+# Formal proofs at small sizes, JOBS tasks at a time, and their concurrent versions in simulation
 formal:
-	$(MAKE) -C formal formal BUILD=$(BUILD)/formal
+	$(MAKE) -C formal formal -j $(JOBS) BUILD=$(BUILD)/formal
 
 formal-sim:
 	$(MAKE) -C formal sim BUILD=$(BUILD)/formal

@@ -22,6 +22,11 @@ TOP_RUNS = HERE / "top_runs.txt"
 KNOWN_FAILURES = ROOT / "dv" / "known_failures.txt"
 TARGET = 90.0
 BUILD_TIMEOUT = 1800
+# C++ optimisation of each model's hot code (OPT_FAST of verilated.mk). At -O1 the model of bby_top
+# built in 307 s against 542 s at the default -Os on one core, and test_block_rate_limit ran in 13 s
+# against 17 s. The unit models gained nothing from it.
+TOP_MODEL_OPT = "-O1"
+UNIT_MODEL_OPT = "-Os"
 RUN_TIMEOUT = 1800
 
 
@@ -175,7 +180,7 @@ def expand_filelist(path, sources, includes, defines):
         index += 1
 
 
-def model_spec(options, models):
+def model_spec(options, models, opt_fast):
     sources, includes, defines = [], [], []
     for filelist in options.filelist:
         expand_filelist(ROOT / filelist, sources, includes, defines)
@@ -207,10 +212,18 @@ def model_spec(options, models):
         "defines": define_map,
         "parameters": parameters,
         "model": str(models / name),
+        "opt_fast": opt_fast,
+        "object_cache": str(models.parent / "object_cache"),
     }
 
 
 # Build and run
+
+def model_opt(name, args):
+    if args.opt_fast:
+        return args.opt_fast
+    return TOP_MODEL_OPT if name.startswith("top-") else UNIT_MODEL_OPT
+
 
 def worker(step, spec, spec_file, log, timeout, pythonpath):
     spec_file.write_text(json.dumps(spec, indent=1))
@@ -455,6 +468,7 @@ def main():
     parser.add_argument("--unit", action="append", default=[], help="measure the runs of this unit only")
     parser.add_argument("--random-init", action="store_true",
                         help="start the lines that ask for it from random state (fails under Verilator, see doc)")
+    parser.add_argument("--opt-fast", default="", help="C++ optimisation of every model, such as -O0 or -Os")
     parser.add_argument("--report-only", action="store_true", help="merge the coverage files of the last runs")
     parser.add_argument("--all-top", action="store_true",
                         help="measure the skipped top-level lines too and check that they add nothing")
@@ -483,7 +497,7 @@ def main():
                 skipped.append({"run": name, "test": run_identity(options), "reason": choice["reason"]})
                 if not args.all_top:
                     continue
-            model = model_spec(options, build / "models")
+            model = model_spec(options, build / "models", model_opt(name, args))
             models[model["name"]] = model
             notes = []
             if options.random_init and not args.random_init:
@@ -504,6 +518,7 @@ def main():
                 "coverage": str(build / "runs" / name / "coverage.dat"),
                 "notes": notes,
                 "skipped": bool(choice and not choice["measure"]),
+                "identity": run_identity(options),
             })
     except FlowError as error:
         print(f"FAIL coverage flow: {error}")
@@ -548,6 +563,7 @@ def main():
                     failed = [name for name, passed in outcomes if not passed and names[name] not in known]
                     expected = [name for name, passed in outcomes if not passed and names[name] in known]
                     status = "ok" if not failed and not problem else "FAIL"
+                    plan["status"] = "passed" if status == "ok" else "failed"
                     print(f"-- run {plan['name']}: {len(outcomes)} tests, {len(failed)} failed, "
                           f"{len(expected)} known failures, {status} in {elapsed:.0f} s", flush=True)
                     for note in plan["notes"]:
@@ -655,28 +671,56 @@ def main():
             failures.append(f"cover point {Path(file).name}:{line} {name} never hit")
 
     # Skipped top-level lines against the measured ones
+    comparison = []
     if args.all_top and skipped:
         try:
             kept = set()
             for plan in plans:
                 if not plan["skipped"] and Path(plan["coverage"]).exists():
                     kept |= reached(read_points(Path(plan["coverage"])), excluded)
-            print()
+            together = set(kept)
             for plan in plans:
                 if not plan["skipped"]:
                     continue
+                row = {"run": plan["name"], "test": plan["identity"], "result": plan.get("status", "earlier" if args.report_only else "not run")}
                 if not Path(plan["coverage"]).exists():
-                    print(f"{plan['name']}: not checked, no coverage file")
-                    continue
-                extra = sorted(reached(read_points(Path(plan["coverage"])), excluded) - kept)
-                print(f"{plan['name']}: {len(extra)} points that the measured runs miss")
-                if extra:
-                    shown = ", ".join(f"{point[1]}:{point[2]} {point[0]}" for point in extra[:5])
-                    failures.append(f"run {plan['name']} is skipped but reaches {len(extra)} points that the "
-                                    f"measured runs miss ({shown}); measure it in {TOP_RUNS.relative_to(ROOT)}")
+                    # the run itself is already a failure, as every run must leave a coverage file
+                    row["checked"] = False
+                else:
+                    found = reached(read_points(Path(plan["coverage"])), excluded)
+                    together |= found
+                    extra = sorted(found - kept)
+                    row.update(checked=True, **{kind: sum(1 for point in extra if point[0] == kind)
+                                                for kind in ("line", "branch", "cover")})
+                    row["points"] = [" ".join(str(field) for field in point) for point in extra]
+                    if extra:
+                        shown = ", ".join(f"{point[1]}:{point[2]} {point[0]}" for point in extra[:5])
+                        failures.append(f"run {plan['name']} is skipped but reaches {len(extra)} points that the "
+                                        f"measured runs miss ({shown}); measure it in {TOP_RUNS.relative_to(ROOT)}")
+                comparison.append(row)
         except FlowError as error:
             print(f"FAIL coverage flow: {error}")
             return 1
+
+        measured_runs = sum(1 for plan in plans if not plan["skipped"])
+        print(f"\nSkipped top-level lines against the {measured_runs} measured runs "
+              "(points that the measured runs miss)")
+        print(f"{'run':8} {'result':8} {'lines':>6} {'branches':>8} {'covers':>6}  test")
+        for row in comparison:
+            if not row["checked"]:
+                print(f"{row['run']:8} {row['result']:8} {'not checked, no coverage file':>22}  {row['test']}")
+                continue
+            print(f"{row['run']:8} {row['result']:8} {row['line']:>6} {row['branch']:>8} {row['cover']:>6}  {row['test']}")
+        counts = [(kind, sum(1 for point in kept if point[0] == kind), sum(1 for point in together if point[0] == kind))
+                  for kind in ("line", "branch", "cover")]
+        print("reached by the measured runs: " + ", ".join(f"{alone} {kind} points" for kind, alone, _ in counts))
+        print("reached by every run: " + ", ".join(f"{both} {kind} points" for kind, _, both in counts))
+        checked = [row for row in comparison if row["checked"]]
+        adding = [row for row in checked if row["line"] or row["branch"] or row["cover"]]
+        failed_runs = [row["run"] for row in comparison if row["result"] == "failed"]
+        print(f"{len(comparison)} skipped lines: {len(checked) - len(adding)} add nothing, {len(adding)} add points, "
+              f"{len(comparison) - len(checked)} not checked; "
+              f"{len(failed_runs)} failed on the coverage model{' (' + ', '.join(failed_runs) + ')' if failed_runs else ''}")
 
     if line_total < TARGET:
         failures.append(f"line coverage {line_total:.1f}% is below {TARGET:.0f}%")
@@ -691,6 +735,7 @@ def main():
         "files": rows,
         "total": {"lines": lines, "lines_hit": lines_hit, "branches": branches, "branches_hit": branches_hit},
         "cover_points": [{"file": c[0], "line": c[1], "name": c[2], "count": c[3]} for c in covers],
+        "all_top": comparison,
         "failures": failures,
     }
     (build / "summary.json").write_text(json.dumps(summary, indent=1))

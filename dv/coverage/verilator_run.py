@@ -2,6 +2,8 @@
 """Build or run one cocotb testbench on Verilator with coverage counters."""
 import argparse
 import json
+import os
+import shutil
 import sys
 from pathlib import Path
 
@@ -19,6 +21,20 @@ BUILD_OPTIONS = [
 
 
 def build(spec):
+    # Make variables given in MAKEFLAGS override those of verilated.mk. The optimisation level only
+    # changes how fast the model's C++ runs, never which counters it holds. Every model compiles the
+    # same run-time library with the same flags (about 35 s of processor time), so an object cache
+    # shared by the models of one build folder compiles it once.
+    overrides = []
+    if spec.get("opt_fast"):
+        overrides.append(f"OPT_FAST={spec['opt_fast']}")
+    if spec.get("object_cache") and shutil.which("ccache"):
+        overrides.append("OBJCACHE=ccache")
+        os.environ["CCACHE_DIR"] = spec["object_cache"]
+    elif spec.get("object_cache"):
+        print("ccache not found, so every model compiles the run-time library itself")
+    if overrides:
+        os.environ["MAKEFLAGS"] = " ".join(overrides)
     runner = get_runner("verilator")
     runner.build(
         sources=spec["sources"],
