@@ -2,6 +2,7 @@
 """Run every simulation and pytest suite of the project and summarize."""
 import argparse
 import concurrent.futures
+import os
 import re
 import shlex
 import subprocess
@@ -25,6 +26,16 @@ def load_known_failures():
             name, _, reason = line.partition(" ")
             known[name] = reason.strip()
     return known
+
+
+def hand_down_settings():
+    """Ask once for the cocotb settings that every run's simulator script would otherwise look up itself."""
+    proc = subprocess.run(["bash", str(ROOT / "tools" / "simulate.sh"), "--settings"], capture_output=True, text=True)
+    if proc.returncode != 0:
+        return
+    for line in proc.stdout.splitlines():
+        name, _, value = line.partition("=")
+        os.environ[name] = value
 
 
 def simulation_runs(only):
@@ -105,6 +116,7 @@ def main():
 
     build = Path(args.build).resolve()
     known = load_known_failures()
+    hand_down_settings()
     runs = simulation_runs(args.only)
     # The top-level runs are the longest, so they start first and the short unit runs fill in behind them
     runs.sort(key=lambda run: not run[0].startswith("top-"))

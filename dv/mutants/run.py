@@ -27,6 +27,16 @@ NOT_COPIED = {".git", "build", "__pycache__", ".pytest_cache", "sim_build"}
 ACCEPTED = {"killed", "equivalent", "waived"}
 
 
+def hand_down_settings():
+    """Ask once for the cocotb settings that every run's simulator script would otherwise look up itself."""
+    proc = subprocess.run(["bash", str(ROOT / "tools" / "simulate.sh"), "--settings"], capture_output=True, text=True)
+    if proc.returncode != 0:
+        return
+    for line in proc.stdout.splitlines():
+        name, _, value = line.partition("=")
+        os.environ[name] = value
+
+
 def read_waivers(path, ids):
     waivers = {}
     if not path.exists():
@@ -239,6 +249,7 @@ def main():
     parser.add_argument("--keep", action="store_true", help="keep the copies of judged rows")
     args = parser.parse_args()
     args.build = args.build.resolve()
+    hand_down_settings()
     if args.baseline_from is not None:
         args.baseline_from = args.baseline_from.resolve()
 
