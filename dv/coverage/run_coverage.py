@@ -290,6 +290,16 @@ def run_test(run):
     return outcomes, problem, elapsed
 
 
+def share_results(plan, twin):
+    path = Path(twin["run"])
+    shutil.rmtree(path, ignore_errors=True)
+    path.mkdir(parents=True)
+    for name in ("results.xml", "coverage.dat"):
+        if (Path(plan["run"]) / name).exists():
+            shutil.copy(Path(plan["run"]) / name, path / name)
+    (path / "same_run.txt").write_text(f"the same run as {plan['name']}, in {plan['run']}\n")
+
+
 # Exclusions
 
 def matching_endif(lines, start):
@@ -527,6 +537,17 @@ def main():
         print("FAIL coverage flow: no run.args line found")
         return 1
 
+    # Under Verilator a --random-init line starts from zero state, and then it can be exactly the run of
+    # another line: the same model, test filter and seed. Such a line takes that run's results.
+    first = {}
+    for plan in plans:
+        key = (plan["model_name"], plan["module"], plan["test_filter"], plan["seed"], plan["random_init"],
+               tuple(plan["pythonpath"]))
+        if key in first:
+            plan["same_as"] = first[key]
+        else:
+            first[key] = plan
+
     # Build every distinct model once and start its runs as soon as it is ready
     known = load_known_failures()
     for skip in skipped:
@@ -549,7 +570,7 @@ def main():
                         if not ok:
                             failures.append(f"build {subject}: {problem}, see {models[subject]['model']}/build.log")
                         for plan in plans:
-                            if plan["model_name"] != subject:
+                            if plan["model_name"] != subject or plan.get("same_as"):
                                 continue
                             if ok:
                                 pending[pool.submit(run_test, plan)] = ("run", plan)
@@ -559,24 +580,29 @@ def main():
 
                     plan = subject
                     outcomes, problem, elapsed = future.result()
-                    names = {name: f"{plan['module']}.{name}" for name, _ in outcomes}
-                    failed = [name for name, passed in outcomes if not passed and names[name] not in known]
-                    expected = [name for name, passed in outcomes if not passed and names[name] in known]
-                    status = "ok" if not failed and not problem else "FAIL"
-                    plan["status"] = "passed" if status == "ok" else "failed"
-                    print(f"-- run {plan['name']}: {len(outcomes)} tests, {len(failed)} failed, "
-                          f"{len(expected)} known failures, {status} in {elapsed:.0f} s", flush=True)
-                    for note in plan["notes"]:
-                        print(f"   note: {note}")
-                    for name in expected:
-                        print(f"   XFAIL {names[name]} (listed as a known issue)")
-                    for name, passed in outcomes:
-                        if passed and names[name] in known:
-                            print(f"   XPASS {names[name]} (listed as a known issue, passes here)")
-                    for name in failed:
-                        failures.append(f"run {plan['name']}: {name} failed, see {plan['run']}/sim.log")
-                    if problem:
-                        failures.append(f"run {plan['name']}: {problem}, see {plan['run']}/sim.log")
+                    twins = [other for other in plans if other.get("same_as") is plan]
+                    for twin in twins:
+                        share_results(plan, twin)
+                    for member in [plan] + twins:
+                        names = {name: f"{member['module']}.{name}" for name, _ in outcomes}
+                        failed = [name for name, passed in outcomes if not passed and names[name] not in known]
+                        expected = [name for name, passed in outcomes if not passed and names[name] in known]
+                        status = "ok" if not failed and not problem else "FAIL"
+                        member["status"] = "passed" if status == "ok" else "failed"
+                        timing = f"in {elapsed:.0f} s" if member is plan else f"as the same run as {plan['name']}"
+                        print(f"-- run {member['name']}: {len(outcomes)} tests, {len(failed)} failed, "
+                              f"{len(expected)} known failures, {status} {timing}", flush=True)
+                        for note in member["notes"]:
+                            print(f"   note: {note}")
+                        for name in expected:
+                            print(f"   XFAIL {names[name]} (listed as a known issue)")
+                        for name, passed in outcomes:
+                            if passed and names[name] in known:
+                                print(f"   XPASS {names[name]} (listed as a known issue, passes here)")
+                        for name in failed:
+                            failures.append(f"run {member['name']}: {name} failed, see {plan['run']}/sim.log")
+                        if problem:
+                            failures.append(f"run {member['name']}: {problem}, see {plan['run']}/sim.log")
 
     # Merge
     data_files = [plan["coverage"] for plan in plans if Path(plan["coverage"]).exists()]
