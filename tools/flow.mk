@@ -41,8 +41,10 @@ PNR_BUDGET_S ?= 3600
 EQ_BUDGET_S ?= 1800
 EQ_UNIT_BUDGET_S ?= 5400
 EQ_THREADS ?= 4
-GATE_TEST_BUDGET_S ?= 5400
-GATE_TEST_THREADS ?= 4
+# The gate-level budget is 1.5 times the slowest passing run of release 1.2 (97 minutes with two threads
+# beside CI), so a loaded machine does not fail it on time
+GATE_TEST_BUDGET_S ?= 9000
+GATE_TEST_THREADS ?= 2
 # PNR_REUSE=1 keeps a unit's finished layout where its netlist and the layout's
 # settings and scripts are unchanged
 PNR_REUSE ?= 0
@@ -68,7 +70,8 @@ reset-check: $(PNR_NETLIST)
 
 # One top-level test on the synthesized netlist, outside CI. The test takes
 # its frame period in radio cycles from BBY_FRAME_PERIOD, and 13,440 cycles
-# did not finish at gate level within 55 minutes.
+# did not finish at gate level within 55 minutes. It keeps its three frames,
+# because with two the counters would have no quiet time to be read in.
 GATE_TEST_ARGS ?= --top $(TOP) --module test_top --pythonpath dv/top --pythonpath dv/tb --testcase test_bring_up
 GATE_FRAME_PERIOD ?= 1344
 .PHONY: gate-test

@@ -16,8 +16,8 @@ netlist=$(realpath "$2")
 macros=$(realpath "$3")
 shift 3
 run=("$@")
-budget=${GATE_TEST_BUDGET_S:-5400}
-threads=${GATE_TEST_THREADS:-4}
+budget=${GATE_TEST_BUDGET_S:-9000}
+threads=${GATE_TEST_THREADS:-2}
 root=$(cd "$(dirname "$0")/.." && pwd)
 
 command -v poppy >/dev/null || { echo "gate_test: poppy not found"; exit 1; }
