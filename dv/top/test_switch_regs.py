@@ -479,7 +479,7 @@ async def test_switch_write_protect(dut):
     # reserved bits of the pending registers read 0
     await env.write(regs.stream_reg(stream, regs.PENDING_CFG), 0xFFFFFFFF)
     await env.write(regs.stream_reg(stream, regs.PENDING_GAIN), 0xFFFFFFFF)
-    views[stream].pending = PendingConfig(rate=3, L=15, M=15, coef_set=7, gain=0x3FFFF)
+    views[stream].pending = PendingConfig(rate=3, L=15, M=15, coef_set=7, gain=0x3FFFF, phase=7)
     faults += await view_faults(env, stream, views[stream], "after all ones were written to the pending registers")
 
     arm = (await env.frame_now() + 2) & 0xFFFF
