@@ -7,11 +7,12 @@ classes every arrival against its receive window, zero-fills what is missing,
 and resamples each stream with a rational L/M polyphase filter into the
 up-converter, every sample on its own radio cycle.
 
-This is release 1.2. It adds hitless switching of ratio and coefficients to
-release 1.1, which brought a SECDED code on the payload buffer to release 1.0
-and its corrections. A running stream changes its rate, L/M, coefficient set
-and gain at a frame that firmware names, with no stop and no gap in its
-strobes. The ID register reads 0x42424A12 (BBJ and 1.2).
+This is release 1.3. It adds sub-sample timing advance to release 1.2, which
+brought hitless switching of ratio and coefficients, and to release 1.1 with
+its SECDED code on the payload buffer. Each stream can be delayed by a
+fraction of an output sample through the phase of the resampler's output
+commutator, and the phase can be switched without a stop like the ratio. The
+ID register reads 0x42424A13 (BBJ and 1.3).
 
 ```
  MAC0 AXIS ─► rx_parse ─┐                         ┌─► cellmgr (8 banks, link RAM, free lists)
@@ -53,13 +54,18 @@ strobes. The ID register reads 0x42424A12 (BBJ and 1.2).
   underrun that counts the resampler's granted outputs, with no last-guard
   zero at all where the new frame is already buffered, and no skip past the
   debt on an engine with idle cycles.
-- Hitless switching: firmware writes a pending rate, ratio, coefficient set
+- Hitless switching: firmware writes a pending rate, ratio, coefficient set, phase
   and gain and arms a switch frame S. The arm is checked (budget at the
   largest of the old, new and junction block rates, window of frame S not
   yet open, S after the arm frame), each message is classed by the rate of
   its own frame with two kept boundaries, and from sample 0 of frame S the
   resampler, gain and cadence change block by block with the filter history
   kept. A status bit and an interrupt report the take, and a stop cancels.
+- Sub-sample timing advance: a per-stream phase φ from 0 to M - 1 takes every
+  output from polyphase branch (nM - D - φ) mod L, which delays the waveform by
+  φ x cps / L radio cycles (half an output sample per step at 3/2 from
+  122.88 Msps) with the same strobes, blocks and engine latency. The phase is
+  checked at enable and at arm and switched hitlessly with the ratio.
 - APB4 registers with refused writes answered by PSLVERR, 48-bit counters
   for every arrival class and event, and a level interrupt.
 
