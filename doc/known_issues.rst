@@ -21,31 +21,28 @@ Targets and sign-off
    * - Item
      - State and reason
    * - Full-size synthesis (``make synth``)
-     - Missed by one endpoint. The whole design synthesizes to 581,453 cells
-       and 320,192 um2 with macros. ``clk_pkt`` meets with +30.1 ps
-       (``u_csr/u_switch``, ``arm_distance_q``), and ``clk_radio`` misses by
-       4.6 ps at the output register ``i_q`` of one aligner stream, on a path
-       through the head entry's gap compare and the sent decision. Two RTL
-       changes aimed at it did not give a passing build: one took an adder
-       off the read and left the figure as it was, and the other met the
-       endpoint but moved unchanged paths of three units to as low as
-       -135.7 ps (Synthesis spread below), so the release keeps the build
-       with the one miss. The notes in ``syn/README.rst`` list the five
-       builds.
+     - Met. The whole design synthesizes to 603,203 cells and 322,915 um2
+       with macros, and both clocks meet at the slow corner with no failing
+       endpoint (+53.5 ps on ``clk_pkt``, +36.3 ps on ``clk_radio``). Two
+       builds on the way failed on paths that the release's changes had not
+       touched (playout's drop into unpack's return queue at -79.5 ps, the
+       written frame's distance in the register block at -52.9 ps), and each
+       was mended in the RTL (Synthesis spread below, and the synthesis
+       notes in ``syn/README.rst``).
    * - Layout (``make pnr``)
-     - The seven units that changed for release 1.2 (``bby_src``,
-       ``bby_csr``, ``bby_align``, ``bby_cdc``, ``bby_unpack``,
-       ``bby_playout`` and ``bby_window``) were laid out again from the
-       release netlist, one at a time on two cores, and each routes with no
-       unrouted net and no router DRC violation, meets setup and hold at the
-       slow and fast corners (worst setup +129.9 ps in ``bby_window``, worst
-       hold +13.4 ps in ``bby_align``) and is proved equal to its RTL in 28
-       checks. ``bby_cellmgr``, ``bby_rx_parse``, ``bby_reorder`` and
-       ``bby_timebase`` did not change and keep their layouts of release
-       1.1, made from that release's netlist (worst hold +9.3 ps in
-       ``bby_cellmgr``). Paths between units are checked by layout only
-       against the port budgets, and by full-size synthesis. Only the first
-       parser instance is laid out.
+     - The seven units that changed for release 1.3 (``bby_src``,
+       ``bby_csr``, ``bby_align``, ``bby_unpack``, ``bby_rx_parse``,
+       ``bby_window`` and ``bby_playout``) were laid out again from the
+       release netlist, and each routes with no unrouted net and no router
+       DRC violation, meets setup and hold at the slow and fast corners
+       (worst setup +115.3 ps in ``bby_src``, worst hold +13.6 ps in
+       ``bby_src``) and is proved equal to its RTL in 28 checks.
+       ``bby_cdc``, ``bby_cellmgr``, ``bby_reorder`` and ``bby_timebase``
+       did not change and keep their layouts of release 1.1, made from that
+       release's netlist (worst hold +9.3 ps in ``bby_cellmgr``). Paths
+       between units are checked by layout only against the port budgets,
+       and by full-size synthesis. Only the first parser instance is laid
+       out.
    * - CI time
      - Missed. ``.ci/run`` on a clean clone held to two cores passed in 71.5
        minutes for release 1.2, against the aim of one hour, while one
@@ -168,13 +165,16 @@ Verification gaps
        tests, not at the top level, because 32,768 frames of the shortest
        allowed period (1,024 cycles) are about 33.5 million radio cycles, far
        more than a simulation run.
-   * - Take after a late flagged block
-     - The model takes every switch at the first strobe of frame S and does
-       not model a take delayed by a flagged block that is granted later
-       (after an underrun). ``test_switch.test_switch_underrun`` checks its
-       zeros within the bound but cannot bound a late SWITCH_DONE, and
-       cannot show whether the stream paid its debt with a skip or a drop.
-       The aligner's bench checks the delayed take
+   * - Take window at an underrun
+     - The model takes a delayed switch no earlier than the observed write
+       of the flagged word into the sample FIFO plus the crossing, M + 1
+       cycles and the 16 cycles to the output buffer, and no later than the
+       end of the underrun's last-guard span from the underrun bound.
+       ``test_switch.test_switch_underrun`` holds SWITCH_DONE to that window
+       and the 64-cycle bound after it. The late end rests on the underrun
+       bound, which carries 160 cycles of slack, so a take late by less than
+       that is not caught at the top level. The aligner's bench checks the
+       take at the landing exactly
        (``test_bby_align.test_switch_waits_for_flagged_block``).
    * - Switch cases left to the register bench
      - A stop after a missed arm frame with a switch armed, a register write
@@ -205,8 +205,9 @@ Design weaknesses
        buffer. The phase of sub-sample timing advance adds no engine cycle
        for this reason.
    * - Resampler area
-     - The pipelined resampler takes 211,812 cells in ``make synth``, the
-       largest unit, mostly in registered partial products.
+     - The pipelined resampler takes 223,102 cells in ``make synth``, the
+       largest unit, mostly in registered partial products. The phase shift
+       added about 3% to it at the unit level.
    * - Registered pop choice
      - The cell manager prepares its free-list pop choice a cycle ahead in
        three registers that repeat what the list flags say. Their agreement
@@ -219,7 +220,13 @@ Design weaknesses
        change. The corrections to release 1.0 met this three times on paths
        in units they had not touched (the parser's packing register, the
        chain return arbiter and unpack's step limit), each mended in the RTL
-       (see the synthesis notes in ``syn/README.rst``).
+       (see the synthesis notes in ``syn/README.rst``). For release 1.3 every
+       path that failed in a build of release 1.2 was registered where it
+       crosses a unit border or lay within the spread, and two more builds
+       still failed on other paths (playout into unpack, and the register
+       block's frame distance), which were registered in turn. The final
+       build meets with +36.3 ps at worst, which is inside the spread, so a
+       later change can again move an untouched path past the limit.
    * - Shared FIFO storage
      - ``bby_fifo`` does not reset its storage, so a queue's head output is
        unknown in four-state simulation until the first push, also where
@@ -264,12 +271,14 @@ Design weaknesses
        boundary's rate for its misplaced check while its air time is
        clamped. Such a message is late under either rate.
    * - File sizes
-     - ``bby_unpack.sv`` holds about 605 lines of logic after the switch
-       flag was added, a little past the aim of 600, and was not split.
+     - ``bby_unpack.sv`` holds 716 lines that are neither blank nor
+       comments (about 650 of logic) after its step planning was registered
+       for timing, past the aim of 600, and was not split. Its split is
+       planned with fragment reassembly, which changes the file again.
+       ``bby_align_stream.sv`` holds 625 such lines, assertions included.
 
 Not built
 ---------
 
-The uplink path, a single 100GbE port, sub-sample timing advance and
-reassembly of fragmented messages are later work and are not part of this
-release.
+The uplink path, a single 100GbE port and reassembly of fragmented
+messages are later work and are not part of this release.
