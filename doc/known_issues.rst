@@ -272,8 +272,9 @@ Design weaknesses
        clamped. Such a message is late under either rate.
    * - File sizes
      - ``bby_unpack.sv`` holds 716 lines that are neither blank nor
-       comments (about 650 of logic) after its step planning was registered
-       for timing, past the aim of 600, and was not split. Its split is
+       comments, declarations and assertions included, after its step
+       planning was registered for timing. That is past the aim of about
+       600 lines of logic, and the file was not split. Its split is
        planned with fragment reassembly, which changes the file again.
        ``bby_align_stream.sv`` holds 625 such lines, assertions included.
 
