@@ -16,7 +16,9 @@ from pathlib import Path
 HERE = Path(__file__).resolve().parent
 ROOT = HERE.parent.parent
 sys.path.insert(0, str(HERE))
+sys.path.insert(0, str(ROOT / "dv"))
 from draw import read_table  # noqa: E402
+from run_all import hand_down_settings  # noqa: E402
 
 TABLE = HERE / "mutants.tsv"
 WAIVERS = HERE / "waivers.txt"
@@ -25,16 +27,6 @@ NOT_COPIED = {".git", "build", "__pycache__", ".pytest_cache", "sim_build"}
 
 # Row results that count as a pass of the flow
 ACCEPTED = {"killed", "equivalent", "waived"}
-
-
-def hand_down_settings():
-    """Ask once for the cocotb settings that every run's simulator script would otherwise look up itself."""
-    proc = subprocess.run(["bash", str(ROOT / "tools" / "simulate.sh"), "--settings"], capture_output=True, text=True)
-    if proc.returncode != 0:
-        return
-    for line in proc.stdout.splitlines():
-        name, _, value = line.partition("=")
-        os.environ[name] = value
 
 
 def read_waivers(path, ids):
