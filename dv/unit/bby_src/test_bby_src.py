@@ -309,6 +309,15 @@ class Bench:
     def finished(self, streams):
         return all(len(st.blocks) + len(st.skips) >= st.block_count and st.held == 0 for st in streams)
 
+    async def run_batch(self, streams, limit):
+        """Loads the sets and configuration, starts the streams and runs until all of them are done."""
+        self.write_coefs()
+        self.write_config()
+        await self.step()
+        for stream in streams:
+            stream.running = True
+        await self.run_until(lambda: self.finished(streams), limit)
+
     def plan(self, stream):
         """First input, L and expected sums of every block, across the switch if there is one."""
         if stream.switch_at is None:
@@ -428,12 +437,7 @@ async def test_pairs(dut):
             stream.push_chance = rng.choice([1.0, 0.5, 0.2])
             stream.release_chance = rng.choice([1.0, 0.6, 0.1])
             active.append(stream)
-        bench.write_coefs()
-        bench.write_config()
-        await bench.step()
-        for stream in active:
-            stream.running = True
-        await bench.run_until(lambda: bench.finished(active), 20000)
+        await bench.run_batch(active, 20000)
         for stream in active:
             compared += bench.check(stream)
         await bench.clear(active)
@@ -489,12 +493,7 @@ async def test_paper_example(dut):
             stream.load(interp, decim, s, x_i, x_q, [False] * samples)
             stream.expect = (block, branch)
             active.append(stream)
-        bench.write_coefs()
-        bench.write_config()
-        await bench.step()
-        for stream in active:
-            stream.running = True
-        await bench.run_until(lambda: bench.finished(active), 5000)
+        await bench.run_batch(active, 5000)
         for stream in active:
             bench.check(stream)
             hits = [(b, l, blk[3][l], blk[4][l]) for b, blk in enumerate(stream.blocks)
@@ -1023,12 +1022,7 @@ async def test_phase_impulse(dut):
             stream.expect = ((extra_delay(interp, decim) + phase + impulse * interp) // decim,
                              amplitude * bench.coefs[s][0])
             active.append(stream)
-        bench.write_coefs()
-        bench.write_config()
-        await bench.step()
-        for stream in active:
-            stream.running = True
-        await bench.run_until(lambda: bench.finished(active), 5000)
+        await bench.run_batch(active, 5000)
         for stream in active:
             compared += bench.check(stream)
             # Tap 0 lands phase high-rate samples later than at phase 0
@@ -1073,12 +1067,7 @@ async def test_paper_example_phase(dut):
             stream.load(interp, decim, s, x_i, x_q, [False] * samples, phase=phase)
             stream.expect = impulse
             active.append(stream)
-        bench.write_coefs()
-        bench.write_config()
-        await bench.step()
-        for stream in active:
-            stream.running = True
-        await bench.run_until(lambda: bench.finished(active), 5000)
+        await bench.run_batch(active, 5000)
         for stream in active:
             bench.check(stream)
             phase = stream.phase
