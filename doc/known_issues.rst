@@ -37,9 +37,9 @@ Targets and sign-off
        DRC violation, meets setup and hold at the slow and fast corners
        (worst setup +115.3 ps in ``bby_src``, worst hold +13.6 ps in
        ``bby_src``) and is proved equal to its RTL in 28 checks.
-       ``bby_cdc``, ``bby_cellmgr``, ``bby_reorder`` and ``bby_timebase``
-       did not change and keep their layouts of release 1.1, made from that
-       release's netlist (worst hold +9.3 ps in ``bby_cellmgr``). Paths
+       ``bby_cellmgr``, ``bby_reorder`` and ``bby_timebase`` did not change
+       and keep their layouts of release 1.1 (worst hold +9.3 ps in
+       ``bby_cellmgr``), and ``bby_cdc`` keeps its layout of release 1.2. Paths
        between units are checked by layout only against the port budgets,
        and by full-size synthesis. Only the first parser instance is laid
        out.
