@@ -93,6 +93,16 @@ runner's are:
    * - ``-Wno-fatal -Wno-lint -Wno-style``
      - Lint is ``make lint``'s job, so warnings do not stop a coverage build.
 
+The model of ``bby_top`` is compiled at ``-O1`` (``OPT_FAST``), which built
+it in 307 s against 542 s at the default ``-Os`` on one core, and the unit
+models stay at ``-Os``, where ``-O1`` gained nothing. Every model takes
+Verilator's run-time library from one shared object cache (ccache, which
+``.ci/run`` installs), so the library is compiled once per run of the flow.
+A line with ``--random-init`` starts from zero state under Verilator (see
+Differences from the simulator runs), and where that makes it the same run
+as another line (same model, test filter and seed) it is not run again. It
+takes that run's results and is still listed and counted.
+
 A run uses the line's test module, its test filter (exact test names, as in
 ``dv/run_test.py``), the seed and ``COCOTB_TRUST_INERTIAL_WRITES=1``, which
 cocotb's runner sets for Verilator. It passes only when ``results.xml`` lists
