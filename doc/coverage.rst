@@ -246,10 +246,11 @@ Measured figures
 ----------------
 
 The figures below come from ``make coverage`` with two jobs, within ``make ci``
-held to two cores, on the RTL of release 1.2, which adds hitless switching:
-24 unit runs and the one measured top-level run on 16 models. Every run
-passes under Verilator, and all 92 cover points are hit. The stage took
-about 21 minutes while a gate-level simulation ran on another core.
+held to two cores, on the RTL of release 1.3, which adds sub-sample timing
+advance: 24 unit runs and the one measured top-level run on 16 models. Every
+run passes under Verilator, and all 94 cover points are hit. The stage took
+12 minutes while the other six cores ran the gate-level test and
+``--all-top``.
 
 .. list-table::
    :header-rows: 1
@@ -260,57 +261,61 @@ about 21 minutes while a gate-level simulation ran on another core.
      - Lines
      - Branches
    * - ``bby_align``
-     - 2
-     - 647/647 (100.0%)
-     - 207/209 (99.0%)
+     - 2 of 2
+     - 707 of 707 (100.0%)
+     - 218 of 220 (99.1%)
    * - ``bby_cdc``
-     - 1
-     - 133/133 (100.0%)
-     - 53/53 (100.0%)
+     - 1 of 1
+     - 133 of 133 (100.0%)
+     - 53 of 53 (100.0%)
    * - ``bby_cellmgr``
-     - 2
-     - 290/290 (100.0%)
-     - 90/90 (100.0%)
+     - 2 of 2
+     - 290 of 290 (100.0%)
+     - 90 of 90 (100.0%)
    * - ``bby_csr``
-     - 2
-     - 985/1004 (98.1%)
-     - 306/316 (96.8%)
+     - 2 of 2
+     - 1,032 of 1,051 (98.2%)
+     - 316 of 326 (96.9%)
    * - ``bby_ecc``
-     - 2
-     - 26/26 (100.0%)
-     - 4/4 (100.0%)
+     - 2 of 2
+     - 26 of 26 (100.0%)
+     - 4 of 4 (100.0%)
    * - ``bby_playout``
-     - 2
-     - 337/340 (99.1%)
-     - 123/125 (98.4%)
+     - 2 of 2
+     - 333 of 335 (99.4%)
+     - 124 of 125 (99.2%)
    * - ``bby_ram_sp``
-     - 3
-     - 19/19 (100.0%)
-     - 7/8 (87.5%)
+     - 3 of 3
+     - 19 of 19 (100.0%)
+     - 7 of 8 (87.5%)
    * - ``bby_reorder``
-     - 2
-     - 200/200 (100.0%)
-     - 75/75 (100.0%)
+     - 2 of 2
+     - 200 of 200 (100.0%)
+     - 75 of 75 (100.0%)
    * - ``bby_rx_parse``
-     - 2
-     - 435/435 (100.0%)
-     - 182/183 (99.5%)
+     - 2 of 2
+     - 461 of 461 (100.0%)
+     - 198 of 199 (99.5%)
    * - ``bby_src``
-     - 2
-     - 401/402 (99.8%)
-     - 86/87 (98.9%)
+     - 2 of 2
+     - 423 of 424 (99.8%)
+     - 92 of 93 (98.9%)
    * - ``bby_unpack``
-     - 2
-     - 491/495 (99.2%)
-     - 156/160 (97.5%)
+     - 2 of 2
+     - 521 of 525 (99.2%)
+     - 162 of 166 (97.6%)
    * - ``bby_window``
-     - 2
-     - 245/247 (99.2%)
-     - 80/82 (97.6%)
-   * - All runs
+     - 2 of 2
+     - 237 of 237 (100.0%)
+     - 80 of 80 (100.0%)
+   * - ``bby_top`` (``test_block_rate_limit``)
+     - 1 of 1
+     - 3,786 of 4,589 (82.5%)
+     - 978 of 1,502 (65.1%)
+   * - All runs merged
      - 25
-     - 4382/4409 (99.4%)
-     - 1431/1453 (98.5%)
+     - 4,564 of 4,589 (99.5%)
+     - 1,482 of 1,502 (98.7%)
 
 The total counts every RTL file over all 25 runs, the top-level run
 (``test_block_rate_limit``) included. ``bby_top.sv`` has four counted lines,
@@ -320,23 +325,18 @@ runs and not by the decoder's own. Every file of payload protection is covered
 in full: ``bby_ecc_encode.sv``, ``bby_ecc_decode.sv``,
 ``bby_rx_parse_inject.sv``, ``bby_csr_ecc.sv`` and ``bby_unpack_carry.sv``.
 
-The five top-level lines of hitless switching are skipped. We measured three
-of them once with the unit runs, and merging the unit runs alone gave the
-same line, branch and cover point figures, so they add nothing. The other
-two (the full-engine switches, and the underrun and early pulse, which force
-unpack's FIFO room input) were not measured.
-
-We ran the check of the skipped lines once at release 1.0
-(``run_coverage.py --all-top`` with two jobs, 45 minutes for 46 runs). Every
-run passed, and none of the 23 lines skipped then reached a line, branch or
-cover point that the measured runs missed. It has not been run in full
-since. At release 1.1 we ran four skipped lines alone on the same coverage
-model instead. Both ``test_ecc`` lines pass and reach nothing that the
-measured runs miss, so they are skipped. ``test_underrun_eight_streams_3_2``
-and ``test_short_underrun_spare_engine`` fail there before their underruns
-(Differences from the simulator runs), so the three ``test_alignment`` lines that hold a stream's FIFO
-writes are skipped without that check, and ``--all-top`` reports them as
-failed.
+Every top-level line but ``test_block_rate_limit`` is skipped. We ran the
+check of the skipped lines on the RTL of release 1.3
+(``run_coverage.py --all-top`` with four jobs, 74 minutes for 64 runs on a
+loaded machine). Of the 39 skipped lines, 35 passed on the coverage model and
+none of them reached a line, branch or cover point that the 25 measured runs
+missed. The other four fail there: the three ``test_alignment`` lines that
+hold a stream's FIFO writes and the ``test_switch`` line with the underrun at
+a switch, because the force on unpack's view of a FIFO's room has no effect
+under Verilator (Differences from the simulator runs). What they reached
+before failing adds nothing either, but their underruns were not measured.
+The measured runs reach 4,576 line points, 1,490 branch points and 94 cover
+points, and all 64 runs together reach the same.
 
 Files short of the target
 -------------------------

@@ -44,21 +44,22 @@ Targets and sign-off
        and by full-size synthesis. Only the first parser instance is laid
        out.
    * - CI time
-     - Missed. ``.ci/run`` on a clean clone held to two cores passed in 71.5
-       minutes for release 1.2, against the aim of one hour, while one
-       gate-level simulation ran on another core. The test stage took 33
-       minutes, coverage 21, formal 6 and the 40 mutant rows 11.5. Release 1.1 took
-       56.5 minutes in the same way. The switch tests add about four minutes
-       of simulation to the test stage and the new unit tests about three,
-       and the top-level runs of a clean clone were 20 to 50 percent slower
-       in these runs than in the release 1.1 run, although a top-level test
-       run alone on the old and the new RTL side by side took the same time.
-       The mutants now take the test stage's passing unit runs as their
-       unchanged baseline, and the switch lines are left out of coverage,
-       which together saved about ten minutes by the times of the runs
-       before. No run on a quiet machine
-       was made. The next saving would be the coverage model of
-       ``bby_top``, which takes about 11 minutes to build for one short run.
+     - Missed. ``.ci/run`` on a clean clone of the final RTL held to two
+       cores passed in 70.7 minutes for release 1.3, against the aim of one
+       hour, while the other six cores ran the gate-level test and
+       ``run_coverage.py --all-top``. The stages took: lint 1 minute, test
+       42, elab 0.5, coverage 12, formal 2.7 and the 46 mutant rows 12.
+       Release 1.2 took 71.5 minutes (test 33, coverage 21, formal 6,
+       mutants 11.5) beside one gate-level run. Coverage and formal are 12
+       minutes shorter than then (the ``bby_top`` coverage model at -O1, one
+       object cache for Verilator's run-time library, no second run of a
+       line that repeats another under Verilator, formal tasks in
+       parallel), but the test stage took 9 minutes longer with three more
+       top-level lines and more unit tests, on a machine loaded on every
+       core. Sharing one compiled ``bby_top`` between the top-level runs
+       was looked at and not built, because the simulator compiles it in
+       about a second. No run on a quiet machine was made. The next saving
+       would have to come from the top-level simulations themselves.
    * - Gate-level top-level test
      - The gate-level test (``make gate-test``, ``test_bring_up`` at a frame
        period of 1,344 radio cycles) passed on the netlist of release 1.2 in
@@ -151,13 +152,14 @@ Verification gaps
        which a frame may or may not take the injection, and an ECC_ZEROED
        count that waits for the next run of its stream are not tested at
        the top level.
-   * - Coverage of the new top-level lines
-     - The coverage flow skips the ``test_alignment`` and ``test_ecc`` lines,
-       each with its reason, and ``--all-top`` was not run again to confirm
-       that together they add no line, branch or cover point (the two
-       ``test_ecc`` lines were checked alone). Under Verilator the force on
-       unpack's view of a FIFO's room has no effect, so the three top-level
-       underrun tests fail there before any underrun and were not measured.
+   * - Coverage of the skipped top-level lines
+     - ``--all-top`` was run on the RTL of release 1.3, and none of the 35
+       skipped lines that pass under Verilator adds a line, branch or cover
+       point. The four lines that force unpack's view of a FIFO's room (three
+       ``test_alignment`` lines and the ``test_switch`` line with the
+       underrun at a switch) fail on the coverage model before their
+       underruns, because the force has no effect under Verilator, so the
+       underruns themselves are measured only by the align unit runs.
 
    * - Kept window boundary at the top level
      - A boundary kept past a frame distance of 32,768 is tested in the
@@ -176,17 +178,18 @@ Verification gaps
        that is not caught at the top level. The aligner's bench checks the
        take at the landing exactly
        (``test_bby_align.test_switch_waits_for_flagged_block``).
+   * - Decision bound and the phase
+     - The model bounds a playout decision from above by the resampler's
+       need as the specification gives it, ceil((X x L + D) / M), which
+       leaves out the phase. A phase takes every output φ interpolated
+       samples later, so the real need comes no earlier and the bound is
+       conservative, but it is not exact for φ > 0.
    * - Switch cases left to the register bench
      - A stop after a missed arm frame with a switch armed, a register write
        in the cycle of a take and a stop in the cycle of a take are tested in
        the register block's bench only (``test_bby_csr_switch``), not at the
        top level. The early pulse at frame S in ``test_switch_early_pulse``
        sent no last-guard zero, so its bound was met with nothing to spare.
-   * - Coverage of the switch lines
-     - The coverage flow measures three of the five top-level switch lines
-       and skips the full-engine line and the underrun and early-pulse line,
-       each with its reason. ``--all-top`` was not run again to confirm that
-       the skipped lines add no line, branch or cover point.
 
 Design weaknesses
 -----------------

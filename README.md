@@ -98,9 +98,10 @@ Outside CI, `make model` runs the protocol models, `make synth` and
 tools behind each target and their versions are listed in `tools/README.rst`.
 Python packages are pinned in `dv/requirements.txt`, and `.ci/run` installs
 them and the eCPRI dissector. On a clean clone held to two cores, `.ci/run`
-passed in 71.5 minutes for release 1.2, while a gate-level simulation ran on
-another core, which misses the aim of one hour (`doc/known_issues.rst`).
-Release 1.1 took 56.5 minutes in the same way.
+passed in 70.7 minutes for release 1.3, while the gate-level test and a
+coverage run used the other six cores, which misses the aim of one hour
+(`doc/known_issues.rst`). Release 1.2 took 71.5 minutes beside one gate-level
+run.
 
 ## Measured results
 
@@ -117,9 +118,9 @@ it, except where a row names release 1.1. A target that was not met says so.
 | Sub-sample timing advance against the model | bit-exact, every first sample on the model's cycle, counters exact | bit-exact with phase 1 beside phase 0 on the same input, a switch of the phase alone on a full engine with no last-guard zero, every refusal of the phase at enable and at arm | `make test` (`test_phase`, `test_switch_phase_full_engine`) |
 | Both ports at 25GbE line rate, 1,500-byte frames, eight uncompressed 122.88 Msps streams, arrivals jittered uniformly across 75 us | no on-time message discarded | 75.38 us of jitter, none discarded, 0.644 beats per cycle per port | `make test` (`test_perf`) |
 | Peak buffer occupancy at that point | reported | 4,400 of 8,192 cells (275 KB) | `make test` (`test_perf`) |
-| Line and branch coverage of the RTL | 90% of lines and of branches, every exclusion with a reason | 99.4% of lines (4,382 of 4,409), 98.5% of branches (1,431 of 1,453), 7 exclusions, each with a reason | `make coverage` |
-| Cover points of the test plan | every one hit | 92 of 92 | `make coverage` |
-| Deliberate one-line faults | 30, each killed or proved equivalent, at most two waived | 40 rows (30, and ten more on the new files of payload protection and hitless switching): 37 killed, 2 proved equivalent, 1 waived (M14) | `make mutants` |
+| Line and branch coverage of the RTL | 90% of lines and of branches, every exclusion with a reason | 99.5% of lines (4,564 of 4,589), 98.7% of branches (1,482 of 1,502), 7 exclusions, each with a reason | `make coverage` |
+| Cover points of the test plan | every one hit | 94 of 94 | `make coverage` |
+| Deliberate one-line faults | 30, each killed or proved equivalent, at most two waived | 46 rows (30, and 16 more drawn for the later features and corrections): 42 killed, 2 proved equivalent, 2 waived (M14, M53) | `make mutants` |
 | Formal proofs (free lists, sample FIFO, reorder, 48-bit counters, payload code) | proved | all five proved, unbounded (k-induction and PDR), and every cover task reached | `make formal` |
 | Layout unit by unit: routing | every net routed, no router DRC violation | the 7 units that changed for release 1.3 laid out again, no unrouted net and no DRC violation; the other 4 from releases 1.1 and 1.2, likewise | `make pnr` |
 | Layout unit by unit: timing at the slow and fast corners | no negative setup or hold slack | all 11 units; among the new layouts worst setup +115.3 ps (`bby_src`, slow corner) and worst hold +13.6 ps (`bby_src`, fast corner); worst hold of all +9.3 ps (`bby_cellmgr`, fast corner, release 1.1 layout) | `make pnr` |
