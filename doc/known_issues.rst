@@ -61,16 +61,15 @@ Targets and sign-off
        about a second. No run on a quiet machine was made. The next saving
        would have to come from the top-level simulations themselves.
    * - Gate-level top-level test
-     - The gate-level test (``make gate-test``, ``test_bring_up`` at a frame
-       period of 1,344 radio cycles) passed on the netlist of release 1.2 in
-       97 minutes, comparing 1,512 strobes of stream 3 with none differing,
-       in a run with ``GATE_TEST_BUDGET_S=7200``. A first run with the
-       default budget of 90 minutes, beside layout and CI, went over it at
-       about three quarters of the simulated time. The simulator used little
-       more than one core in both. The default budget was not changed, so
-       ``make gate-test`` as shipped can fail on time on a loaded machine.
-       The full 13,440-cycle frame of ``make test`` was not run on the
-       netlist, and only the synthesized netlist is simulated, not the
+     - Passed as shipped. ``make gate-test`` (``test_bring_up`` at a frame
+       period of 1,344 radio cycles, two threads, a budget of 9,000 s set
+       from the slowest earlier pass with a margin of one half) passed on
+       the netlist of release 1.3 in 108 minutes, comparing 1,512 strobes of
+       stream 3 with none differing, while CI, layout and a coverage run
+       loaded the other cores. A shorter run of two frames was tried and
+       cannot read its counters in the quiet time, so the run keeps three
+       frames. The full 13,440-cycle frame of ``make test`` was not run on
+       the netlist, and only the synthesized netlist is simulated, not the
        routed netlists.
 
 Verification gaps

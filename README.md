@@ -125,7 +125,7 @@ it, except where a row names release 1.1. A target that was not met says so.
 | Layout unit by unit: routing | every net routed, no router DRC violation | the 7 units that changed for release 1.3 laid out again, no unrouted net and no DRC violation; the other 4 from releases 1.1 and 1.2, likewise | `make pnr` |
 | Layout unit by unit: timing at the slow and fast corners | no negative setup or hold slack | all 11 units; among the new layouts worst setup +115.3 ps (`bby_src`, slow corner) and worst hold +13.6 ps (`bby_src`, fast corner); worst hold of all +9.3 ps (`bby_cellmgr`, fast corner, release 1.1 layout) | `make pnr` |
 | Each routed netlist against its RTL | proved equal | 28 of 28 checks on the 7 new layouts (`bby_src` and `bby_csr` one submodule at a time), and the release 1.1 checks of the other 4 | `make pnr` |
-| Synthesized netlist, one top-level test | passes | passes (`test_bring_up` at a 1,344-cycle frame, 1,512 strobes compared, none differ, 97 minutes with the run's budget raised to 120 minutes; a first run with the 90-minute budget beside layout and CI went over it) | `make gate-test` |
+| Synthesized netlist, one top-level test | passes | passes (`test_bring_up` at a 1,344-cycle frame, 1,512 strobes compared, none differ, 108 minutes with the shipped budget of 150 minutes on a loaded machine) | `make gate-test` |
 | Synthesized netlist from X | every control output known after reset | every control output known | `make reset-check` |
 | Full-size synthesis at the slow corner | timed at 600 and 491.52 MHz | met: 603,203 cells, no failing endpoint, worst slack +53.5 ps (packet) and +36.3 ps (radio) | `make synth` |
 
