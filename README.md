@@ -88,8 +88,8 @@ coverage and the test plan's cover points under Verilator, from every unit
 run and the top-level lines chosen in `dv/coverage/top_runs.txt` (the others
 add no line, branch or cover point, which `--all-top` checks). `make formal` runs
 the SymbiYosys proofs. `make mutants` applies the deliberate one-line faults of
-`dv/mutants/mutants.tsv` (30, and ten more drawn on the files of later
-features) to copies of the RTL and runs each against its unit test.
+`dv/mutants/mutants.tsv` (30, and 16 more drawn for later features and
+corrections) to copies of the RTL and runs each against its unit test.
 
 `make test` also runs the performance point, and `make perf` runs it alone.
 Outside CI, `make model` runs the protocol models, `make synth` and
