@@ -235,7 +235,7 @@ port. Where several apply, the first in this list wins.
      - A header rule above is broken, the frame ends early, the lengths disagree, the payload exceeds 1,500 bytes, or a BFP shift is too large
    * - 4
      - Fragmented
-     - E is 0 or the subsequence is not 0
+     - E is 0 or the subsequence is not 0, while REASSEMBLY is clear (see Fragment reassembly)
    * - 3
      - Unknown eAxC
      - No valid entry of the port's table holds the PC_ID
@@ -252,6 +252,154 @@ stream's configured packing is malformed.
 
 The arrival time of a message is the packet side's view of the radio time on
 the cycle its last beat is accepted.
+
+Fragment reassembly
+-------------------
+
+With the global REASSEMBLY bit set, the block takes IQ data messages that the
+sender has split at the eCPRI layer and joins them again before they are
+classed. With the bit clear (after a packet reset) every fragment is dropped
+and counted per port as fragmented, as listed under Parser outcomes.
+
+Fragment format
+~~~~~~~~~~~~~~~
+
+A fragment is an IQ data message whose E bit is 0 or whose subsequence is not
+0. Every fragment of a message carries the same PC_ID and sequence number and
+its own subsequence, 0 for the first fragment and one more for each fragment
+after it. The last fragment has E = 1. A message has at most 32 fragments and
+at most 8,191 samples.
+
+Fragment 0 holds the section header at offsets 8 to 23, as an unfragmented
+message does, and its sample bytes start at offset 24. Its payload size is 20
+plus its sample bytes. Every later fragment holds sample bytes right after the
+SEQ_ID field, from offset 8 on, and its payload size is 4 plus its sample
+bytes. The sample bytes of the message are those of fragment 0, then of
+fragment 1 and so on, and a fragment may end at any byte, inside a sample or
+inside a block floating point group.
+
+The parser checks a fragment as it checks a message, with these changes:
+
+* Fragment 0 gets every section header rule except the rule that ties the
+  sample bytes to the sample count and packing. Its sample count may be up to
+  8,191, and a larger count is malformed.
+* A later fragment has no section header, so only the rules of the common
+  header, the IQ data fields and the frame length apply.
+* A fragment whose subsequence is above 31, or that has no sample byte, is
+  malformed.
+* The payload size gives the sample bytes, and bytes after them are allowed
+  only as padding of a frame of 60 bytes. The Ethernet payload must not exceed
+  1,500 bytes, so a fragment holds at most 1,476 (fragment 0) or 1,492 sample
+  bytes.
+* The shift check of block floating point applies to the groups whose shift
+  byte lies in fragment 0, because the parser knows the group boundaries only
+  there. A shift byte in a later fragment is not checked. Its group's samples
+  are bits 15:0 of the signed mantissa shifted left by the shift.
+
+A fragment that passes is accepted (outcome 0) and goes to the reassembly
+table. Its sample bytes are stored from byte 0 of a cell of their own, so each
+fragment's last cell holds 1 to 64 bytes. The arrival time of a fragment is
+the packet side's time on the cycle its last beat is accepted.
+
+Reassembly table
+~~~~~~~~~~~~~~~~
+
+The table holds up to 16 messages in progress, shared by all streams. An
+entry is found by stream and sequence number, and holds the subsequences
+received, the last subsequence once a fragment with E = 1 has come, the
+section header of fragment 0 and the arrival time of its first fragment, the
+fragment that created it. Fragments and unfragmented messages of both ports
+are taken one at a time in the order their last beats are accepted. Two
+whose last beats are accepted within 4 packet cycles of each other on
+different ports may be taken in either order.
+
+Each stream keeps the newest sequence number seen on it, which starts unknown
+and is forgotten when the stream stops. Sequence number s is newer than the
+newest n when (s - n) mod 256 lies in 1 to 127, and it lies d = (n - s) mod
+256 behind. Every unfragmented message and every fragment of a running stream
+makes its sequence number the newest if it is newer or the newest is unknown.
+As the newest moves, every entry of the stream that now lies 64 or more behind
+it is dropped. Sequence numbers repeat every 256 messages, so without this
+rule a lost fragment of message s could be completed by a fragment of message
+s + 256.
+
+A fragment of stream s with sequence number q and subsequence k is taken by
+these rules, in this order. The first that applies wins.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rule
+     - Outcome
+   * - Stream s is not running (not enabled, or stopping)
+     - The fragment is dropped
+   * - q lies 64 to 128 behind the newest sequence number of s
+     - The fragment is dropped (stale)
+   * - An entry (s, q) holds subsequence k
+     - The fragment is dropped (duplicate)
+   * - An entry (s, q) exists, and the fragment has E = 1 while the entry
+       already has its last subsequence, or the fragment has E = 1 and the
+       entry holds a subsequence above k, or the entry's last subsequence is
+       below k
+     - The entry is dropped with all its fragments and this one (malformed)
+   * - An entry (s, q) exists
+     - The fragment is added to it
+   * - No entry (s, q) exists and all 16 entries are in use
+     - The entry created earliest is dropped with all its fragments (table
+       full), and the fragment creates a new entry in its place
+   * - No entry (s, q) exists
+     - The fragment creates a new entry
+
+An entry is complete when it holds every subsequence from 0 to its last. Its
+sample bytes must then be exactly 4 x count for 16-bit packing, 28 x count /
+12 for BFP9 and 37 x count / 12 for BFP12, taken from fragment 0's section
+header. If they are, the entry leaves the table as one message with fragment
+0's frame number, sample index, sample count and packing and the arrival time
+of the completing fragment, and from there it is classed and played like an
+unfragmented message that arrived at that time. Otherwise the entry is
+dropped with all its fragments (malformed).
+
+An entry is also dropped with all its fragments
+
+* when its sequence number falls 64 or more behind the newest of its stream,
+  as above;
+* when its stream stops, before the stop finishes (STREAM_STOPPED);
+* when it is older than the reassembly timeout, that is when the packet
+  side's time minus the arrival time of its first fragment exceeds
+  REASSEMBLY_TIMEOUT. It is dropped within 64 radio cycles after that. A
+  fragment of the entry that arrives in those 64 cycles may be added to it
+  or dropped with it.
+
+The timeout should be shorter than the time the sender needs for 64 messages
+of the stream, so that an entry whose message is lost times out before its
+sequence number comes round again, and longer than the spread of one
+message's fragments. The reset value is 49,152 cycles (100 us).
+
+Every dropped fragment and every fragment of a dropped entry frees its cells,
+each cell exactly once. Unfragmented messages pass the table unchanged, even
+when an entry holds fragments of the same sequence number.
+
+.. list-table:: Reassembly counters of stream s
+   :header-rows: 1
+
+   * - Counter
+     - Advances by one for
+   * - REASSEMBLED
+     - every complete entry that passes the length check and goes on to be
+       classed
+   * - FRAGMENTS_DROPPED
+     - every fragment dropped alone: stream not running, stale or duplicate
+   * - ENTRIES_DROPPED
+     - every entry dropped: malformed, table full, behind the newest, stop or
+       timeout. Each also sets IRQ_STATUS.REASSEMBLY_DROP
+
+A fragment counts once in its port's accepted counter and at most once in the
+counters above. A reassembled message then gets exactly one arrival class
+like any message.
+
+The path from the last beat of a message, or of the fragment that completes
+it, to its slot in the sequence window stays within the guard G of Playout,
+which is unchanged.
 
 Time base
 ---------
@@ -417,7 +565,7 @@ bits of a Hsiao single-error-correcting, double-error-detecting code. Word w
 of a cell holds cell bytes 16 x w to 16 x w + 15, and bit 8 x b + i of the
 word's data is bit i of cell byte 16 x w + b. Cell byte 0 is the first sample
 byte of the message's first cell, byte 64 is the first of its second cell,
-and so on. The 137-bit code word holds the data in bits 127:0 and check bit r
+and so on. A fragment's sample bytes start at byte 0 of a cell of their own. The 137-bit code word holds the data in bits 127:0 and check bit r
 in bit 128 + r. Check bit r is the XOR of every data bit whose column below
 has bit r set. Every column has an odd weight of three or five, and every
 column differs from the others and from the nine unit columns of the check
@@ -1113,9 +1261,9 @@ Global registers
    * - 0x0000
      - ID
      - RO
-     - 0x42424A13
+     - 0x42424A14
      - Bits 31:8 hold the block's letters BBJ in ASCII, bits 7:4 the major
-       release and bits 3:0 the minor release (1.3 here)
+       release and bits 3:0 the minor release (1.4 here)
    * - 0x0004
      - FRAME_PERIOD
      - RW
@@ -1195,6 +1343,18 @@ Global registers
      - 0
      - Bit 0 INJECTED (the armed flip was made), bit 1 MISSED (the frame ended
        before the named cell). Each is sticky and cleared by writing 1
+   * - 0x0040
+     - REASSEMBLY
+     - RW
+     - 0
+     - Bit 0 ENABLE: fragments are reassembled (see Fragment reassembly).
+       Refused while any stream is not stopped
+   * - 0x0044
+     - REASSEMBLY_TIMEOUT
+     - RW
+     - 49,152
+     - Bits 23:0: reassembly timeout in radio cycles. Refused if below 1,024.
+       Applies to every entry from the cycle after the write
 
 .. list-table:: Interrupt bits
    :header-rows: 1
@@ -1229,6 +1389,9 @@ Global registers
    * - 8
      - SWITCH_DONE
      - Any stream took an armed switch
+   * - 9
+     - REASSEMBLY_DROP
+     - Any stream dropped a reassembly entry
 
 Reading TOD_SEC_LO latches bits 47:32 of the seconds it returns and the
 nanoseconds of the same capture, and TOD_SEC_HI and TOD_NSEC return the
@@ -1350,6 +1513,12 @@ Counter c of stream s is at 0x2000 + 0x100 x s + 8 x c.
      - Alignment errors
    * - 12
      - Samples zeroed by an uncorrectable word (ECC_ZEROED)
+   * - 13
+     - Messages reassembled (REASSEMBLED)
+   * - 14
+     - Fragments dropped alone (FRAGMENTS_DROPPED)
+   * - 15
+     - Reassembly entries dropped (ENTRIES_DROPPED)
 
 Counter c of port p is at 0x2800 + 0x40 x p + 8 x c, where c is the parser
 outcome code.
@@ -1367,8 +1536,12 @@ Requests that meet
   copy is stored is not specified.
 * A register write and a counter event in the same cycle never lose the event.
 * An arrival whose last beat is accepted after the cycle in which ENABLE is
-  cleared is classed disabled. One that ends up to 16 packet cycles before it
-  may be classed either way.
+  cleared is classed disabled, or dropped if it is a fragment. One that ends
+  up to 32 packet cycles before it may be classed either way, and a fragment
+  that ends then may be dropped or taken.
+* A fragment that completes an entry and the drop of that entry by timeout,
+  by a stop or behind the newest sequence number never both happen. Either
+  the message leaves complete or every fragment is freed with the entry.
 * Class events are not reported in arrival order, even within one stream.
   Only the counter totals are specified.
 * A coefficient or configuration write is either refused or complete before the

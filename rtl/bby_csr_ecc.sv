@@ -43,7 +43,7 @@ module bby_csr_ecc
   localparam int unsigned CELL_LSB = 19;
   localparam int unsigned ARM_BIT = 31;
   localparam int unsigned CODE_BIT_MAX = CODE_W - 1;
-  localparam int unsigned CELL_MAX = MAX_MSG_CELLS - 1;
+  localparam int unsigned CELL_MAX = MAX_FRAME_CELLS - 1;
 
   localparam int unsigned STATUS_INJECTED = 0;
   localparam int unsigned STATUS_MISSED = 1;

@@ -23,8 +23,10 @@ package bby_pkg;
   localparam int unsigned CELL_COUNT_W = 14;
   localparam int unsigned CELL_BYTES = 64;
   localparam int unsigned CELL_DATA_W = CELL_BYTES * 8;
-  localparam int unsigned CHAIN_LEN_W = 5;
-  localparam int unsigned MAX_MSG_CELLS = 24;
+  localparam int unsigned CHAIN_LEN_W = 10;
+  localparam int unsigned MAX_FRAME_CELLS = 24;
+  localparam int unsigned MAX_MSG_CELLS = 543;
+  localparam int unsigned LINK_BYTES_W = 7;
   localparam int unsigned BANK_COUNT = 8;
   localparam int unsigned BANK_GROUPS = 2;
   localparam int unsigned BANK_DEPTH = 4096;
@@ -41,6 +43,18 @@ package bby_pkg;
   localparam int unsigned CELL_INDEX_W = 5;
   localparam int unsigned ECC_COUNT_W = 3;
 
+  // Fragment reassembly
+  localparam int unsigned SUBSEQ_W = 5;
+  localparam int unsigned MAX_FRAGMENTS = 32;
+  localparam int unsigned REASM_ENTRIES = 16;
+  localparam int unsigned REASM_ENTRY_W = 4;
+  localparam int unsigned FRAG_BYTES_W = 11;
+  localparam int unsigned MSG_BYTES_W = 16;
+  localparam int unsigned MAX_MSG_SAMPLES = 8191;
+  localparam int unsigned REASM_TIMEOUT_W = 24;
+  localparam int unsigned REASM_TIMEOUT_RESET = 49152;
+  localparam int unsigned REASM_STALE_DISTANCE = 64;
+
   // Sequence window
   localparam int unsigned SEQ_W = 8;
   localparam int unsigned WINDOW_SLOTS = 64;
@@ -52,7 +66,7 @@ package bby_pkg;
   localparam int unsigned FRAME_W = 16;
   localparam int unsigned PERIOD_W = 24;
   localparam int unsigned INDEX_W = 24;
-  localparam int unsigned COUNT_W = 12;
+  localparam int unsigned COUNT_W = 13;
   localparam int unsigned LIMIT_W = 24;
   localparam int unsigned TA_W = 24;
   localparam int unsigned TOD_SEC_W = 48;
@@ -147,6 +161,14 @@ package bby_pkg;
   } rx_outcome_e;
   localparam int unsigned RX_OUTCOMES = 7;
 
+  // Reassembly events counted per stream
+  typedef enum logic [1:0] {
+    REASM_NONE          = 2'd0,
+    REASM_DONE          = 2'd1,
+    REASM_FRAGMENT_DROP = 2'd2,
+    REASM_ENTRY_DROP    = 2'd3
+  } reasm_event_e;
+
   // Reorder verdict on an insert
   typedef enum logic [1:0] {
     VERDICT_INSERTED  = 2'd0,
@@ -190,6 +212,24 @@ package bby_pkg;
     time_t     arrival;
     msg_body_t body;
   } msg_desc_t;
+
+  // Parser to reassembly. A whole message has fragment clear; a fragment
+  // carries its subsequence and E, and only subsequence 0 has a valid
+  // frame, index, count and packing.
+  typedef struct packed {
+    logic                    fragment;
+    logic                    last;
+    logic [SUBSEQ_W-1:0]     subseq;
+    logic [FRAG_BYTES_W-1:0] bytes;
+    msg_desc_t               msg;
+  } frag_desc_t;
+
+  // Reassembly to cell manager, one join: link of a fragment's tail cell
+  typedef struct packed {
+    cell_t                   cell;
+    cell_t                   next;
+    logic [LINK_BYTES_W-1:0] bytes;
+  } link_write_t;
 
   // Window to reorder
   typedef struct packed {
@@ -241,8 +281,9 @@ package bby_pkg;
 
   // Unpack read response, corrected, with the words that could not be
   typedef struct packed {
-    cell_t                  next;
-    logic [CELL_WORDS-1:0]  poison;
+    cell_t                   next;
+    logic [LINK_BYTES_W-1:0] bytes;
+    logic [CELL_WORDS-1:0]   poison;
     logic [CELL_DATA_W-1:0] data;
   } cell_read_rsp_t;
 

@@ -543,8 +543,8 @@ module bby_rx_parse
       drop_valid_o |-> !write_queued(drop_chain_o.tail, 1'b0)
       && !write_queued(drop_chain_o.tail, 1'b1))
   `BBY_ASSERT(a_chain_length,
-      (desc_valid_o |-> desc_o.body.chain.length inside {[1 : MAX_MSG_CELLS]})
-      and (drop_valid_o |-> drop_chain_o.length inside {[1 : MAX_MSG_CELLS]}))
+      (desc_valid_o |-> desc_o.body.chain.length inside {[1 : MAX_FRAME_CELLS]})
+      and (drop_valid_o |-> drop_chain_o.length inside {[1 : MAX_FRAME_CELLS]}))
   `BBY_ASSERT(a_write_stable,
       cell_wr_valid_o && !cell_wr_ready_i |=> cell_wr_valid_o && $stable(cell_wr_o))
   `BBY_ASSERT(a_desc_stable, desc_valid_o && !desc_ready_i |=> desc_valid_o && $stable(desc_o))

@@ -214,7 +214,7 @@ module bby_rx_parse_header
 
   // A payload size above the MTU less the common header only comes with a frame
   // that is too long or of the wrong length. Refusing it here also keeps every
-  // stored chain within MAX_MSG_CELLS.
+  // stored chain within MAX_FRAME_CELLS.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       check_ecpri_q     <= 1'b0;

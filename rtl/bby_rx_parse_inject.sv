@@ -139,7 +139,7 @@ module bby_rx_parse_inject
   `BBY_ASSERT(a_outcome_when_open, done_o || missed_o |-> open_q)
   `BBY_ASSERT(a_one_outcome, !(done_o && missed_o))
   `BBY_ASSERT(a_closed_by_end, own_token && token_end_i |=> ##1 !bound_q)
-  `BBY_ASSERT(a_written_bounded, written_q <= CELL_INDEX_W'(MAX_MSG_CELLS))
+  `BBY_ASSERT(a_written_bounded, written_q <= CELL_INDEX_W'(MAX_FRAME_CELLS))
 
   `BBY_COVER(c_inject_done, done_o)
   `BBY_COVER(c_inject_missed, missed_o)

@@ -336,7 +336,7 @@ module bby_rx_parse_pack
   `BBY_ASSERT(a_accept_complete,
       end_valid_o && end_outcome_o == RX_ACCEPTED
       |-> !storing_next && (BYTES_W + 1)'(length_next) == expected_cells)
-  `BBY_ASSERT(a_chain_bounded, token_valid_i |-> length_next <= CHAIN_LEN_W'(MAX_MSG_CELLS))
+  `BBY_ASSERT(a_chain_bounded, token_valid_i |-> length_next <= CHAIN_LEN_W'(MAX_FRAME_CELLS))
   `BBY_ASSERT(a_chain_grows_by_take,
       token_valid_i |-> length_next == length_now + CHAIN_LEN_W'(took))
   `BBY_ASSERT(a_one_take_per_token, !(need_first && need_next))
