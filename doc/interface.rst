@@ -350,6 +350,12 @@ these rules, in this order. The first that applies wins.
    * - No entry (s, q) exists
      - The fragment creates a new entry
 
+A dropped entry is freed over a few cycles while its chains go back to the
+buffer. If every entry is in use and none can be dropped because all are
+still being freed, a fragment of a new message is dropped alone (table full)
+and counted as a dropped fragment. This is seen only after a stop or a burst
+of drops that frees many entries at once.
+
 An entry is complete when it holds every subsequence from 0 to its last. Its
 sample bytes must then be exactly 4 x count for 16-bit packing, 28 x count /
 12 for BFP9 and 37 x count / 12 for BFP12, taken from fragment 0's section
@@ -388,7 +394,8 @@ when an entry holds fragments of the same sequence number.
      - every complete entry that passes the length check and goes on to be
        classed
    * - FRAGMENTS_DROPPED
-     - every fragment dropped alone: stream not running, stale or duplicate
+     - every fragment dropped alone: stream not running, stale, duplicate,
+       or table full while every entry is being freed
    * - ENTRIES_DROPPED
      - every entry dropped: malformed, table full, behind the newest, stop or
        timeout. Each also sets IRQ_STATUS.REASSEMBLY_DROP
