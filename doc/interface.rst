@@ -258,8 +258,10 @@ Fragment reassembly
 
 With the global REASSEMBLY bit set, the block takes IQ data messages that the
 sender has split at the eCPRI layer and joins them again before they are
-classed. With the bit clear (after a packet reset) every fragment is dropped
-and counted per port as fragmented, as listed under Parser outcomes.
+classed. A fragment is checked by the rules under Fragment format whether the
+bit is set or not. With the bit clear (after a packet reset) a fragment that
+passes them is dropped and counted per port as fragmented, as listed under
+Parser outcomes, and one that breaks them is counted as malformed.
 
 Fragment format
 ~~~~~~~~~~~~~~~

@@ -226,7 +226,7 @@ package bby_pkg;
 
   // Reassembly to cell manager, one join: link of a fragment's tail cell
   typedef struct packed {
-    cell_t                   cell;
+    cell_t                   cell_id;
     cell_t                   next;
     logic [LINK_BYTES_W-1:0] bytes;
   } link_write_t;
