@@ -1,10 +1,11 @@
 // eCPRI parser of one MAC port
 //
 // Each registered beat feeds the header unit and a realigner that joins it
-// with the previous beat into a payload word starting at sample byte 0.
-// Words and one closing token per frame pass two more stages, by which time
-// the header verdict is ready, and the pack unit turns them into cell writes,
-// a descriptor or a dropped chain. Each cell write gets its check bits in a
+// with the previous beat into a payload word starting at sample byte 0, for
+// a message or fragment 0 and for a later fragment alike. Words and one
+// closing token per frame pass two more stages, by which time the header
+// verdict is ready, and the pack unit turns them into cell writes, a
+// descriptor or a dropped chain. Each cell write gets its check bits in a
 // stage of its own before it is queued. The MAC is never held off.
 
 `include "bby_assert.svh"
@@ -25,6 +26,7 @@ module bby_rx_parse
     input  eaxc_entry_t [EAXC_TABLE_ENTRIES-1:0] eaxc_table_i,
     input  stream_cfg_t [       NUM_STREAMS-1:0] stream_cfg_i,
     input  time_t                                time_now_i,
+    input  logic                                 reassembly_i,
     // Free cells
     input  logic                                 alloc_valid_i,
     input  cell_t                                alloc_cell_i,
@@ -39,7 +41,7 @@ module bby_rx_parse
     input  logic                                 drop_ready_i,
     // Descriptors
     output logic                                 desc_valid_o,
-    output msg_desc_t                            desc_o,
+    output frag_desc_t                           desc_o,
     input  logic                                 desc_ready_i,
     // Outcome per frame
     output logic                                 outcome_valid_o,
@@ -62,10 +64,12 @@ module bby_rx_parse
   localparam int unsigned UNTAGGED_HEADER = 14;
   localparam int unsigned TAGGED_HEADER = 18;
   localparam int unsigned ECPRI_BLOCK = 24;
+  localparam int unsigned LATER_BLOCK = 8;
   localparam int unsigned MIN_FRAME = 60;
   localparam logic [BEAT_W-1:0] BEAT_MAX = '1;
   localparam logic [BEAT_W-1:0] UNTAGGED_FIRST_WORD = BEAT_W'(5);
   localparam logic [BEAT_W-1:0] TAGGED_FIRST_WORD = BEAT_W'(6);
+  localparam logic [BEAT_W-1:0] LATER_EARLIER = BEAT_W'(2);
   localparam int unsigned UNTAGGED_LANE = 6;
   localparam int unsigned TAGGED_LANE = 2;
 
@@ -124,9 +128,11 @@ module bby_rx_parse
   end
 
   // Header fields
-  logic vlan, outer_ecpri, inner_ecpri;
+  logic vlan, later, outer_ecpri, inner_ecpri;
   logic [END_W-1:0] message_end;
-  logic hdr_store_ok, hdr_malformed, hdr_fragment, hdr_hit;
+  logic hdr_store_ok, hdr_malformed, hdr_fragmented, hdr_hit;
+  logic hdr_frag, hdr_frag_last;
+  logic [SUBSEQ_W-1:0] hdr_frag_subseq;
   stream_t hdr_stream;
   seq_t hdr_seq;
   frame_t hdr_frame;
@@ -147,14 +153,19 @@ module bby_rx_parse
       .beat_data_i  (beat_data_q),
       .eaxc_table_i (eaxc_table_i),
       .stream_cfg_i (stream_cfg_i),
+      .reassembly_i (reassembly_i),
       .vlan_o       (vlan),
+      .later_o      (later),
       .outer_ecpri_o(outer_ecpri),
       .inner_ecpri_o(inner_ecpri),
       .message_end_o(message_end),
       .store_ok_o   (hdr_store_ok),
       .malformed_o  (hdr_malformed),
-      .fragment_o   (hdr_fragment),
+      .fragmented_o (hdr_fragmented),
       .hit_o        (hdr_hit),
+      .frag_o       (hdr_frag),
+      .frag_last_o  (hdr_frag_last),
+      .frag_subseq_o(hdr_frag_subseq),
       .stream_o     (hdr_stream),
       .seq_o        (hdr_seq),
       .frame_o      (hdr_frame),
@@ -165,21 +176,29 @@ module bby_rx_parse
   );
 
   // Payload realignment
-  logic [BEAT_W-1:0] first_word_beat;
+  // The sample bytes of a later fragment start 16 bytes early, on the same
+  // byte lane, so only the first word beat moves. Before that beat the later
+  // flag may still be the previous frame's, which is harmless because no word
+  // is due yet with either value.
+  logic [BEAT_W-1:0] message_first_word, first_word_beat;
   logic beat_word;
   logic [AXIS_DATA_W-1:0] realigned;
 
-  assign first_word_beat = vlan ? TAGGED_FIRST_WORD : UNTAGGED_FIRST_WORD;
+  assign message_first_word = vlan ? TAGGED_FIRST_WORD : UNTAGGED_FIRST_WORD;
+  assign first_word_beat = later ? message_first_word - LATER_EARLIER : message_first_word;
   assign beat_word = beat_valid_q && beat_index_q >= first_word_beat;
   assign realigned = vlan
       ? {beat_data_q[8*TAGGED_LANE-1:0], previous_data_q[AXIS_DATA_W-1:8*TAGGED_LANE]}
       : {beat_data_q[8*UNTAGGED_LANE-1:0], previous_data_q[AXIS_DATA_W-1:8*UNTAGGED_LANE]};
 
   // Frame end, one cycle after the last beat so the last fields are in
+  // A frame can end in the beat that brings its subsequence, so the residual
+  // word is worked out for both layouts here and chosen at the end stage.
   logic [3:0] keep_bytes;
   logic [LENGTH_W-1:0] last_length;
-  logic last_residual;
-  logic end_valid_q, end_fcs_q, end_residual_q, end_first_q, end_bound_q, end_tag_q;
+  logic last_residual, last_residual_later, lane_residual;
+  logic end_valid_q, end_fcs_q, end_first_q, end_bound_q, end_tag_q;
+  logic end_residual_q, end_residual_later_q, end_residual;
   logic [LENGTH_W-1:0] end_length_q;
   time_t end_time_q;
 
@@ -193,9 +212,10 @@ module bby_rx_parse
   end
 
   assign last_length = {beat_index_q, 3'b000} + LENGTH_W'(keep_bytes);
-  assign last_residual = vlan
-      ? beat_index_q >= TAGGED_FIRST_WORD - 1'b1 && keep_bytes > 4'(TAGGED_LANE)
-      : beat_index_q >= UNTAGGED_FIRST_WORD - 1'b1 && keep_bytes > 4'(UNTAGGED_LANE);
+  assign lane_residual = vlan ? keep_bytes > 4'(TAGGED_LANE) : keep_bytes > 4'(UNTAGGED_LANE);
+  assign last_residual = lane_residual && beat_index_q >= message_first_word - 1'b1;
+  assign last_residual_later = lane_residual
+      && beat_index_q >= message_first_word - LATER_EARLIER - 1'b1;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -207,13 +227,14 @@ module bby_rx_parse
 
   always_ff @(posedge clk_i) begin
     if (beat_valid_q && beat_last_q) begin
-      end_fcs_q      <= beat_user_q;
-      end_residual_q <= last_residual;
-      end_first_q    <= beat_index_q < first_word_beat;
-      end_bound_q    <= beat_bound_q;
-      end_tag_q      <= beat_tag_q;
-      end_length_q   <= last_length;
-      end_time_q     <= beat_time_q;
+      end_fcs_q            <= beat_user_q;
+      end_residual_q       <= last_residual;
+      end_residual_later_q <= last_residual_later;
+      end_first_q          <= beat_index_q < first_word_beat;
+      end_bound_q          <= beat_bound_q;
+      end_tag_q            <= beat_tag_q;
+      end_length_q         <= last_length;
+      end_time_q           <= beat_time_q;
     end
   end
 
@@ -223,7 +244,9 @@ module bby_rx_parse
   assign header_bytes = vlan ? LENGTH_W'(TAGGED_HEADER) : LENGTH_W'(UNTAGGED_HEADER);
   assign end_not_ecpri = end_length_q < LENGTH_W'(UNTAGGED_HEADER)
       || !(vlan ? end_length_q >= LENGTH_W'(TAGGED_HEADER) && inner_ecpri : outer_ecpri);
-  assign end_short = end_length_q < header_bytes + LENGTH_W'(ECPRI_BLOCK);
+  assign end_short = end_length_q
+      < header_bytes + (later ? LENGTH_W'(LATER_BLOCK) : LENGTH_W'(ECPRI_BLOCK));
+  assign end_residual = later ? end_residual_later_q : end_residual_q;
   assign end_length_ok = END_W'(end_length_q) == message_end
       || (end_length_q == LENGTH_W'(MIN_FRAME) && message_end < END_W'(MIN_FRAME));
 
@@ -254,7 +277,7 @@ module bby_rx_parse
 
   always_ff @(posedge clk_i) begin
     a_end_q             <= end_valid_q;
-    a_word_q            <= end_valid_q ? end_residual_q : 1'b1;
+    a_word_q            <= end_valid_q ? end_residual : 1'b1;
     a_first_q           <= end_valid_q ? end_first_q : beat_index_q == first_word_beat;
     a_fcs_q             <= end_fcs_q;
     a_not_ecpri_q       <= end_not_ecpri;
@@ -292,7 +315,7 @@ module bby_rx_parse
   cell_t pack_cell, pack_next;
   logic [CELL_DATA_W-1:0] pack_data;
   rx_outcome_e end_outcome;
-  msg_desc_t end_desc;
+  frag_desc_t end_desc;
 
   bby_rx_parse_pack #(
       .BYTES_W(BYTES_W)
@@ -313,8 +336,11 @@ module bby_rx_parse
       .token_arrival_i   (b_time_q),
       .hdr_store_ok_i    (hdr_store_ok),
       .hdr_malformed_i   (hdr_malformed),
-      .hdr_fragment_i    (hdr_fragment),
+      .hdr_fragmented_i  (hdr_fragmented),
       .hdr_hit_i         (hdr_hit),
+      .hdr_frag_i        (hdr_frag),
+      .hdr_frag_last_i   (hdr_frag_last),
+      .hdr_frag_subseq_i (hdr_frag_subseq),
       .hdr_stream_i      (hdr_stream),
       .hdr_seq_i         (hdr_seq),
       .hdr_frame_i       (hdr_frame),
@@ -437,7 +463,7 @@ module bby_rx_parse
   // Frame end, registered before it reaches the queues and the outcome port
   logic outcome_valid_q;
   rx_outcome_e outcome_q;
-  msg_desc_t outcome_desc_q;
+  frag_desc_t outcome_desc_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -461,20 +487,20 @@ module bby_rx_parse
   assign outcome_o       = outcome_q;
 
   // Descriptors and dropped chains wait for their writes
-  // The next frame's first write comes at least five cycles after an end
-  // token, so the writes still staged or queued a cycle later all belong to
-  // this frame or an earlier one.
+  // The next frame's first write comes at least three cycles after an end
+  // token (a later fragment), so the writes still staged or queued a cycle
+  // later all belong to this frame or an earlier one.
   logic desc_push, drop_push, desc_full, drop_full;
   logic [WRITE_COUNT_W-1:0] writes_ahead;
 
   assign desc_push = outcome_valid_q && outcome_q == RX_ACCEPTED;
   assign drop_push = outcome_valid_q && outcome_q != RX_ACCEPTED &&
-      outcome_desc_q.body.chain.length != '0;
+      outcome_desc_q.msg.body.chain.length != '0;
   assign writes_ahead = write_count_q + WRITE_COUNT_W'(stage_valid_q) - WRITE_COUNT_W'(write_pop);
 
   bby_rx_parse_release #(
       .DEPTH (DESC_DEPTH),
-      .WIDTH ($bits(msg_desc_t)),
+      .WIDTH ($bits(frag_desc_t)),
       .WAIT_W(WRITE_COUNT_W)
   ) u_desc_queue (
       .clk_i       (clk_i),
@@ -497,7 +523,7 @@ module bby_rx_parse
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .push_i      (drop_push),
-      .push_data_i (outcome_desc_q.body.chain),
+      .push_data_i (outcome_desc_q.msg.body.chain),
       .push_wait_i (writes_ahead),
       .write_done_i(write_pop),
       .full_o      (drop_full),
@@ -509,6 +535,11 @@ module bby_rx_parse
   // verilog_format: off
   // Writes still staged or queued for a cell
 `ifndef SYNTHESIS
+  logic [FRAG_BYTES_W:0] desc_cells;
+  assign desc_cells = ({1'b0, desc_o.bytes} + (FRAG_BYTES_W + 1)'(CELL_BYTES - 1)) >> $clog2(
+      CELL_BYTES
+  );
+
   function automatic logic write_queued(cell_t target, logic link);
     logic queued;
     queued = stage_valid_q && (link ? stage_has_next_q && stage_next_q == target
@@ -537,13 +568,13 @@ module bby_rx_parse
   `BBY_ASSERT(a_no_write_after_end, outcome_valid_q |-> !pack_write_valid)
   `BBY_ASSERT(a_token_single, !(end_valid_q && beat_word))
   `BBY_ASSERT(a_desc_after_writes,
-      desc_valid_o |-> !write_queued(desc_o.body.chain.tail, 1'b0)
-      && !write_queued(desc_o.body.chain.tail, 1'b1))
+      desc_valid_o |-> !write_queued(desc_o.msg.body.chain.tail, 1'b0)
+      && !write_queued(desc_o.msg.body.chain.tail, 1'b1))
   `BBY_ASSERT(a_drop_after_writes,
       drop_valid_o |-> !write_queued(drop_chain_o.tail, 1'b0)
       && !write_queued(drop_chain_o.tail, 1'b1))
   `BBY_ASSERT(a_chain_length,
-      (desc_valid_o |-> desc_o.body.chain.length inside {[1 : MAX_FRAME_CELLS]})
+      (desc_valid_o |-> desc_o.msg.body.chain.length inside {[1 : MAX_FRAME_CELLS]})
       and (drop_valid_o |-> drop_chain_o.length inside {[1 : MAX_FRAME_CELLS]}))
   `BBY_ASSERT(a_write_stable,
       cell_wr_valid_o && !cell_wr_ready_i |=> cell_wr_valid_o && $stable(cell_wr_o))
@@ -551,6 +582,10 @@ module bby_rx_parse
   `BBY_ASSERT(a_drop_stable,
       drop_valid_o && !drop_ready_i |=> drop_valid_o && $stable(drop_chain_o))
   `BBY_ASSERT(a_outcome_known, outcome_valid_o |-> !$isunknown(outcome_o))
+  `BBY_ASSERT(a_desc_cells_hold_bytes,
+      desc_valid_o |-> (FRAG_BYTES_W + 1)'(desc_o.msg.body.chain.length) == desc_cells)
+  `BBY_ASSERT(a_desc_whole_first,
+      desc_valid_o && !desc_o.fragment |-> desc_o.last && desc_o.subseq == '0)
 
   // Tagged frames and drop outcomes
   `BBY_COVER(c_vlan_frame, end_valid_q && vlan)
@@ -560,6 +595,9 @@ module bby_rx_parse
   `BBY_COVER(c_outcome_fragmented, outcome_valid_o && outcome_o == RX_FRAGMENTED)
   `BBY_COVER(c_outcome_no_cell, outcome_valid_o && outcome_o == RX_NO_CELL)
   `BBY_COVER(c_outcome_not_ecpri, outcome_valid_o && outcome_o == RX_NOT_ECPRI)
+  `BBY_COVER(c_fragment_first, desc_valid_o && desc_o.fragment && desc_o.subseq == '0)
+  `BBY_COVER(c_fragment_later, desc_valid_o && desc_o.fragment && desc_o.subseq != '0)
+  `BBY_COVER(c_fragment_residual_only, end_valid_q && later && end_first_q && end_residual)
   // verilog_format: on
 
 endmodule

@@ -2,8 +2,10 @@
 //
 // Fields are taken from the beats that carry them, in the layout that the
 // VLAN tag in beat 1 selects. Two register stages look up the eAxC table and
-// judge the header, so the verdict trails the fields by two cycles. Nothing
-// is cleared between frames because the parser checks the frame length.
+// judge the header, so the verdict trails the fields by two cycles. A later
+// fragment has no section header, and whatever its sample bytes leave in
+// those fields is masked out of the verdict. Nothing is cleared between
+// frames because the parser checks the frame length.
 
 `include "bby_assert.svh"
 
@@ -23,16 +25,21 @@ module bby_rx_parse_header
     // Configuration
     input  eaxc_entry_t [EAXC_TABLE_ENTRIES-1:0] eaxc_table_i,
     input  stream_cfg_t [       NUM_STREAMS-1:0] stream_cfg_i,
+    input  logic                                 reassembly_i,
     // Ethernet fields, valid once their beat has passed
     output logic                                 vlan_o,
+    output logic                                 later_o,
     output logic                                 outer_ecpri_o,
     output logic                                 inner_ecpri_o,
     output logic        [             END_W-1:0] message_end_o,
     // Header verdict, two cycles behind the fields
     output logic                                 store_ok_o,
     output logic                                 malformed_o,
-    output logic                                 fragment_o,
+    output logic                                 fragmented_o,
     output logic                                 hit_o,
+    output logic                                 frag_o,
+    output logic                                 frag_last_o,
+    output logic        [          SUBSEQ_W-1:0] frag_subseq_o,
     output stream_t                              stream_o,
     output seq_t                                 seq_o,
     output frame_t                               frame_o,
@@ -47,6 +54,7 @@ module bby_rx_parse_header
   localparam int unsigned SAMPLE_COUNT_W = 16;
   localparam int unsigned PRODUCT_W = 22;
   localparam logic [PAYLOAD_SIZE_W-1:0] SIZE_OVERHEAD = 16'd20;
+  localparam logic [PAYLOAD_SIZE_W-1:0] LATER_OVERHEAD = 16'd4;
   localparam logic [PAYLOAD_SIZE_W-1:0] SIZE_MAX = 16'(ETH_MTU_BYTES - 4);
   localparam logic [END_W-1:0] UNTAGGED_START = END_W'(14 + 4);
   localparam logic [END_W-1:0] TAGGED_START = END_W'(18 + 4);
@@ -82,7 +90,7 @@ module bby_rx_parse_header
   endfunction
 
   // Field capture
-  logic vlan_q;
+  logic vlan_q, reassembly_q;
   logic [15:0] outer_type_q, inner_type_q;
   logic [3:0] revision_q;
   logic revision_c_q;
@@ -102,9 +110,11 @@ module bby_rx_parse_header
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      vlan_q <= 1'b0;
+      vlan_q       <= 1'b0;
+      reassembly_q <= 1'b0;
     end else if (beat_valid_i && beat_index_i == BEAT_W'(1)) begin
-      vlan_q <= beat_tag;
+      vlan_q       <= beat_tag;
+      reassembly_q <= reassembly_i;
     end
   end
 
@@ -175,7 +185,24 @@ module bby_rx_parse_header
     end
   end
 
+  // A later fragment carries its sample bytes from offset 8, so the words
+  // start two beats early. The flag holds from the beat after the subsequence.
+  // It is reset because the realigner looks at it before the first frame's
+  // subsequence has come.
+  logic later_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      later_q <= 1'b0;
+    end else if (beat_valid_i && !vlan_q && beat_index_i == BEAT_W'(2)) begin
+      later_q <= beat_data_i[8*5+:7] != 7'd0;
+    end else if (beat_valid_i && vlan_q && beat_index_i == BEAT_W'(3)) begin
+      later_q <= beat_data_i[8*1+:7] != 7'd0;
+    end
+  end
+
   assign vlan_o        = vlan_q;
+  assign later_o       = later_q;
   assign outer_ecpri_o = outer_type_q == ETHERTYPE_ECPRI;
   assign inner_ecpri_o = inner_type_q == ETHERTYPE_ECPRI;
   assign message_end_o = message_end_q;
@@ -195,8 +222,9 @@ module bby_rx_parse_header
     end
   end
 
-  logic check_ecpri_q, check_field_bad_q, check_fragment_q, check_multiple_q;
-  logic check_hit_q;
+  logic check_ecpri_q, check_common_bad_q, check_section_bad_q, check_multiple_q;
+  logic check_hit_q, check_fragment_q, check_later_q, check_last_q, check_reassembly_q;
+  logic [SUBSEQ_W-1:0] check_subseq_q;
   stream_t check_stream_q;
   logic [1:0] check_packing_q;
   logic [PRODUCT_W-1:0] size_16bit_q, size_payload3_q, size_count7_q;
@@ -214,26 +242,44 @@ module bby_rx_parse_header
 
   // A payload size above the MTU less the common header only comes with a frame
   // that is too long or of the wrong length. Refusing it here also keeps every
-  // stored chain within MAX_FRAME_CELLS.
+  // stored chain within MAX_FRAME_CELLS. A payload size that leaves no sample
+  // byte is refused here too, which for a whole message the size rule would
+  // also catch.
+  logic [PAYLOAD_SIZE_W-1:0] overhead;
+
+  assign overhead = later_q ? LATER_OVERHEAD : SIZE_OVERHEAD;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      check_ecpri_q     <= 1'b0;
-      check_field_bad_q <= 1'b0;
-      check_fragment_q  <= 1'b0;
-      check_multiple_q  <= 1'b0;
-      check_hit_q       <= 1'b0;
-      check_stream_q    <= '0;
-      check_packing_q   <= '0;
+      check_ecpri_q       <= 1'b0;
+      check_common_bad_q  <= 1'b0;
+      check_section_bad_q <= 1'b0;
+      check_fragment_q    <= 1'b0;
+      check_later_q       <= 1'b0;
+      check_last_q        <= 1'b0;
+      check_subseq_q      <= '0;
+      check_reassembly_q  <= 1'b0;
+      check_multiple_q    <= 1'b0;
+      check_hit_q         <= 1'b0;
+      check_stream_q      <= '0;
+      check_packing_q     <= '0;
     end else begin
       check_ecpri_q <= vlan_q ? inner_type_q == ETHERTYPE_ECPRI : outer_type_q == ETHERTYPE_ECPRI;
-      check_field_bad_q <= revision_q != ECPRI_REVISION
+      check_common_bad_q <= revision_q != ECPRI_REVISION
           || revision_c_q
           || message_type_q != 8'd0
-          || index_q[31:24] != 8'd0
+          || subsequence_q[6:0] >= 7'(MAX_FRAGMENTS)
+          || payload_size_q > SIZE_MAX
+          || payload_size_q <= overhead;
+      check_section_bad_q <= index_q[31:24] != 8'd0
           || count_q == '0
-          || packing_q > 8'(PACK_BFP12)
-          || payload_size_q > SIZE_MAX;
-      check_fragment_q <= !subsequence_q[7] || subsequence_q[6:0] != 7'd0;
+          || count_q > SAMPLE_COUNT_W'(MAX_MSG_SAMPLES)
+          || packing_q > 8'(PACK_BFP12);
+      check_fragment_q <= !subsequence_q[7] || later_q;
+      check_later_q <= later_q;
+      check_last_q <= subsequence_q[7];
+      check_subseq_q <= subsequence_q[SUBSEQ_W-1:0];
+      check_reassembly_q <= reassembly_q;
       check_multiple_q <= count_q[1:0] == 2'd0 && residue3(count_q[SAMPLE_COUNT_W-1:2]) == 2'd0;
       check_hit_q <= lookup_hit;
       check_stream_q <= lookup_stream;
@@ -253,11 +299,13 @@ module bby_rx_parse_header
     check_frame_q <= frame_q;
     check_index_q <= index_q[INDEX_W-1:0];
     check_count_q <= count_q[COUNT_W-1:0];
-    check_bytes_q <= BYTES_W'(payload_size_q - SIZE_OVERHEAD);
+    check_bytes_q <= BYTES_W'(payload_size_q - overhead);
   end
 
   // Stage 2: verdict
-  logic size_bad, packing_bad, block_float;
+  // A fragment skips the size rule, and a later fragment every section
+  // header rule, because those bytes are samples there.
+  logic size_bad, packing_bad, block_float, section_bad, malformed;
 
   always_comb begin
     unique case (check_packing_q)
@@ -270,44 +318,74 @@ module bby_rx_parse_header
 
   assign block_float = check_packing_q == 2'(PACK_BFP9) || check_packing_q == 2'(PACK_BFP12);
   assign packing_bad = check_hit_q && check_packing_q != 2'(stream_cfg_i[check_stream_q].packing);
+  assign section_bad = check_section_bad_q || packing_bad || (block_float && !check_multiple_q);
+  assign malformed = check_common_bad_q || (!check_later_q && section_bad)
+      || (!check_fragment_q && size_bad);
 
-  logic verdict_malformed_q, verdict_fragment_q, verdict_hit_q, verdict_store_ok_q;
+  logic verdict_malformed_q, verdict_fragmented_q, verdict_hit_q, verdict_store_ok_q;
+  logic verdict_fragment_q, verdict_later_q, verdict_last_q;
+  logic [SUBSEQ_W-1:0] verdict_subseq_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      verdict_malformed_q <= 1'b0;
-      verdict_fragment_q  <= 1'b0;
-      verdict_hit_q       <= 1'b0;
-      verdict_store_ok_q  <= 1'b0;
+      verdict_malformed_q  <= 1'b0;
+      verdict_fragmented_q <= 1'b0;
+      verdict_hit_q        <= 1'b0;
+      verdict_store_ok_q   <= 1'b0;
+      verdict_fragment_q   <= 1'b0;
+      verdict_later_q      <= 1'b0;
+      verdict_last_q       <= 1'b0;
+      verdict_subseq_q     <= '0;
     end else begin
-      verdict_malformed_q <= check_field_bad_q || size_bad || packing_bad
-          || (block_float && !check_multiple_q);
-      verdict_fragment_q <= check_fragment_q;
+      verdict_malformed_q <= malformed;
+      verdict_fragmented_q <= check_fragment_q && !check_reassembly_q;
       verdict_hit_q <= check_hit_q;
-      verdict_store_ok_q <= check_ecpri_q && check_hit_q && !check_fragment_q
-          && !(check_field_bad_q || size_bad || packing_bad || (block_float && !check_multiple_q));
+      verdict_store_ok_q <= check_ecpri_q && check_hit_q && !malformed
+          && (!check_fragment_q || check_reassembly_q);
+      verdict_fragment_q <= check_fragment_q;
+      verdict_later_q <= check_later_q;
+      verdict_last_q <= check_last_q;
+      verdict_subseq_q <= check_subseq_q;
     end
   end
 
+  // A later fragment's first word reaches the pack unit before its packing
+  // byte has passed these stages, so its section fields leave as zeros and
+  // its packing as 16-bit. That also keeps the pack unit from checking shifts
+  // in it.
   always_ff @(posedge clk_i) begin
     stream_o  <= check_stream_q;
     seq_o     <= check_seq_q;
-    frame_o   <= check_frame_q;
-    index_o   <= check_index_q;
-    count_o   <= check_count_q;
-    packing_o <= packing_e'(check_packing_q);
+    frame_o   <= check_later_q ? '0 : check_frame_q;
+    index_o   <= check_later_q ? '0 : check_index_q;
+    count_o   <= check_later_q ? '0 : check_count_q;
+    packing_o <= check_later_q ? PACK_16BIT : packing_e'(check_packing_q);
     bytes_o   <= check_bytes_q;
   end
 
-  assign malformed_o = verdict_malformed_q;
-  assign fragment_o  = verdict_fragment_q;
-  assign hit_o       = verdict_hit_q;
-  assign store_ok_o  = verdict_store_ok_q;
+  assign malformed_o   = verdict_malformed_q;
+  assign fragmented_o  = verdict_fragmented_q;
+  assign hit_o         = verdict_hit_q;
+  assign store_ok_o    = verdict_store_ok_q;
+  assign frag_o        = verdict_fragment_q;
+  assign frag_last_o   = verdict_last_q;
+  assign frag_subseq_o = verdict_subseq_q;
 
   // verilog_format: off
   `BBY_ASSERT(a_index_known, beat_valid_i |-> !$isunknown(beat_index_i))
   `BBY_ASSERT(a_store_needs_fit,
-      verdict_store_ok_q |-> !verdict_malformed_q && verdict_hit_q && !verdict_fragment_q)
+      verdict_store_ok_q |-> !verdict_malformed_q && verdict_hit_q && !verdict_fragmented_q)
+  `BBY_ASSERT(a_fragmented_is_fragment, verdict_fragmented_q |-> verdict_fragment_q)
+  `BBY_ASSERT(a_later_is_fragment, verdict_later_q |-> verdict_fragment_q)
+  `BBY_ASSERT(a_whole_is_first,
+      verdict_store_ok_q && !verdict_fragment_q |-> verdict_last_q && verdict_subseq_q == '0)
+  `BBY_ASSERT(a_later_flag, beat_valid_i && beat_index_i > BEAT_W'(3)
+      |-> later_q == (subsequence_q[6:0] != 7'd0))
+  `BBY_ASSERT(a_stored_bytes,
+      verdict_store_ok_q |-> bytes_o != '0 && bytes_o <= BYTES_W'(verdict_later_q
+          ? ETH_MTU_BYTES - 8 : ETH_MTU_BYTES - 24))
+  `BBY_ASSERT(a_stored_count,
+      verdict_store_ok_q && !verdict_later_q |-> count_o != '0)
   // verilog_format: on
 
 endmodule

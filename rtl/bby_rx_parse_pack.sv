@@ -4,7 +4,7 @@
 // it fills or takes the last sample byte. A cell is taken for the first word
 // and again whenever a full cell has bytes to follow, so every written cell
 // but the last already links to its successor. The end token of a frame
-// settles the outcome and hands over the chain.
+// settles the outcome and hands over the chain with a fragment descriptor.
 
 `include "bby_assert.svh"
 
@@ -32,8 +32,11 @@ module bby_rx_parse_pack
     // Header verdict of the frame whose first token is here
     input  logic                          hdr_store_ok_i,
     input  logic                          hdr_malformed_i,
-    input  logic                          hdr_fragment_i,
+    input  logic                          hdr_fragmented_i,
     input  logic                          hdr_hit_i,
+    input  logic                          hdr_frag_i,
+    input  logic                          hdr_frag_last_i,
+    input  logic        [   SUBSEQ_W-1:0] hdr_frag_subseq_i,
     input  stream_t                       hdr_stream_i,
     input  seq_t                          hdr_seq_i,
     input  frame_t                        hdr_frame_i,
@@ -54,7 +57,7 @@ module bby_rx_parse_pack
     // Frame end
     output logic                          end_valid_o,
     output rx_outcome_e                   end_outcome_o,
-    output msg_desc_t                     end_desc_o
+    output frag_desc_t                    end_desc_o
 );
 
   localparam int unsigned WORDS_PER_CELL = CELL_BYTES / AXIS_KEEP_W;
@@ -70,7 +73,9 @@ module bby_rx_parse_pack
   // The header verdict is read live on the first token of a frame and kept
   // here. It still belongs to this frame then: the next frame's fields need
   // at least two more cycles to reach the verdict registers.
-  logic ctx_malformed_q, ctx_fragment_q, ctx_hit_q;
+  logic ctx_malformed_q, ctx_fragmented_q, ctx_hit_q;
+  logic ctx_frag_q, ctx_frag_last_q;
+  logic [SUBSEQ_W-1:0] ctx_frag_subseq_q;
   stream_t ctx_stream_q;
   seq_t ctx_seq_q;
   frame_t ctx_frame_q;
@@ -89,7 +94,7 @@ module bby_rx_parse_pack
   logic [WORDS_PER_CELL-1:0][AXIS_DATA_W-1:0] cell_data_q;
 
   logic first;
-  logic malformed_now, fragment_now, hit_now, storing_now, no_cell_now, shift_bad_now;
+  logic malformed_now, fragmented_now, hit_now, storing_now, no_cell_now, shift_bad_now;
   packing_e packing_now;
   logic [BYTES_W-1:0] remaining_now, bytes_now;
   logic [CELL_SLOT_W-1:0] slot_now;
@@ -99,7 +104,7 @@ module bby_rx_parse_pack
 
   assign first           = token_valid_i && token_first_i;
   assign malformed_now   = first ? hdr_malformed_i : ctx_malformed_q;
-  assign fragment_now    = first ? hdr_fragment_i : ctx_fragment_q;
+  assign fragmented_now  = first ? hdr_fragmented_i : ctx_fragmented_q;
   assign hit_now         = first ? hdr_hit_i : ctx_hit_q;
   assign packing_now     = first ? hdr_packing_i : ctx_packing_q;
   assign bytes_now       = first ? hdr_bytes_i : ctx_bytes_q;
@@ -269,27 +274,30 @@ module bby_rx_parse_pack
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ctx_malformed_q <= 1'b0;
-      ctx_fragment_q  <= 1'b0;
-      ctx_hit_q       <= 1'b0;
-      ctx_packing_q   <= PACK_16BIT;
-      ctx_bytes_q     <= '0;
+      ctx_malformed_q  <= 1'b0;
+      ctx_fragmented_q <= 1'b0;
+      ctx_hit_q        <= 1'b0;
+      ctx_packing_q    <= PACK_16BIT;
+      ctx_bytes_q      <= '0;
     end else if (first) begin
-      ctx_malformed_q <= hdr_malformed_i;
-      ctx_fragment_q  <= hdr_fragment_i;
-      ctx_hit_q       <= hdr_hit_i;
-      ctx_packing_q   <= hdr_packing_i;
-      ctx_bytes_q     <= hdr_bytes_i;
+      ctx_malformed_q  <= hdr_malformed_i;
+      ctx_fragmented_q <= hdr_fragmented_i;
+      ctx_hit_q        <= hdr_hit_i;
+      ctx_packing_q    <= hdr_packing_i;
+      ctx_bytes_q      <= hdr_bytes_i;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (first) begin
-      ctx_stream_q <= hdr_stream_i;
-      ctx_seq_q    <= hdr_seq_i;
-      ctx_frame_q  <= hdr_frame_i;
-      ctx_index_q  <= hdr_index_i;
-      ctx_count_q  <= hdr_count_i;
+      ctx_stream_q      <= hdr_stream_i;
+      ctx_seq_q         <= hdr_seq_i;
+      ctx_frame_q       <= hdr_frame_i;
+      ctx_index_q       <= hdr_index_i;
+      ctx_count_q       <= hdr_count_i;
+      ctx_frag_q        <= hdr_frag_i;
+      ctx_frag_last_q   <= hdr_frag_last_i;
+      ctx_frag_subseq_q <= hdr_frag_subseq_i;
     end
   end
 
@@ -303,7 +311,7 @@ module bby_rx_parse_pack
       end_outcome_o = RX_NOT_ECPRI;
     end else if (token_length_bad_i || malformed_now || shift_bad_next) begin
       end_outcome_o = RX_MALFORMED;
-    end else if (fragment_now) begin
+    end else if (fragmented_now) begin
       end_outcome_o = RX_FRAGMENTED;
     end else if (!hit_now) begin
       end_outcome_o = RX_UNKNOWN_EAXC;
@@ -314,16 +322,20 @@ module bby_rx_parse_pack
     end
   end
 
-  assign end_desc_o.stream = first ? hdr_stream_i : ctx_stream_q;
-  assign end_desc_o.seq = first ? hdr_seq_i : ctx_seq_q;
-  assign end_desc_o.arrival = token_arrival_i;
-  assign end_desc_o.body.frame = first ? hdr_frame_i : ctx_frame_q;
-  assign end_desc_o.body.index = first ? hdr_index_i : ctx_index_q;
-  assign end_desc_o.body.count = first ? hdr_count_i : ctx_count_q;
-  assign end_desc_o.body.packing = packing_now;
-  assign end_desc_o.body.chain.head = head_next;
-  assign end_desc_o.body.chain.tail = tail_next;
-  assign end_desc_o.body.chain.length = length_next;
+  assign end_desc_o.fragment = first ? hdr_frag_i : ctx_frag_q;
+  assign end_desc_o.last = first ? hdr_frag_last_i : ctx_frag_last_q;
+  assign end_desc_o.subseq = first ? hdr_frag_subseq_i : ctx_frag_subseq_q;
+  assign end_desc_o.bytes = FRAG_BYTES_W'(bytes_now);
+  assign end_desc_o.msg.stream = first ? hdr_stream_i : ctx_stream_q;
+  assign end_desc_o.msg.seq = first ? hdr_seq_i : ctx_seq_q;
+  assign end_desc_o.msg.arrival = token_arrival_i;
+  assign end_desc_o.msg.body.frame = first ? hdr_frame_i : ctx_frame_q;
+  assign end_desc_o.msg.body.index = first ? hdr_index_i : ctx_index_q;
+  assign end_desc_o.msg.body.count = first ? hdr_count_i : ctx_count_q;
+  assign end_desc_o.msg.body.packing = packing_now;
+  assign end_desc_o.msg.body.chain.head = head_next;
+  assign end_desc_o.msg.body.chain.tail = tail_next;
+  assign end_desc_o.msg.body.chain.length = length_next;
 
   // verilog_format: off
 `ifndef SYNTHESIS

@@ -18,9 +18,9 @@ TIME_MASK = (1 << 40) - 1
 CELL_WORDS = 4
 CODE_BITS = CELL_WORDS * ecc.CODE_BITS
 CELL_WRITE = [("cell_id", 13), ("has_next", 1), ("next", 13), ("code", CODE_BITS)]
-CHAIN = [("head", 13), ("tail", 13), ("length", 5)]
-DESC = [("stream", 3), ("seq", 8), ("arrival", 40), ("frame", 16), ("index", 24),
-        ("count", 12), ("packing", 2)] + CHAIN
+CHAIN = [("head", 13), ("tail", 13), ("length", 10)]
+DESC = [("fragment", 1), ("last", 1), ("subseq", 5), ("bytes", 11), ("stream", 3), ("seq", 8),
+        ("arrival", 40), ("frame", 16), ("index", 24), ("count", 13), ("packing", 2)] + CHAIN
 STREAM_CFG = [("rate", 2), ("packing", 2), ("interp", 4), ("decim", 4), ("coef_set", 3), ("phase", 3),
               ("delay_drop", 6), ("early", 24), ("late", 24), ("ta", 24), ("arm", 16),
               ("gain", 18)]
@@ -94,7 +94,8 @@ class Injection:
 
 class Bench:
     def __init__(self, dut, seed, table=None, packings=None, supply=None, write_ready=None,
-                 desc_ready=None, drop_ready=None, gap=0.0, arm_while_open=False):
+                 desc_ready=None, drop_ready=None, gap=0.0, arm_while_open=False,
+                 reassembly=False, cells=None):
         self.dut = dut
         self.rng = random.Random(seed)
         self.table = table if table is not None else default_table()
@@ -105,9 +106,12 @@ class Bench:
         self.desc_ready = desc_ready or Ready(self.rng, 0.7)
         self.drop_ready = drop_ready or Ready(self.rng, 0.7)
         self.gap = gap
+        # REASSEMBLY of the next frame sent; each frame's beats carry their own
+        self.reassembly = reassembly
         self.time_base = self.rng.getrandbits(40)
 
-        pool = list(range(CELL_COUNT))
+        # cells: the part of the buffer this port's free list hands out
+        pool = list(range(CELL_COUNT)) if cells is None else list(cells)
         self.rng.shuffle(pool)
         if supply is None:
             self.free = deque(pool)
@@ -129,6 +133,9 @@ class Bench:
         self.cycle = 0
         self.reset_until = 2
         self.first_beat_cycles = []
+        # Cycles from each descriptor's last beat to its valid, by kind
+        self.desc_valid_since = None
+        self.desc_latency = {"message": [], "fragment": []}
 
         # Injection: specs waiting to be armed, the one driven, binds and their outcomes
         self.inject_specs = deque()
@@ -163,7 +170,20 @@ class Bench:
             config |= pack(fields, STREAM_CFG) << (STREAM_CFG_W * stream)
         self.dut.stream_cfg_i.value = config
 
-    async def start(self):
+    async def start(self, others=()):
+        """Reset and start this bench, and the benches of other ports on the same clock."""
+        dut = self.dut
+        for bench in (self, *others):
+            bench.idle_inputs()
+        dut.rst_ni.value = 0
+        Clock(dut.clk_i, CLOCK_PS, unit="ps").start()
+        await ClockCycles(dut.clk_i, 4)
+        await FallingEdge(dut.clk_i)
+        dut.rst_ni.value = 1
+        for bench in (self, *others):
+            cocotb.start_soon(bench.loop())
+
+    def idle_inputs(self):
         dut = self.dut
         self.configure()
         dut.s_axis_tvalid_i.value = 0
@@ -177,17 +197,12 @@ class Bench:
         dut.drop_ready_i.value = 0
         dut.desc_ready_i.value = 0
         dut.inject_i.value = 0
+        dut.reassembly_i.value = int(self.reassembly)
         dut.time_now_i.value = self.time_base
-        dut.rst_ni.value = 0
-        Clock(dut.clk_i, CLOCK_PS, unit="ps").start()
-        await ClockCycles(dut.clk_i, 4)
-        await FallingEdge(dut.clk_i)
-        dut.rst_ni.value = 1
-        cocotb.start_soon(self.loop())
 
     # Stimulus
     def send(self, frame, bad_fcs=False):
-        prediction = predict(frame, bad_fcs, self.table, self.packings)
+        prediction = predict(frame, bad_fcs, self.table, self.packings, self.reassembly)
         if prediction.store and self.cells_left is not None:
             needed = prediction.cells
             if prediction.outcome == ACCEPTED and needed > self.cells_left:
@@ -202,7 +217,8 @@ class Bench:
             chunk = frame[offset:offset + 8]
             last = offset + 8 >= len(frame)
             self.beats.append((int.from_bytes(chunk, "little"), (1 << len(chunk)) - 1, last,
-                               bad_fcs and last, number if offset == 0 else None))
+                               bad_fcs and last, number if offset == 0 else None,
+                               self.reassembly))
         return prediction
 
     def inject(self, cell, word, bit_a, bit_b=None):
@@ -231,6 +247,7 @@ class Bench:
         self.dut.inject_i.value = 0
         self.held.clear()
         self.written.clear()
+        self.desc_valid_since = None
         await ClockCycles(dut.clk_i, cycles)
         await FallingEdge(dut.clk_i)
         dut.rst_ni.value = 1
@@ -254,7 +271,8 @@ class Bench:
 
             # MAC side, one beat per cycle unless a gap is drawn
             if self.beats and tready and not (self.gap and self.rng.random() < self.gap):
-                data, keep, last, user, first = self.beats.popleft()
+                data, keep, last, user, first, reassembly = self.beats.popleft()
+                dut.reassembly_i.value = int(reassembly)
                 if first is not None:
                     self.first_beat_cycles.append(self.cycle)
                     if armed and self.open is None:
@@ -287,8 +305,11 @@ class Bench:
             # Chains and descriptors see only writes of earlier cycles
             ready = self.desc_ready.next()
             dut.desc_ready_i.value = int(ready)
+            if bool(dut.desc_valid_o.value) and self.desc_valid_since is None:
+                self.desc_valid_since = self.cycle
             if ready and bool(dut.desc_valid_o.value):
                 self.on_desc(unpack(dut.desc_o.value.to_unsigned(), DESC))
+                self.desc_valid_since = None
             ready = self.drop_ready.next()
             dut.drop_ready_i.value = int(ready)
             if ready and bool(dut.drop_valid_o.value):
@@ -499,10 +520,16 @@ class Bench:
         if number >= len(self.arrivals):
             self.error(f"descriptor of frame {number} before its last beat")
             return
-        expected = dict(stream=prediction.stream, seq=prediction.seq,
-                        arrival=self.arrivals[number], frame=prediction.frame,
-                        index=prediction.index & 0xFFFFFF, count=prediction.count,
-                        packing=prediction.packing, length=prediction.cells)
+        kind = "fragment" if prediction.fragment else "message"
+        self.desc_latency[kind].append(self.desc_valid_since - self.last_beat_cycle[number])
+        expected = dict(fragment=int(prediction.fragment), last=int(prediction.last),
+                        subseq=prediction.subseq, bytes=prediction.bytes,
+                        stream=prediction.stream, seq=prediction.seq,
+                        arrival=self.arrivals[number], length=prediction.cells)
+        # Section header fields hold only for a message or fragment 0
+        if prediction.subseq == 0:
+            expected.update(frame=prediction.frame, index=prediction.index & 0xFFFFFF,
+                            count=prediction.count, packing=prediction.packing)
         for name, value in expected.items():
             if desc[name] != value:
                 self.error(f"frame {number}: descriptor {name} is {desc[name]:#x}, "
@@ -575,6 +602,21 @@ class Bench:
         for code in self.outcomes:
             tally[OUTCOME_NAMES[code]] = tally.get(OUTCOME_NAMES[code], 0) + 1
         return tally
+
+
+class PortView:
+    """One parser of a pair, seen under the port names of a single parser."""
+
+    SHARED = ("clk_i", "rst_ni", "_log")
+
+    def __init__(self, dut, prefix):
+        self._dut = dut
+        self._prefix = prefix
+
+    def __getattr__(self, name):
+        if name in self.SHARED:
+            return getattr(self._dut, name)
+        return getattr(self._dut, self._prefix + name)
 
 
 def default_table():

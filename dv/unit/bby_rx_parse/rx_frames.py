@@ -1,6 +1,6 @@
 """eCPRI IQ data frames for the parser tests, built with scapy."""
 import random
-from dataclasses import dataclass
+from dataclasses import dataclass, replace
 
 from scapy.layers.l2 import Dot1Q, Ether
 from scapy.packet import Raw
@@ -28,6 +28,8 @@ class Message:
     trailer: bytes = b""
     truncate: int = None
     pad: bool = True
+    # A later fragment leaves the section header out and carries samples from offset 8
+    section: bool = True
 
 
 def random_samples(rng, count, packing, bad_group=None, shift=None):
@@ -51,7 +53,7 @@ def build(message, rng=None):
         samples = random_samples(rng, message.count, message.packing)
     payload_size = message.payload_size
     if payload_size is None:
-        payload_size = 20 + len(samples)
+        payload_size = (20 if message.section else 4) + len(samples)
     ecpri = bytes([
         (message.revision << 4) | message.concatenated,
         message.message_type,
@@ -59,13 +61,16 @@ def build(message, rng=None):
         *message.pc_id.to_bytes(2, "big"),
         message.seq,
         (message.e_bit << 7) | message.subsequence,
-        *message.frame.to_bytes(2, "big"),
-        0, 0,
-        *message.index.to_bytes(4, "big"),
-        *message.count.to_bytes(2, "big"),
-        message.packing,
-        0, 0, 0, 0, 0,
     ])
+    if message.section:
+        ecpri += bytes([
+            *message.frame.to_bytes(2, "big"),
+            0, 0,
+            *message.index.to_bytes(4, "big"),
+            *message.count.to_bytes(2, "big"),
+            message.packing,
+            0, 0, 0, 0, 0,
+        ])
     body = Raw(ecpri + samples + message.trailer)
     mac = dict(dst="02:00:00:00:00:01", src="02:00:00:00:00:02")
     if message.vlan:
@@ -97,3 +102,46 @@ def random_message(rng, pc_id, packing, vlan=None, small=False):
         count = 12 * groups
     return Message(vlan=vlan, pc_id=pc_id, seq=rng.getrandbits(8), frame=rng.getrandbits(16),
                    index=rng.getrandbits(24), count=count, packing=packing)
+
+
+def split(message, cuts, samples=None, rng=None):
+    """Fragments of a message cut after each sample byte offset in cuts, in subsequence order.
+
+    Fragment 0 keeps the section header; the others carry only the common header and
+    SEQ_ID, and the last has E = 1.
+    """
+    rng = rng or random.Random(0)
+    if samples is None:
+        samples = random_samples(rng, message.count, message.packing)
+    edges = [0] + sorted(cuts) + [len(samples)]
+    fragments = []
+    for subsequence, (begin, end) in enumerate(zip(edges, edges[1:])):
+        fragments.append(replace(message, samples=samples[begin:end], subsequence=subsequence,
+                                 e_bit=int(end == len(samples)), section=subsequence == 0,
+                                 payload_size=None))
+    return fragments
+
+
+def later_fragment(rng, pc_id, size, subsequence=1, e_bit=1, vlan=False, **changes):
+    """A later fragment of size random sample bytes."""
+    message = Message(vlan=vlan, pc_id=pc_id, seq=rng.getrandbits(8), e_bit=e_bit,
+                      subsequence=subsequence, section=False,
+                      samples=bytes(rng.getrandbits(8) for _ in range(size)))
+    for name, value in changes.items():
+        setattr(message, name, value)
+    return message
+
+
+def first_fragment(rng, pc_id, packing, count, size, vlan=False, **changes):
+    """Fragment 0 of a message of count samples, holding its first size sample bytes."""
+    message = Message(vlan=vlan, pc_id=pc_id, seq=rng.getrandbits(8), e_bit=0,
+                      frame=rng.getrandbits(16), index=rng.getrandbits(24), count=count,
+                      packing=packing)
+    if packing in GROUP_BYTES:
+        groups = (size + GROUP_BYTES[packing] - 1) // GROUP_BYTES[packing]
+        message.samples = random_samples(rng, 12 * groups, packing)[:size]
+    else:
+        message.samples = bytes(rng.getrandbits(8) for _ in range(size))
+    for name, value in changes.items():
+        setattr(message, name, value)
+    return message

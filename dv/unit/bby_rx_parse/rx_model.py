@@ -26,6 +26,10 @@ MIN_FRAME = 60
 CELL_BYTES = 64
 GROUP_BYTES = {1: 28, 2: 37}
 SHIFT_MAX = {1: 7, 2: 4}
+SECTION_HEADER = 24
+LATER_HEADER = 8
+MAX_SUBSEQ = 31
+MAX_MSG_SAMPLES = 8191
 
 
 def sample_bytes(count, packing):
@@ -48,6 +52,11 @@ class Prediction:
     index: int = 0
     count: int = 0
     packing: int = 0
+    fragment: bool = False
+    last: bool = True
+    subseq: int = 0
+    # Sample bytes of this frame, as the payload size gives them
+    bytes: int = 0
     payload: bytes = b""
     reasons: list = field(default_factory=list)
 
@@ -63,8 +72,12 @@ def lookup(table, pc_id):
     return None
 
 
-def predict(frame, bad_fcs, table, packings):
-    """Outcome and descriptor of one frame, cells aside (the supply decides NO_CELL)."""
+def predict(frame, bad_fcs, table, packings, reassembly=False):
+    """Outcome and descriptor of one frame, cells aside (the supply decides NO_CELL).
+
+    A fragment is checked by the fragment rules whatever REASSEMBLY says, and the
+    bit only decides between accepting it and dropping it as fragmented.
+    """
     length = len(frame)
     reasons = []
 
@@ -92,43 +105,66 @@ def predict(frame, bad_fcs, table, packings):
         return Prediction(first)
 
     start = ecpri_start
-    header = frame[start:start + 24]
-    if len(header) < 24:
+    common = frame[start:start + LATER_HEADER]
+    if len(common) < LATER_HEADER:
         return Prediction(first if first is not None else MALFORMED, reasons=["header cut"])
-
-    revision = header[0] >> 4
-    concatenated = header[0] & 1
-    message_type = header[1]
-    payload_size = int.from_bytes(header[2:4], "big")
-    pc_id = int.from_bytes(header[4:6], "big")
-    seq = header[6]
-    e_bit = header[7] >> 7
-    subsequence = header[7] & 0x7F
-    frame_number = int.from_bytes(header[8:10], "big")
-    index = int.from_bytes(header[12:16], "big")
-    count = int.from_bytes(header[16:18], "big")
-    packing = header[18]
+    revision = common[0] >> 4
+    concatenated = common[0] & 1
+    message_type = common[1]
+    payload_size = int.from_bytes(common[2:4], "big")
+    pc_id = int.from_bytes(common[4:6], "big")
+    seq = common[6]
+    e_bit = common[7] >> 7
+    subsequence = common[7] & 0x7F
+    fragment = not (e_bit == 1 and subsequence == 0)
+    # A later fragment has no section header, and its samples follow SEQ_ID
+    later = subsequence != 0
+    header_length = LATER_HEADER if later else SECTION_HEADER
+    header = frame[start:start + header_length]
+    if len(header) < header_length:
+        return Prediction(first if first is not None else MALFORMED, reasons=["header cut"])
     stream = lookup(table, pc_id)
 
+    # Common header and IQ data fields
     if revision != 1:
         reasons.append("revision")
     if concatenated:
         reasons.append("C bit")
     if message_type != 0:
         reasons.append("message type")
-    if index >> 24:
-        reasons.append("sample index")
-    if count == 0:
-        reasons.append("count zero")
-    if packing not in (0, 1, 2):
-        reasons.append("packing code")
-    elif stream is not None and packing != packings[stream]:
-        reasons.append("packing differs")
-    if packing in GROUP_BYTES and count % 12:
-        reasons.append("count not a multiple of 12")
-    size = sample_bytes(count, packing) if packing in (0, 1, 2) else None
-    if size is None or payload_size != 20 + size:
-        reasons.append("payload size")
+    if subsequence > MAX_SUBSEQ:
+        reasons.append("subsequence")
+    if payload_size > MTU - 4:
+        reasons.append("payload size over the MTU")
+
+    # Section header
+    frame_number = index = count = packing = 0
+    if not later:
+        frame_number = int.from_bytes(header[8:10], "big")
+        index = int.from_bytes(header[12:16], "big")
+        count = int.from_bytes(header[16:18], "big")
+        packing = header[18]
+        if index >> 24:
+            reasons.append("sample index")
+        if count == 0:
+            reasons.append("count zero")
+        if count > MAX_MSG_SAMPLES:
+            reasons.append("count above 8,191")
+        if packing not in (0, 1, 2):
+            reasons.append("packing code")
+        elif stream is not None and packing != packings[stream]:
+            reasons.append("packing differs")
+        if packing in GROUP_BYTES and count % 12:
+            reasons.append("count not a multiple of 12")
+
+    # Sample bytes
+    size = payload_size - (header_length - 4)
+    if not fragment:
+        expected = sample_bytes(count, packing) if packing in (0, 1, 2) else None
+        if expected is None or size != expected:
+            reasons.append("payload size")
+    elif size < 1:
+        reasons.append("no sample byte")
     header_ok = not reasons
 
     message_end = start + 4 + payload_size
@@ -136,17 +172,19 @@ def predict(frame, bad_fcs, table, packings):
         reasons.append("frame length")
     if length - start > MTU:
         reasons.append("MTU")
-    data_start = start + 24
-    if packing in GROUP_BYTES:
-        for group in range(count // 12):
+    data_start = start + header_length
+    # Shift bytes are known only in a message or in fragment 0
+    if not later and packing in GROUP_BYTES:
+        group = 0
+        while group * GROUP_BYTES[packing] < size:
             offset = data_start + group * GROUP_BYTES[packing]
             if offset < length and (frame[offset] & 0xF) > SHIFT_MAX[packing]:
                 reasons.append(f"shift of group {group}")
                 break
-    fragment = not (e_bit == 1 and subsequence == 0)
+            group += 1
 
     prediction = Prediction(ACCEPTED, reasons=reasons)
-    prediction.store = header_ok and not fragment and stream is not None
+    prediction.store = (header_ok and stream is not None and (reassembly or not fragment))
     if prediction.store:
         prediction.stream = stream
         prediction.seq = seq
@@ -154,13 +192,17 @@ def predict(frame, bad_fcs, table, packings):
         prediction.index = index
         prediction.count = count
         prediction.packing = packing
+        prediction.fragment = fragment
+        prediction.last = bool(e_bit)
+        prediction.subseq = subsequence
+        prediction.bytes = size
         prediction.payload = bytes(frame[data_start:data_start + size])
 
     if first is not None:
         prediction.outcome = first
     elif reasons:
         prediction.outcome = MALFORMED
-    elif fragment:
+    elif fragment and not reassembly:
         prediction.outcome = FRAGMENTED
     elif stream is None:
         prediction.outcome = UNKNOWN_EAXC

@@ -4,9 +4,14 @@ import random
 import cocotb
 from cocotb.triggers import ClockCycles
 
-from rx_bench import PC_ID_OF_PACKING, UNKNOWN_PC_ID, Bench, Ready, run_bench
-from rx_frames import build, max_count, random_message, random_samples
-from rx_model import ACCEPTED, BAD_FCS, FRAGMENTED, MALFORMED, NOT_ECPRI, UNKNOWN_EAXC
+from rx_bench import OUTCOME_LATENCY_MAX, PC_ID_OF_PACKING, UNKNOWN_PC_ID, Bench, Ready, run_bench
+from rx_frames import (build, first_fragment, later_fragment, max_count, random_message,
+                       random_samples, split)
+from rx_model import (ACCEPTED, BAD_FCS, FRAGMENTED, MALFORMED, NOT_ECPRI, SHIFT_MAX,
+                      UNKNOWN_EAXC)
+
+# A descriptor with its writes done leaves a cycle after the frame's outcome
+DESC_LATENCY_MAX = OUTCOME_LATENCY_MAX + 1
 
 
 def good(stream_packing, vlan, rng, count=None, **changes):
@@ -430,3 +435,369 @@ async def test_inject_line_rate(dut):
     doubles = [record for record in bench.injections
                if record.kind == "done" and record.spec["double"]]
     assert doubles, "no double flip made"
+
+
+# Fragments
+
+def fragment_cuts(rng, size, pieces):
+    """Cut offsets that split size sample bytes into pieces of at least one byte."""
+    return sorted(rng.sample(range(1, size), pieces - 1))
+
+
+@cocotb.test()
+async def test_fragment_packings(dut):
+    """Messages of each packing split into fragments, cut inside samples and groups."""
+    rng = random.Random(41)
+    bench = Bench(dut, seed=41, gap=0.05, reassembly=True)
+    await bench.start()
+    sent = 0
+    for packing in (0, 1, 2):
+        for vlan in (False, True):
+            for pieces, count in ((2, 12), (5, 120), (32, 336)):
+                message = good(packing, vlan, rng, count=count)
+                samples = random_samples(rng, count, packing)
+                cuts = fragment_cuts(rng, len(samples), pieces)
+                fragments = split(message, cuts, samples)
+                # A whole message between two fragments of another
+                fragments.insert(1, good(packing, vlan, rng))
+                for fragment in fragments:
+                    prediction = bench.send(build(fragment, rng))
+                    assert prediction.outcome == ACCEPTED, prediction.reasons
+                    sent += 1
+    await run_bench(bench, 800)
+    assert bench.descs == sent
+
+
+@cocotb.test()
+async def test_fragment_count_limit(dut):
+    """Fragment 0 takes sample counts up to 8,191, and a larger count is malformed."""
+    rng = random.Random(42)
+    bench = Bench(dut, seed=42, reassembly=True)
+    await bench.start()
+    cases = [(0, 1, ACCEPTED), (0, 4095, ACCEPTED), (0, 4096, ACCEPTED), (0, 8191, ACCEPTED),
+             (0, 8192, MALFORMED), (0, 12288, MALFORMED), (0, 65535, MALFORMED),
+             (1, 8184, ACCEPTED), (2, 8184, ACCEPTED), (1, 8196, MALFORMED),
+             (2, 65532, MALFORMED), (1, 8185, MALFORMED), (0, 0, MALFORMED)]
+    for vlan in (False, True):
+        for packing, count, outcome in cases:
+            size = rng.choice((1, 28, 100, 600))
+            message = first_fragment(rng, PC_ID_OF_PACKING[packing], packing, count, size,
+                                     vlan=vlan)
+            prediction = bench.send(build(message, rng))
+            assert prediction.outcome == outcome, (count, prediction.reasons)
+    await run_bench(bench, 400)
+    accepted = sum(outcome == ACCEPTED for _, _, outcome in cases)
+    assert bench.descs == 2 * accepted
+
+
+@cocotb.test()
+async def test_fragment_sizes(dut):
+    """Fragments of one sample byte and of the most the MTU allows, and one byte too many."""
+    rng = random.Random(43)
+    bench = Bench(dut, seed=43, gap=0.05, reassembly=True)
+    await bench.start()
+    cases = []
+    for vlan in (False, True):
+        for packing in (0, 1, 2):
+            pc_id = PC_ID_OF_PACKING[packing]
+            count = 8184
+            for size, outcome in ((1, ACCEPTED), (1476, ACCEPTED), (1477, MALFORMED)):
+                cases.append((first_fragment(rng, pc_id, packing, count, size, vlan=vlan),
+                              outcome))
+            for size, outcome in ((1, ACCEPTED), (2, ACCEPTED), (8, ACCEPTED), (9, ACCEPTED),
+                                  (1492, ACCEPTED), (1493, MALFORMED)):
+                cases.append((later_fragment(rng, pc_id, size, subsequence=rng.randint(1, 31),
+                                             e_bit=rng.getrandbits(1), vlan=vlan), outcome))
+        # Unpadded runts end inside the beat that holds the subsequence
+        for size in (1, 2, 3, 7, 10, 30, 37, 38):
+            cases.append((later_fragment(rng, 0x0101, size, vlan=vlan, pad=False), ACCEPTED))
+        # Lengths that disagree with the payload size
+        cases.append((later_fragment(rng, 0x0101, 40, vlan=vlan, trailer=bytes(3)), MALFORMED))
+        cases.append((later_fragment(rng, 0x0101, 40, vlan=vlan, payload_size=4 + 41),
+                      MALFORMED))
+        cases.append((later_fragment(rng, 0x0101, 40, vlan=vlan, truncate=50, pad=False),
+                      MALFORMED))
+        cases.append((later_fragment(rng, 0x0101, 3, vlan=vlan, trailer=bytes(2), pad=False),
+                      MALFORMED))
+        cases.append((first_fragment(rng, 0x0101, 0, 300, 40, vlan=vlan, trailer=bytes(1)),
+                      MALFORMED))
+    for message, outcome in cases:
+        prediction = bench.send(build(message, rng))
+        assert prediction.outcome == outcome, (message, prediction.reasons)
+    await run_bench(bench, 800)
+    assert bench.descs == sum(outcome == ACCEPTED for _, outcome in cases)
+
+
+@cocotb.test()
+async def test_fragment_subsequence(dut):
+    """Subsequences 0 to 31 are fragments, 32 and above are malformed, with E at 0 and 1."""
+    rng = random.Random(44)
+    bench = Bench(dut, seed=44, reassembly=True)
+    await bench.start()
+    expected = []
+    for vlan in (False, True):
+        for subsequence in (1, 2, 30, 31, 32, 33, 64, 127):
+            for e_bit in (0, 1):
+                outcome = ACCEPTED if subsequence <= 31 else MALFORMED
+                message = later_fragment(rng, 0x0202, rng.randint(1, 200),
+                                         subsequence=subsequence, e_bit=e_bit, vlan=vlan)
+                expected.append((message, outcome))
+        # Fragment 0 is the only one with E = 0 and subsequence 0
+        expected.append((first_fragment(rng, 0x0303, 2, 120, 50, vlan=vlan), ACCEPTED))
+        expected.append((good(2, vlan, rng), ACCEPTED))
+    for message, outcome in expected:
+        prediction = bench.send(build(message, rng))
+        assert prediction.outcome == outcome, (message.subsequence, prediction.reasons)
+    await run_bench(bench, 400)
+    assert bench.descs == sum(outcome == ACCEPTED for _, outcome in expected)
+
+
+@cocotb.test()
+async def test_fragment_no_sample_byte(dut):
+    """A fragment without a sample byte is malformed, padded or not."""
+    rng = random.Random(45)
+    bench = Bench(dut, seed=45, reassembly=True)
+    await bench.start()
+    cases = []
+    for vlan in (False, True):
+        for pad in (True, False):
+            cases.append(later_fragment(rng, 0x0101, 0, vlan=vlan, pad=pad))
+            cases.append(first_fragment(rng, 0x0101, 0, 100, 0, vlan=vlan, pad=pad))
+            # Payload sizes below the header bytes they count
+            cases.append(later_fragment(rng, 0x0101, 0, vlan=vlan, pad=pad, payload_size=3))
+            cases.append(first_fragment(rng, 0x0101, 0, 100, 0, vlan=vlan, pad=pad,
+                                        payload_size=19))
+            # A fragment that is not the last, with no sample byte
+            cases.append(later_fragment(rng, 0x0101, 0, vlan=vlan, pad=pad, e_bit=0))
+    for message in cases:
+        prediction = bench.send(build(message, rng))
+        assert prediction.outcome == MALFORMED, prediction.reasons
+    bench.send(build(later_fragment(rng, 0x0101, 1), rng))
+    await run_bench(bench, 400)
+    assert bench.descs == 1
+
+
+def clear_and_set_cases(rng, vlan):
+    """Fragments with the outcome REASSEMBLY clear gives and the one it gives when set."""
+    cases = []
+    for packing in (0, 1, 2):
+        pc_id = PC_ID_OF_PACKING[packing]
+        count = 24 if packing else 10
+        cases.append((first_fragment(rng, pc_id, packing, count, 30, vlan=vlan),
+                      FRAGMENTED, ACCEPTED))
+        cases.append((later_fragment(rng, pc_id, rng.randint(1, 300), vlan=vlan),
+                      FRAGMENTED, ACCEPTED))
+        cases.append((good(packing, vlan, rng), ACCEPTED, ACCEPTED))
+    cases.append((later_fragment(rng, UNKNOWN_PC_ID, 20, vlan=vlan), FRAGMENTED, UNKNOWN_EAXC))
+    cases.append((first_fragment(rng, UNKNOWN_PC_ID, 0, 20, 20, vlan=vlan), FRAGMENTED,
+                  UNKNOWN_EAXC))
+    cases.append((later_fragment(rng, 0x0101, 20, vlan=vlan, revision=2), MALFORMED, MALFORMED))
+    cases.append((later_fragment(rng, 0x0101, 20, vlan=vlan, subsequence=40), MALFORMED,
+                  MALFORMED))
+    # Old-style fragment with a section header whose count fits its bytes
+    cases.append((good(0, vlan, rng, subsequence=3), FRAGMENTED, ACCEPTED))
+    # Fragment 0 whose bytes do not match its count: the length is checked only once complete
+    cases.append((first_fragment(rng, 0x0101, 0, 100, 40, vlan=vlan), FRAGMENTED, ACCEPTED))
+    return cases
+
+
+@cocotb.test()
+async def test_reassembly_clear_and_set(dut):
+    """The same fragments dropped as fragmented with REASSEMBLY clear and accepted with it set."""
+    rng = random.Random(46)
+    bench = Bench(dut, seed=46)
+    await bench.start()
+    for vlan in (False, True):
+        cases = clear_and_set_cases(rng, vlan)
+        for reassembly in (False, True):
+            bench.reassembly = reassembly
+            for message, clear, set_ in cases:
+                prediction = bench.send(build(message, rng))
+                assert prediction.outcome == (set_ if reassembly else clear), prediction.reasons
+    # The bit changing from one frame to the next, back to back
+    cases = clear_and_set_cases(rng, False) + clear_and_set_cases(rng, True)
+    for number in range(120):
+        message, clear, set_ = rng.choice(cases)
+        bench.reassembly = bool(rng.getrandbits(1))
+        prediction = bench.send(build(message, rng))
+        assert prediction.outcome == (set_ if bench.reassembly else clear)
+    tally = await run_bench(bench, 800)
+    dut._log.info(f"outcomes {tally}")
+    assert tally.get("fragmented", 0) >= 40 and tally.get("accepted", 0) >= 60, tally
+
+
+@cocotb.test()
+async def test_fragment_shift_check(dut):
+    """BFP shifts are checked in fragment 0 only, up to its last byte."""
+    rng = random.Random(47)
+    bench = Bench(dut, seed=47, reassembly=True)
+    await bench.start()
+    cases = []
+    for vlan in (False, True):
+        for packing, group in ((1, 28), (2, 37)):
+            pc_id = PC_ID_OF_PACKING[packing]
+            limit = SHIFT_MAX[packing]
+            for bad_group, size, outcome in ((0, 1, MALFORMED), (0, 100, MALFORMED),
+                                             (3, 3 * group, ACCEPTED),
+                                             (2, 2 * group + 1, MALFORMED),
+                                             (3, 3 * group + 1, MALFORMED),
+                                             (5, 6 * group, MALFORMED),
+                                             (10, 6 * group, ACCEPTED)):
+                message = first_fragment(rng, pc_id, packing, 1200, size, vlan=vlan)
+                data = bytearray(message.samples)
+                offset = bad_group * group
+                if offset < size:
+                    data[offset] = (data[offset] & 0xF0) | rng.randint(limit + 1, 15)
+                message.samples = bytes(data)
+                cases.append((message, outcome))
+            # The shift limit itself passes
+            message = first_fragment(rng, pc_id, packing, 120, 4 * group, vlan=vlan)
+            data = bytearray(message.samples)
+            data[3 * group] = (data[3 * group] & 0xF0) | limit
+            message.samples = bytes(data)
+            cases.append((message, ACCEPTED))
+            # Shift bytes of a later fragment pass whatever they hold
+            data = bytes(0x0F if k % 3 == 0 else 0xFF for k in range(rng.randint(1, 400)))
+            message = later_fragment(rng, pc_id, 0, vlan=vlan)
+            message.samples = data
+            cases.append((message, ACCEPTED))
+        # A message split just before a group start, bad shift in fragment 1
+        samples = bytearray(random_samples(rng, 120, 1))
+        samples[2 * 28] = 0x0F
+        fragments = split(good(1, vlan, rng, count=120), [2 * 28], bytes(samples))
+        cases += [(fragments[0], ACCEPTED), (fragments[1], ACCEPTED)]
+        # The same split one byte later puts it in fragment 0
+        fragments = split(good(1, vlan, rng, count=120), [2 * 28 + 1], bytes(samples))
+        cases += [(fragments[0], MALFORMED), (fragments[1], ACCEPTED)]
+    for message, outcome in cases:
+        prediction = bench.send(build(message, rng))
+        assert prediction.outcome == outcome, prediction.reasons
+    await run_bench(bench, 400)
+    assert bench.descs == sum(outcome == ACCEPTED for _, outcome in cases)
+
+
+@cocotb.test()
+async def test_fragment_bad_header(dut):
+    """Fragment 0 keeps every section header rule but the length, and the common rules hold."""
+    rng = random.Random(48)
+    bench = Bench(dut, seed=48, gap=0.1, reassembly=True)
+    await bench.start()
+    cases = []
+    for vlan in (False, True):
+        def first(pc_id=0x0101, packing=0, **changes):
+            message = first_fragment(rng, pc_id, 0, 200, 64, vlan=vlan, **changes)
+            message.packing = packing
+            return message
+
+        def later(pc_id=0x0101, **changes):
+            return later_fragment(rng, pc_id, 64, vlan=vlan, **changes)
+
+        for make in (first, later):
+            cases += [(make(revision=2), MALFORMED), (make(concatenated=1), MALFORMED),
+                      (make(message_type=5), MALFORMED),
+                      (make(pc_id=UNKNOWN_PC_ID), UNKNOWN_EAXC),
+                      (make(ethertype=0x0800), NOT_ECPRI), (make(), BAD_FCS),
+                      (make(pc_id=UNKNOWN_PC_ID, revision=0), MALFORMED)]
+        cases += [(first(index=0x01000000), MALFORMED), (first(index=0x00FFFFFF), ACCEPTED),
+                  (first(packing=3), MALFORMED), (first(packing=1), MALFORMED),
+                  (first_fragment(rng, 0x0202, 1, 13, 64, vlan=vlan), MALFORMED),
+                  (first_fragment(rng, 0x0303, 2, 30, 64, vlan=vlan), MALFORMED),
+                  (first_fragment(rng, 0x0202, 2, 24, 64, vlan=vlan), MALFORMED)]
+        # Frames cut inside a header
+        header = 18 if vlan else 14
+        cases += [(first(truncate=header + 20, pad=False), MALFORMED),
+                  (first(truncate=header + 23, pad=False), MALFORMED),
+                  (later(truncate=header + 7, pad=False), MALFORMED),
+                  (later(truncate=header + 5, pad=False), MALFORMED)]
+        # Section header rules do not apply to the samples of a later fragment
+        cases.append((later_fragment(rng, 0x0202, 64, vlan=vlan,
+                                     samples=bytes([0xFF] * 64)), ACCEPTED))
+        cases.append((later_fragment(rng, 0x0202, 16, vlan=vlan, samples=bytes(16)), ACCEPTED))
+    for message, outcome in cases:
+        bad_fcs = outcome == BAD_FCS
+        prediction = bench.send(build(message, rng), bad_fcs)
+        assert prediction.outcome == outcome, (message, prediction.reasons)
+    await run_bench(bench, 400)
+    assert bench.descs == sum(outcome == ACCEPTED for _, outcome in cases)
+
+
+@cocotb.test()
+async def test_fragment_line_rate(dut):
+    """Minimum fragments back to back at one beat per cycle among two-cell frames.
+
+    Cell writes are taken once every 4 cycles, and a descriptor or a dropped
+    chain is taken within 8 cycles of its offer. A one-byte later fragment
+    writes its cell 3 cycles after the end of the frame before it.
+    """
+    rng = random.Random(49)
+    bench = Bench(dut, seed=49, write_ready=Ready(rng, period=4), reassembly=True,
+                  desc_ready=Ready(rng, 0.1, max_low=7), drop_ready=Ready(rng, 0.1, max_low=7))
+    await bench.start()
+    for number in range(300):
+        vlan = rng.random() < 0.5
+        draw = number % 6
+        if draw in (0, 2, 4):
+            message = later_fragment(rng, 0x0101, rng.choice((1, 1, 2, 8, 9, 30)), vlan=vlan,
+                                     subsequence=rng.randint(1, 31), e_bit=rng.getrandbits(1))
+        elif draw == 1:
+            message = first_fragment(rng, 0x0202, 1, 1200, rng.randint(1, 18 if vlan else 22),
+                                     vlan=vlan)
+        elif draw == 3:
+            message = good(0, vlan, rng, count=rng.choice([17, 18, 33, 34]))
+        else:
+            message = later_fragment(rng, 0x0303, rng.choice((64, 65, 72, 120, 128)), vlan=vlan)
+        bench.send(build(message, rng), bad_fcs=rng.random() < 0.1)
+    tally = await run_bench(bench, 1200)
+    dut._log.info(f"outcomes {tally}")
+    assert tally.get("accepted", 0) >= 240, tally
+
+
+@cocotb.test()
+async def test_fragment_inject(dut):
+    """Injected flips land in the named cell of a fragment, as in a message."""
+    rng = random.Random(50)
+    bench = Bench(dut, seed=50, reassembly=True, gap=0.02)
+    await bench.start()
+    cases = [
+        ((0, 0, 3, None), later_fragment(rng, 0x0101, 1), "done"),
+        ((0, 2, 100, 7), later_fragment(rng, 0x0101, 1, vlan=True), "done"),
+        ((23, 3, 9, None), later_fragment(rng, 0x0202, 1492), "done"),
+        ((22, 1, 130, 131), later_fragment(rng, 0x0303, 1492, vlan=True), "done"),
+        ((5, 0, 64, None), first_fragment(rng, 0x0202, 1, 8184, 1476), "done"),
+        ((1, 1, 1, None), first_fragment(rng, 0x0101, 0, 100, 64), "missed"),
+        ((24, 0, 1, None), later_fragment(rng, 0x0101, 1492), "missed"),
+        ((0, 0, 1, None), later_fragment(rng, 0x0101, 30, subsequence=40), "missed"),
+        ((2, 3, 136, None), first_fragment(rng, 0x0303, 2, 1200, 200, vlan=True), "done"),
+    ]
+    for number, ((cell, word, bit_a, bit_b), message, _) in enumerate(cases):
+        bench.inject(cell, word, bit_a, bit_b)
+        bench.send(build(message, rng))
+        await settle(bench, number + 1)
+    await run_bench(bench, 400)
+    kinds = [(record.frame, record.kind) for record in bench.injections]
+    assert kinds == [(number, kind) for number, (_, _, kind) in enumerate(cases)], kinds
+
+
+@cocotb.test()
+async def test_descriptor_latency(dut):
+    """Cycles from the last beat to the descriptor, for messages and fragments alike."""
+    rng = random.Random(51)
+    bench = Bench(dut, seed=51, reassembly=True, write_ready=Ready(rng), desc_ready=Ready(rng),
+                  drop_ready=Ready(rng))
+    await bench.start()
+    for number in range(60):
+        vlan = bool(number & 1)
+        kind = number % 3
+        if kind == 0:
+            message = good(rng.choice((0, 1, 2)), vlan, rng)
+        elif kind == 1:
+            message = first_fragment(rng, 0x0101, 0, 300, rng.randint(1, 700), vlan=vlan)
+        else:
+            message = later_fragment(rng, 0x0101, rng.randint(1, 700), vlan=vlan)
+        bench.send(build(message, rng))
+    await run_bench(bench, 400)
+    for kind, latencies in bench.desc_latency.items():
+        dut._log.info(f"{kind}: last beat to descriptor valid in {min(latencies)} to "
+                      f"{max(latencies)} cycles over {len(latencies)}")
+        assert max(latencies) <= DESC_LATENCY_MAX, (kind, max(latencies))
+    assert bench.desc_latency["message"] and bench.desc_latency["fragment"]
