@@ -1,15 +1,16 @@
 // The cell manager owns the 8,192 cells of the shared buffer and their links.
-// Cells live in two bank groups (cell c is row c >> 1 of group c[0]) and links
-// in one single-port link RAM. Unpack link reads and the rest (link writes
-// first, then free-list pops and splices) take turns at the link RAM. Free
-// cells reach each port through a prefetch queue and come back as chains.
-// Cells are stored as the parsers' code words and corrected as they are read.
+// Cells live in two bank groups (cell c is row c >> 1 of group c[0]) and links,
+// each a next cell and a byte count, in one single-port link RAM. Unpack link
+// reads and the rest (port link writes first, then joins taking turns with
+// free-list pops and splices) share the link RAM. Free cells reach each port
+// through a prefetch queue and come back as chains, and cells are corrected as
+// they are read.
 `include "bby_assert.svh"
 
 module bby_cellmgr
   import bby_pkg::*;
 #(
-    parameter int unsigned RETURN_PORTS = 5
+    parameter int unsigned RETURN_PORTS = 6
 ) (
     input  logic                              clk_i,
     input  logic                              rst_ni,
@@ -21,6 +22,10 @@ module bby_cellmgr
     input  logic           [   NUM_PORTS-1:0] wr_valid_i,
     input  cell_write_t    [   NUM_PORTS-1:0] wr_i,
     output logic           [   NUM_PORTS-1:0] wr_ready_o,
+    // Joins of fragment tails
+    input  logic                              join_valid_i,
+    input  link_write_t                       join_i,
+    output logic                              join_ready_o,
     // Cell reads
     input  logic                              rd_req_valid_i,
     input  cell_t                             rd_req_cell_i,
@@ -45,8 +50,9 @@ module bby_cellmgr
   // A frame of c cells costs the link RAM c pops, c - 1 link writes, one
   // splice and at most c reads. At one beat per cycle on both ports the worst
   // frames have two cells in 14 beats, for 2 x 6 / 14 = 0.86 accesses per
-  // cycle. Link writes come at most one in 6 cycles per port, so a queue of
-  // two never fills.
+  // cycle. A one-cell fragment comes at most every 8 beats per port and costs
+  // a pop, a read and one join or splice, for 2 x 3 / 8 = 0.75. Link writes
+  // come at most one in 6 cycles per port, so a queue of two never fills.
   localparam int unsigned LINK_LATENCY = RAM_READ_LATENCY + 1;
   localparam int unsigned BANK_LATENCY = RAM_READ_LATENCY + 2;
   localparam int unsigned PREFETCH_DEPTH = 4;
@@ -100,6 +106,14 @@ module bby_cellmgr
         .read_code_o  (bank_code[group])
     );
   end
+
+  // Link entry, the next cell and the bytes held by this cell
+  typedef struct packed {
+    cell_t                   next;
+    logic [LINK_BYTES_W-1:0] bytes;
+  } link_entry_t;
+
+  localparam logic [LINK_BYTES_W-1:0] FULL_CELL = LINK_BYTES_W'(CELL_BYTES);
 
   // Link writes of cell writes
   logic [NUM_PORTS-1:0] link_queue_push;
@@ -167,11 +181,12 @@ module bby_cellmgr
   logic splice_request;
   cell_t splice_tail;
   cell_t splice_head;
-  cell_t link_rdata;
+  link_entry_t link_rdata;
   logic [NUM_PORTS-1:0] write_grant;
   logic pop_grant;
   logic splice_grant;
   logic read_link_grant;
+  logic refill_urgent;
 
   bby_cellmgr_free #(
       .RETURN_PORTS  (RETURN_PORTS),
@@ -197,7 +212,8 @@ module bby_cellmgr
       .splice_tail_o     (splice_tail),
       .splice_head_o     (splice_head),
       .splice_grant_i    (splice_grant),
-      .link_rdata_i      (link_rdata),
+      .link_rdata_i      (link_rdata.next),
+      .refill_urgent_o   (refill_urgent),
       .free_count_o      (free_count_o),
       .high_water_o      (high_water_o),
       .high_water_clear_i(high_water_clear_i)
@@ -229,7 +245,8 @@ module bby_cellmgr
       .link_sure_i        (read_turn_q),
       .forward_hit_i      (link_forward_hit),
       .forward_next_i     (link_forward_next),
-      .link_rdata_i       (link_rdata),
+      .link_rdata_i       (link_rdata.next),
+      .link_bytes_i       (link_rdata.bytes),
       .bank_request_o     (read_bank_request),
       .bank_row_o         (read_bank_row),
       .bank_grant_i       (read_bank_grant),
@@ -240,15 +257,24 @@ module bby_cellmgr
   // Reads and the others take turns at first place, so each side gets the
   // port at least every other cycle. A read takes a still-queued link from
   // its queue and never waits for link writes. Every queued link write goes
-  // before any pop or splice, which could otherwise follow a stale link.
-  logic link_write_waiting;
-  logic maintenance_request;
-  logic read_link_turn;
-  logic maintenance_turn;
-  logic write_port;
-  logic splice_first;
-  logic write_turn_q;
-  logic splice_turn_q;
+  // before any join, pop or splice, which could otherwise follow a stale link.
+  // A join writes the tail of a fragment that only the reassembly unit holds,
+  // so no pop or splice can reach that entry. Joins alternate with pops and
+  // splices, and wait behind them while a prefetch queue runs low, to keep a
+  // burst of joins from starving the ports.
+  logic  link_write_waiting;
+  logic  free_request;
+  logic  maintenance_request;
+  logic  read_link_turn;
+  logic  maintenance_turn;
+  logic  write_port;
+  logic  join_first;
+  logic  splice_first;
+  logic  join_grant;
+  cell_t join_cell;
+  logic  write_turn_q;
+  logic  join_turn_q;
+  logic  splice_turn_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -259,7 +285,9 @@ module bby_cellmgr
   end
 
   assign link_write_waiting = !(&link_queue_empty);
-  assign maintenance_request = link_write_waiting || pop_request || splice_request;
+  assign join_cell = join_i.cell_id;
+  assign free_request = pop_request || splice_request;
+  assign maintenance_request = link_write_waiting || join_valid_i || free_request;
   assign read_link_grant = read_link_request && (read_turn_q || !maintenance_request);
 
   // The others are held off by the read's turn rather than by its grant, so
@@ -267,9 +295,10 @@ module bby_cellmgr
   assign read_link_turn = read_link_request && read_turn_q;
   assign maintenance_turn = !read_link_turn;
 
-  // Port 1 writes first only after a write of port 0, and a splice goes
-  // first only after a pop
+  // Port 1 writes first only after a write of port 0, a join goes first only
+  // after a pop or splice, and a splice goes first only after a pop
   assign write_port = link_queue_empty[0] || (write_turn_q && !link_queue_empty[1]);
+  assign join_first = join_valid_i && ((join_turn_q && !refill_urgent) || !free_request);
   assign splice_first = splice_request && (splice_turn_q || !pop_request);
 
   always_comb begin
@@ -277,17 +306,29 @@ module bby_cellmgr
     write_grant[write_port] = maintenance_turn && link_write_waiting;
   end
 
-  assign splice_grant = maintenance_turn && !link_write_waiting && splice_first;
-  assign pop_grant = maintenance_turn && !link_write_waiting && pop_request && !splice_first;
+  assign join_grant = maintenance_turn && !link_write_waiting && join_first;
+  assign splice_grant = maintenance_turn && !link_write_waiting && !join_first && splice_first;
+  assign pop_grant = maintenance_turn && !link_write_waiting && !join_first && pop_request &&
+      !splice_first;
   assign link_queue_pop = write_grant;
+
+  // The join is taken in the cycle it wins the link port. Its write reaches
+  // the command register at the end of this cycle, ahead of every later access.
+  assign join_ready_o = join_grant;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       write_turn_q  <= 1'b0;
+      join_turn_q   <= 1'b0;
       splice_turn_q <= 1'b0;
     end else if (maintenance_turn && maintenance_request) begin
-      write_turn_q  <= write_grant[0];
-      splice_turn_q <= pop_grant;
+      write_turn_q <= write_grant[0];
+      if (!link_write_waiting) begin
+        join_turn_q <= !join_grant;
+      end
+      if (!link_write_waiting && !join_first) begin
+        splice_turn_q <= pop_grant;
+      end
     end
   end
 
@@ -298,19 +339,32 @@ module bby_cellmgr
   logic link_enable_q;
   logic link_write_q;
   cell_t link_address_q, link_address_d;
-  cell_t link_wdata_q, link_wdata_d;
+  link_entry_t link_wdata_q, link_wdata_d;
 
   always_comb begin
     if (read_link_turn || !maintenance_request) begin
       link_address_d = read_link_cell;
     end else if (link_write_waiting) begin
       link_address_d = link_queue_id[write_port];
+    end else if (join_first) begin
+      link_address_d = join_cell;
     end else if (splice_first) begin
       link_address_d = splice_tail;
     end else begin
       link_address_d = pop_cell;
     end
-    link_wdata_d = link_write_waiting ? link_queue_next[write_port] : splice_head;
+
+    // Free cells hold no bytes, and a splice writes a full count only to keep
+    // every entry in range
+    link_wdata_d.bytes = FULL_CELL;
+    if (link_write_waiting) begin
+      link_wdata_d.next = link_queue_next[write_port];
+    end else if (join_first) begin
+      link_wdata_d.next  = join_i.next;
+      link_wdata_d.bytes = join_i.bytes;
+    end else begin
+      link_wdata_d.next = splice_head;
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -319,7 +373,7 @@ module bby_cellmgr
       link_write_q  <= 1'b0;
     end else begin
       link_enable_q <= read_link_grant || (maintenance_turn && maintenance_request);
-      link_write_q  <= |write_grant || splice_grant;
+      link_write_q  <= |write_grant || join_grant || splice_grant;
     end
   end
 
@@ -330,7 +384,7 @@ module bby_cellmgr
 
   bby_ram_sp #(
       .DEPTH(CELL_COUNT),
-      .WIDTH(CELL_W),
+      .WIDTH($bits(link_entry_t)),
       .MACRO("fakeram7_2048x39")
   ) u_link_ram (
       .clk_i  (clk_i),
@@ -392,6 +446,17 @@ module bby_cellmgr
         shadow_link_q[wr_i[port].cell_id] <= wr_i[port].next;
       end
     end
+    if (join_valid_i && join_ready_o) begin
+      shadow_link_q[join_cell] <= join_i.next;
+    end
+  end
+
+  // Joins only link cells that are out of the pool
+  always_ff @(posedge clk_i) begin
+    if (rst_ni && join_valid_i && join_ready_o) begin
+      assert (out_q[join_cell] && out_q[join_i.next])
+      else $error("join links free cell %0d or %0d", join_cell, join_i.next);
+    end
   end
 `endif
 
@@ -401,7 +466,8 @@ module bby_cellmgr
   `BBY_ASSERT_INIT(a_two_ports, NUM_PORTS == 2,
       "bby_cellmgr: the link port order is written for two ports")
 
-  `BBY_ASSERT(a_link_one_access, $onehot0({read_link_grant, write_grant, pop_grant, splice_grant}))
+  `BBY_ASSERT(a_link_one_access,
+      $onehot0({read_link_grant, write_grant, join_grant, pop_grant, splice_grant}))
 
   // The command register holds what the granted source asked for, although
   // its address and data are chosen without the grants
@@ -413,13 +479,48 @@ module bby_cellmgr
 
   `BBY_ASSERT(a_link_splice_command,
       splice_grant |=> link_enable_q && link_write_q && link_address_q == $past(splice_tail)
-      && link_wdata_q == $past(splice_head))
+      && link_wdata_q.next == $past(splice_head))
+
+  `BBY_ASSERT(a_link_join_command,
+      join_grant |=> link_enable_q && link_write_q && link_address_q == $past(join_cell)
+      && link_wdata_q.next == $past(join_i.next) && link_wdata_q.bytes == $past(join_i.bytes))
+
+  `BBY_ASSERT(a_join_bytes, join_valid_i |-> join_i.bytes inside {[1 : CELL_BYTES]})
+
+  `BBY_ASSERT(a_join_held, join_valid_i && !join_ready_o |=> join_valid_i && $stable(join_i))
+
+  // A join that went ahead of a waiting pop or splice is never followed by a
+  // second one before a pop or splice is granted
+`ifndef SYNTHESIS
+  logic join_ahead_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      join_ahead_q <= 1'b0;
+    end else if (pop_grant || splice_grant) begin
+      join_ahead_q <= 1'b0;
+    end else if (join_grant && free_request) begin
+      join_ahead_q <= 1'b1;
+    end
+  end
+
+  `BBY_ASSERT(a_join_alternates, join_grant && free_request |-> !join_ahead_q)
+`endif
+
+  `BBY_ASSERT(a_join_waits_when_urgent, refill_urgent && free_request |-> !join_grant)
+  `BBY_COVER(c_join_held_by_refill, refill_urgent && join_valid_i && pop_grant)
+
+  `BBY_COVER(c_join_beside_pop, join_grant && pop_request)
+
+  `BBY_ASSERT(a_link_bytes_in_range,
+      link_enable_q && link_write_q |-> link_wdata_q.bytes inside {[1 : CELL_BYTES]})
 
 `ifndef SYNTHESIS
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_link_write_command
     `BBY_ASSERT(a_link_write_command,
         write_grant[port] |=> link_enable_q && link_write_q
-        && link_address_q == $past(link_queue_id[port]) && link_wdata_q == $past(link_queue_next[port]))
+        && link_address_q == $past(link_queue_id[port]) && link_wdata_q.next == $past(link_queue_next[port])
+        && link_wdata_q.bytes == FULL_CELL)
   end
 `endif
 

@@ -8,7 +8,7 @@
 module bby_cellmgr_free
   import bby_pkg::*;
 #(
-    parameter int unsigned RETURN_PORTS   = 5,
+    parameter int unsigned RETURN_PORTS   = 6,
     parameter int unsigned URGENT_SOURCES = 2,
     parameter int unsigned PREFETCH_DEPTH = 4,
     parameter int unsigned LINK_LATENCY   = 3,
@@ -36,6 +36,7 @@ module bby_cellmgr_free
     output cell_t                                       splice_head_o,
     input  logic                                        splice_grant_i,
     input  cell_t                                       link_rdata_i,
+    output logic                                        refill_urgent_o,
     // Occupancy
     output logic   [CELL_COUNT_W-1:0]                   free_count_o,
     output logic   [CELL_COUNT_W-1:0]                   high_water_o,
@@ -44,6 +45,7 @@ module bby_cellmgr_free
 
   localparam int unsigned LISTS = 2;
   localparam int unsigned LEVEL_W = $clog2(PREFETCH_DEPTH + 1);
+  localparam int unsigned URGENT_LEVEL = PREFETCH_DEPTH / 2;
 
   typedef logic [CELL_COUNT_W-1:0] cell_count_t;
 
@@ -140,6 +142,23 @@ module bby_cellmgr_free
   assign refill_port = !prefetch_full[1] &&
       (prefetch_full[0] || prefetch_level[1] < prefetch_level[0]);
 
+  // A prefetch queue that runs low lets pops and splices go ahead of joins.
+  // The flag is a cycle late, which the queue depth covers.
+  logic refill_urgent_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      refill_urgent_q <= 1'b0;
+    end else begin
+      refill_urgent_q <= 1'b0;
+      for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+        if (prefetch_level[port] < LEVEL_W'(URGENT_LEVEL)) begin
+          refill_urgent_q <= 1'b1;
+        end
+      end
+    end
+  end
+
   // Free lists
   cell_count_t fresh_q, fresh_d;
   cell_t [LISTS-1:0] head_q, head_d;
@@ -157,6 +176,7 @@ module bby_cellmgr_free
   // Less-than against the power-of-two count is a single bit, and this flag
   // starts the link port's longest path
   assign fresh_left = fresh_q < cell_count_t'(CELL_COUNT);
+  assign refill_urgent_o = refill_urgent_q && !fresh_left;
 
   // Lengths compared two cycles early, which keeps the comparison off the
   // link port's path. A stale choice only costs balance between the lists.

@@ -1,5 +1,5 @@
 // Cell reads for unpack, completed in order. A request waits in one of a few
-// slots, reads its link and then its cell, so the link is always back when the
+// slots, reads its link (next cell and byte count) and then its cell, so the link is always back when the
 // cell data leaves the banks and the response needs no data buffer. A link
 // that is still queued for writing is taken from the queue in the cycle of the
 // link read. The four code words of a cell are decoded on their way out, and
@@ -13,32 +13,33 @@ module bby_cellmgr_read
     parameter int unsigned LINK_LATENCY = 3,
     parameter int unsigned BANK_LATENCY = 4
 ) (
-    input  logic                                                         clk_i,
-    input  logic                                                         rst_ni,
+    input  logic                                                          clk_i,
+    input  logic                                                          rst_ni,
     // Unpack side
-    input  logic                                                         rd_req_valid_i,
-    input  cell_t                                                        rd_req_cell_i,
-    output logic                                                         rd_req_ready_o,
-    output logic                                                         rd_rsp_valid_o,
-    output cell_read_rsp_t                                               rd_rsp_o,
+    input  logic                                                          rd_req_valid_i,
+    input  cell_t                                                         rd_req_cell_i,
+    output logic                                                          rd_req_ready_o,
+    output logic                                                          rd_rsp_valid_o,
+    output cell_read_rsp_t                                                rd_rsp_o,
     // Decode outcome of the response
-    output logic           [ECC_COUNT_W-1:0]                             ecc_corrected_o,
-    output logic           [ECC_COUNT_W-1:0]                             ecc_uncorrectable_o,
-    output logic                                                         ecc_log_valid_o,
-    output ecc_log_t                                                     ecc_log_o,
+    output logic           [ ECC_COUNT_W-1:0]                             ecc_corrected_o,
+    output logic           [ ECC_COUNT_W-1:0]                             ecc_uncorrectable_o,
+    output logic                                                          ecc_log_valid_o,
+    output ecc_log_t                                                      ecc_log_o,
     // Link port
-    output logic                                                         link_request_o,
-    output cell_t                                                        link_cell_o,
-    input  logic                                                         link_grant_i,
-    input  logic                                                         link_sure_i,
-    input  logic                                                         forward_hit_i,
-    input  cell_t                                                        forward_next_i,
-    input  cell_t                                                        link_rdata_i,
+    output logic                                                          link_request_o,
+    output cell_t                                                         link_cell_o,
+    input  logic                                                          link_grant_i,
+    input  logic                                                          link_sure_i,
+    input  logic                                                          forward_hit_i,
+    input  cell_t                                                         forward_next_i,
+    input  cell_t                                                         link_rdata_i,
+    input  logic           [LINK_BYTES_W-1:0]                             link_bytes_i,
     // Bank groups
-    output logic           [BANK_GROUPS-1:0]                             bank_request_o,
-    output logic           [BANK_ADDR_W-1:0]                             bank_row_o,
-    input  logic           [BANK_GROUPS-1:0]                             bank_grant_i,
-    input  logic           [BANK_GROUPS-1:0][CELL_WORDS-1:0][CODE_W-1:0] bank_code_i
+    output logic           [ BANK_GROUPS-1:0]                             bank_request_o,
+    output logic           [ BANK_ADDR_W-1:0]                             bank_row_o,
+    input  logic           [ BANK_GROUPS-1:0]                             bank_grant_i,
+    input  logic           [ BANK_GROUPS-1:0][CELL_WORDS-1:0][CODE_W-1:0] bank_code_i
 );
 
   localparam int unsigned SLOT_INDEX_W = $clog2(SLOTS);
@@ -49,6 +50,7 @@ module bby_cellmgr_read
   // Slots, filled and emptied in request order
   cell_t [SLOTS-1:0] slot_cell_q;
   cell_t [SLOTS-1:0] slot_next_q;
+  logic [SLOTS-1:0][LINK_BYTES_W-1:0] slot_bytes_q;
   pointer_t accept_q;
   pointer_t link_issue_q;
   pointer_t bank_issue_q;
@@ -149,6 +151,8 @@ module bby_cellmgr_read
     if (link_flight_valid_q[LINK_LATENCY-1]) begin
       slot_next_q[link_flight_slot_q[LINK_LATENCY-1]] <= link_flight_forward_q[LINK_LATENCY-1]
           ? link_flight_next_q[LINK_LATENCY-1] : link_rdata_i;
+      slot_bytes_q[link_flight_slot_q[LINK_LATENCY-1]] <= link_flight_forward_q[LINK_LATENCY-1]
+          ? LINK_BYTES_W'(CELL_BYTES) : link_bytes_i;
     end
   end
 
@@ -177,9 +181,10 @@ module bby_cellmgr_read
   end
 
   // Cell and link of each read, in step with the decoders
-  logic  [DECODE_LATENCY-1:0] response_valid_q;
+  logic [DECODE_LATENCY-1:0] response_valid_q;
   cell_t [DECODE_LATENCY-1:0] response_cell_q;
   cell_t [DECODE_LATENCY-1:0] response_next_q;
+  logic [DECODE_LATENCY-1:0][LINK_BYTES_W-1:0] response_bytes_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -190,8 +195,9 @@ module bby_cellmgr_read
   end
 
   always_ff @(posedge clk_i) begin
-    response_cell_q <= {response_cell_q[DECODE_LATENCY-2:0], slot_cell_q[done_slot]};
-    response_next_q <= {response_next_q[DECODE_LATENCY-2:0], slot_next_q[done_slot]};
+    response_cell_q  <= {response_cell_q[DECODE_LATENCY-2:0], slot_cell_q[done_slot]};
+    response_next_q  <= {response_next_q[DECODE_LATENCY-2:0], slot_next_q[done_slot]};
+    response_bytes_q <= {response_bytes_q[DECODE_LATENCY-2:0], slot_bytes_q[done_slot]};
   end
 
   // Response
@@ -201,6 +207,7 @@ module bby_cellmgr_read
 
   assign rd_rsp_valid_o = response_valid_q[DECODE_LATENCY-1];
   assign rd_rsp_o.next = response_next_q[DECODE_LATENCY-1];
+  assign rd_rsp_o.bytes = response_bytes_q[DECODE_LATENCY-1];
   assign rd_rsp_o.poison = word_uncorrectable;
   assign response_cell = response_cell_q[DECODE_LATENCY-1];
   assign response_corrected = word_corrected & {CELL_WORDS{rd_rsp_valid_o}};

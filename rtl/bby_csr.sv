@@ -13,84 +13,91 @@
 module bby_csr
   import bby_pkg::*;
 (
-    input  logic                                                      clk_i,
-    input  logic                                                      rst_ni,
+    input  logic                                                         clk_i,
+    input  logic                                                         rst_ni,
     // APB4
-    input  logic                                                      psel_i,
-    input  logic                                                      penable_i,
-    input  logic                                                      pwrite_i,
-    input  logic           [  APB_ADDR_W-1:0]                         paddr_i,
-    input  logic           [  APB_DATA_W-1:0]                         pwdata_i,
-    input  logic           [  APB_STRB_W-1:0]                         pstrb_i,
+    input  logic                                                         psel_i,
+    input  logic                                                         penable_i,
+    input  logic                                                         pwrite_i,
+    input  logic           [     APB_ADDR_W-1:0]                         paddr_i,
+    input  logic           [     APB_DATA_W-1:0]                         pwdata_i,
+    input  logic           [     APB_STRB_W-1:0]                         pstrb_i,
     // verilator lint_off UNUSEDSIGNAL
-    input  logic           [  APB_PROT_W-1:0]                         pprot_i,
+    input  logic           [     APB_PROT_W-1:0]                         pprot_i,
     // verilator lint_on UNUSEDSIGNAL
-    output logic           [  APB_DATA_W-1:0]                         prdata_o,
-    output logic                                                      pready_o,
-    output logic                                                      pslverr_o,
+    output logic           [     APB_DATA_W-1:0]                         prdata_o,
+    output logic                                                         pready_o,
+    output logic                                                         pslverr_o,
     // Configuration
-    output stream_cfg_t    [ NUM_STREAMS-1:0]                         stream_cfg_o,
-    output logic           [ NUM_STREAMS-1:0]                         stream_enable_o,
+    output stream_cfg_t    [    NUM_STREAMS-1:0]                         stream_cfg_o,
+    output logic           [    NUM_STREAMS-1:0]                         stream_enable_o,
     // Hitless switch
-    output logic           [ NUM_STREAMS-1:0]                         switch_armed_o,
-    output switch_cfg_t    [ NUM_STREAMS-1:0]                         switch_cfg_o,
-    output frame_t         [ NUM_STREAMS-1:0]                         switch_frame_o,
-    output logic           [ NUM_STREAMS-1:0]                         switch_taken_o,
-    output eaxc_entry_t    [   NUM_PORTS-1:0][EAXC_TABLE_ENTRIES-1:0] eaxc_table_o,
-    output coef_t          [   COEF_SETS-1:0][          TAPS_MAX-1:0] coef_o,
-    output logic           [   COEF_SETS-1:0][               TAP_W:0] tap_count_o,
+    output logic           [    NUM_STREAMS-1:0]                         switch_armed_o,
+    output switch_cfg_t    [    NUM_STREAMS-1:0]                         switch_cfg_o,
+    output frame_t         [    NUM_STREAMS-1:0]                         switch_frame_o,
+    output logic           [    NUM_STREAMS-1:0]                         switch_taken_o,
+    output eaxc_entry_t    [      NUM_PORTS-1:0][EAXC_TABLE_ENTRIES-1:0] eaxc_table_o,
+    output coef_t          [      COEF_SETS-1:0][          TAPS_MAX-1:0] coef_o,
+    output logic           [      COEF_SETS-1:0][               TAP_W:0] tap_count_o,
     // Time base updates
-    output period_t                                                   period_value_o,
-    output logic                                                      period_update_o,
-    output frame_t                                                    frame_load_value_o,
-    output logic                                                      frame_load_update_o,
-    input  logic                                                      timebase_update_busy_i,
-    input  epoch_t                                                    epoch_i,
-    input  time_t                                                     time_now_i,
-    input  logic           [   TOD_SEC_W-1:0]                         tod_sec_i,
-    input  logic           [  TOD_NSEC_W-1:0]                         tod_nsec_i,
+    output period_t                                                      period_value_o,
+    output logic                                                         period_update_o,
+    output frame_t                                                       frame_load_value_o,
+    output logic                                                         frame_load_update_o,
+    input  logic                                                         timebase_update_busy_i,
+    input  epoch_t                                                       epoch_i,
+    input  time_t                                                        time_now_i,
+    input  logic           [      TOD_SEC_W-1:0]                         tod_sec_i,
+    input  logic           [     TOD_NSEC_W-1:0]                         tod_nsec_i,
     // Stream state and events
-    input  logic           [ NUM_STREAMS-1:0]                         stream_stopped_i,
-    input  logic           [   NUM_PORTS-1:0]                         rx_outcome_valid_i,
-    input  rx_outcome_e    [   NUM_PORTS-1:0]                         rx_outcome_i,
-    input  logic                                                      class_valid_i,
-    input  stream_t                                                   class_stream_i,
-    input  arrival_class_e                                            class_i,
-    input  logic                                                      zero_valid_i,
-    input  stream_t                                                   zero_stream_i,
-    input  logic           [     INDEX_W-1:0]                         zero_count_i,
-    input  logic                                                      discard_valid_i,
-    input  stream_t                                                   discard_stream_i,
-    input  radio_event_t   [ NUM_STREAMS-1:0]                         radio_event_i,
+    input  logic           [    NUM_STREAMS-1:0]                         stream_stopped_i,
+    input  logic           [      NUM_PORTS-1:0]                         rx_outcome_valid_i,
+    input  rx_outcome_e    [      NUM_PORTS-1:0]                         rx_outcome_i,
+    input  logic                                                         class_valid_i,
+    input  stream_t                                                      class_stream_i,
+    input  arrival_class_e                                               class_i,
+    input  logic                                                         zero_valid_i,
+    input  stream_t                                                      zero_stream_i,
+    input  logic           [        INDEX_W-1:0]                         zero_count_i,
+    input  logic                                                         discard_valid_i,
+    input  stream_t                                                      discard_stream_i,
+    input  radio_event_t   [    NUM_STREAMS-1:0]                         radio_event_i,
+    // Fragment reassembly
+    output logic                                                         reassembly_o,
+    output logic           [REASM_TIMEOUT_W-1:0]                         reassembly_timeout_o,
+    input  logic                                                         reasm_event_valid_i,
+    input  stream_t                                                      reasm_event_stream_i,
+    input  reasm_event_e                                                 reasm_event_i,
     // Cell buffer
-    input  logic           [CELL_COUNT_W-1:0]                         free_count_i,
-    input  logic           [CELL_COUNT_W-1:0]                         high_water_i,
-    output logic                                                      high_water_clear_o,
+    input  logic           [   CELL_COUNT_W-1:0]                         free_count_i,
+    input  logic           [   CELL_COUNT_W-1:0]                         high_water_i,
+    output logic                                                         high_water_clear_o,
     // Payload protection
-    input  logic           [ ECC_COUNT_W-1:0]                         ecc_corrected_i,
-    input  logic           [ ECC_COUNT_W-1:0]                         ecc_uncorrectable_i,
-    input  logic                                                      ecc_log_valid_i,
-    input  ecc_log_t                                                  ecc_log_i,
-    input  logic                                                      ecc_zeroed_valid_i,
-    input  stream_t                                                   ecc_zeroed_stream_i,
-    input  logic           [        LANE_W:0]                         ecc_zeroed_count_i,
-    output ecc_inject_t                                               ecc_inject_o,
-    input  logic           [   NUM_PORTS-1:0]                         inject_taken_i,
-    input  logic           [   NUM_PORTS-1:0]                         inject_done_i,
-    input  logic           [   NUM_PORTS-1:0]                         inject_missed_i,
+    input  logic           [    ECC_COUNT_W-1:0]                         ecc_corrected_i,
+    input  logic           [    ECC_COUNT_W-1:0]                         ecc_uncorrectable_i,
+    input  logic                                                         ecc_log_valid_i,
+    input  ecc_log_t                                                     ecc_log_i,
+    input  logic                                                         ecc_zeroed_valid_i,
+    input  stream_t                                                      ecc_zeroed_stream_i,
+    input  logic           [           LANE_W:0]                         ecc_zeroed_count_i,
+    output ecc_inject_t                                                  ecc_inject_o,
+    input  logic           [      NUM_PORTS-1:0]                         inject_taken_i,
+    input  logic           [      NUM_PORTS-1:0]                         inject_done_i,
+    input  logic           [      NUM_PORTS-1:0]                         inject_missed_i,
     // Radio reset and interrupt
-    input  logic                                                      radio_in_reset_i,
-    output logic                                                      irq_o
+    input  logic                                                         radio_in_reset_i,
+    output logic                                                         irq_o
 );
 
-  localparam logic [APB_DATA_W-1:0] BLOCK_ID = 32'h4242_4A13;
+  localparam logic [APB_DATA_W-1:0] BLOCK_ID = 32'h4242_4A14;
   localparam period_t PERIOD_RESET = period_t'(4_915_200);
   localparam int unsigned PERIOD_MIN = 1024;
-  localparam int unsigned STREAM_COUNTERS = 13;
-  localparam int unsigned IRQ_W = 9;
+  localparam int unsigned TIMEOUT_MIN = 1024;
+  localparam int unsigned STREAM_COUNTERS = 16;
+  localparam int unsigned IRQ_W = 10;
   localparam int unsigned HIGH_WORD_W = COUNTER_W - APB_DATA_W;
   localparam int unsigned TOD_HIGH_W = TOD_SEC_W - APB_DATA_W;
-  localparam int unsigned GLOBAL_INDEX_W = 4;
+  localparam int unsigned GLOBAL_INDEX_W = 5;
   localparam int unsigned WORD_BYTES = APB_DATA_W / 8;
   localparam int unsigned EAXC_STREAM_LSB = 16;
   localparam int unsigned EAXC_VALID_BIT = 31;
@@ -115,6 +122,8 @@ module bby_csr
   localparam logic [GLOBAL_INDEX_W-1:0] REG_ECC_LOG = 13;
   localparam logic [GLOBAL_INDEX_W-1:0] REG_ECC_INJECT = 14;
   localparam logic [GLOBAL_INDEX_W-1:0] REG_ECC_STATUS = 15;
+  localparam logic [GLOBAL_INDEX_W-1:0] REG_REASSEMBLY = 16;
+  localparam logic [GLOBAL_INDEX_W-1:0] REG_REASSEMBLY_TIMEOUT = 17;
 
   typedef enum logic [3:0] {
     REGION_NONE,
@@ -143,7 +152,7 @@ module bby_csr
     if (addr[1:0] != 2'b00) begin
       return REGION_NONE;
     end else if (addr[APB_ADDR_W-1:8] == 8'h00) begin
-      return (addr[7:2] <= 6'(REG_ECC_STATUS)) ? REGION_GLOBAL : REGION_NONE;
+      return (addr[7:2] <= 6'(REG_REASSEMBLY_TIMEOUT)) ? REGION_GLOBAL : REGION_NONE;
     end else if (addr[APB_ADDR_W-1:7] == 9'h002) begin
       return REGION_EAXC;
     end else if (addr[APB_ADDR_W-1:5] == 11'h010) begin
@@ -156,7 +165,7 @@ module bby_csr
     end else if (addr[APB_ADDR_W-1:11] == 5'h02) begin
       return (addr[7:2] < 6'(TAPS_MAX)) ? REGION_COEF : REGION_NONE;
     end else if (addr[APB_ADDR_W-1:11] == 5'h04) begin
-      return (!addr[7] && (addr[6:3] < 4'(STREAM_COUNTERS))) ? REGION_STREAM_COUNT : REGION_NONE;
+      return (!addr[7] && (5'(addr[6:3]) < 5'(STREAM_COUNTERS))) ? REGION_STREAM_COUNT : REGION_NONE;
     end else if (addr[APB_ADDR_W-1:7] == 9'h050) begin
       return (addr[5:3] < 3'(RX_OUTCOMES)) ? REGION_PORT_COUNT : REGION_NONE;
     end else if (addr[APB_ADDR_W-1:4] == 12'h290) begin
@@ -189,7 +198,7 @@ module bby_csr
   logic [SWITCH_OFFSET_W-1:0] switch_offset;
   logic counter_high;
 
-  assign global_index  = addr_q[5:2];
+  assign global_index  = addr_q[6:2];
   assign eaxc_port     = addr_q[6];
   assign eaxc_index    = addr_q[5:2];
   assign coef_set      = addr_q[12] ? addr_q[10:8] : addr_q[4:2];
@@ -217,6 +226,8 @@ module bby_csr
   logic [TOD_NSEC_W-1:0] tod_nsec_q;
   logic tod_high_valid_q;
   logic update_active;
+  logic reassembly_q;
+  logic [REASM_TIMEOUT_W-1:0] reassembly_timeout_q;
 
   // Stream control
   stream_cfg_t [NUM_STREAMS-1:0] stream_cfg;
@@ -389,23 +400,25 @@ module bby_csr
 
   always_comb begin
     case (global_index)
-      REG_ID:             global_word = BLOCK_ID;
-      REG_FRAME_PERIOD:   global_word = APB_DATA_W'(period_q);
-      REG_FRAME_LOAD:     global_word = APB_DATA_W'(frame_load_q);
-      REG_FRAME_NOW:      global_word = APB_DATA_W'(epoch_i.frame);
-      REG_TOD_SEC_LO:     global_word = tod_sec_i[APB_DATA_W-1:0];
-      REG_TOD_SEC_HI:     global_word = APB_DATA_W'(tod_high_word);
-      REG_TOD_NSEC:       global_word = APB_DATA_W'(tod_nsec_word);
-      REG_STATUS:         global_word = APB_DATA_W'({update_active, busy});
-      REG_FREE_CELLS:     global_word = APB_DATA_W'(free_count_i);
-      REG_HIGH_WATER:     global_word = APB_DATA_W'(high_water_i);
-      REG_IRQ_STATUS:     global_word = APB_DATA_W'(irq_status);
-      REG_IRQ_ENABLE:     global_word = APB_DATA_W'(irq_enable);
-      REG_STREAM_STOPPED: global_word = APB_DATA_W'(stopped);
-      REG_ECC_LOG:        global_word = ecc_log_word;
-      REG_ECC_INJECT:     global_word = ecc_inject_word;
-      REG_ECC_STATUS:     global_word = ecc_status_word;
-      default:            global_word = '0;
+      REG_ID:                 global_word = BLOCK_ID;
+      REG_FRAME_PERIOD:       global_word = APB_DATA_W'(period_q);
+      REG_FRAME_LOAD:         global_word = APB_DATA_W'(frame_load_q);
+      REG_FRAME_NOW:          global_word = APB_DATA_W'(epoch_i.frame);
+      REG_TOD_SEC_LO:         global_word = tod_sec_i[APB_DATA_W-1:0];
+      REG_TOD_SEC_HI:         global_word = APB_DATA_W'(tod_high_word);
+      REG_TOD_NSEC:           global_word = APB_DATA_W'(tod_nsec_word);
+      REG_STATUS:             global_word = APB_DATA_W'({update_active, busy});
+      REG_FREE_CELLS:         global_word = APB_DATA_W'(free_count_i);
+      REG_HIGH_WATER:         global_word = APB_DATA_W'(high_water_i);
+      REG_IRQ_STATUS:         global_word = APB_DATA_W'(irq_status);
+      REG_IRQ_ENABLE:         global_word = APB_DATA_W'(irq_enable);
+      REG_STREAM_STOPPED:     global_word = APB_DATA_W'(stopped);
+      REG_ECC_LOG:            global_word = ecc_log_word;
+      REG_ECC_INJECT:         global_word = ecc_inject_word;
+      REG_ECC_STATUS:         global_word = ecc_status_word;
+      REG_REASSEMBLY:         global_word = APB_DATA_W'(reassembly_q);
+      REG_REASSEMBLY_TIMEOUT: global_word = APB_DATA_W'(reassembly_timeout_q);
+      default:                global_word = '0;
     endcase
   end
 
@@ -461,6 +474,10 @@ module bby_csr
           end
           REG_FRAME_LOAD: refuse = (|not_stopped) || update_active;
           REG_ECC_INJECT: refuse = ecc_inject_refuse;
+          REG_REASSEMBLY: refuse = |not_stopped;
+          REG_REASSEMBLY_TIMEOUT: begin
+            refuse = wdata_q[REASM_TIMEOUT_W-1:0] < REASM_TIMEOUT_W'(TIMEOUT_MIN);
+          end
           REG_HIGH_WATER, REG_IRQ_STATUS, REG_IRQ_ENABLE, REG_ECC_LOG, REG_ECC_STATUS: begin
             refuse = 1'b0;
           end
@@ -558,6 +575,21 @@ module bby_csr
     end
   end
 
+  // Reassembly
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reassembly_q         <= 1'b0;
+      reassembly_timeout_q <= REASM_TIMEOUT_W'(REASM_TIMEOUT_RESET);
+    end else if (write_global) begin
+      if (global_index == REG_REASSEMBLY) begin
+        reassembly_q <= wdata_q[0];
+      end
+      if (global_index == REG_REASSEMBLY_TIMEOUT) begin
+        reassembly_timeout_q <= wdata_q[REASM_TIMEOUT_W-1:0];
+      end
+    end
+  end
+
   // Time base updates, each held until the crossing has taken it
   logic period_write;
   logic load_write;
@@ -607,6 +639,7 @@ module bby_csr
       .uncorrectable_i   (|ecc_uncorrectable_i),
       .corrected_i       (|ecc_corrected_i),
       .switch_done_i     (|switch_take),
+      .reassembly_drop_i (reasm_event_valid_i && (reasm_event_i == REASM_ENTRY_DROP)),
       .status_write_i    (write_global && (global_index == REG_IRQ_STATUS)),
       .enable_write_i    (write_global && (global_index == REG_IRQ_ENABLE)),
       .data_i            (wdata_q[IRQ_W-1:0]),
@@ -666,31 +699,34 @@ module bby_csr
   bby_csr_counters #(
       .STREAM_COUNTERS(STREAM_COUNTERS)
   ) u_counters (
-      .clk_i              (clk_i),
-      .rst_ni             (rst_ni),
-      .class_valid_i      (class_valid_i),
-      .class_stream_i     (class_stream_i),
-      .class_i            (class_i),
-      .zero_valid_i       (zero_valid_i),
-      .zero_stream_i      (zero_stream_i),
-      .zero_count_i       (zero_count_i),
-      .discard_valid_i    (discard_valid_i),
-      .discard_stream_i   (discard_stream_i),
-      .radio_event_i      (radio_event_i),
-      .rx_outcome_valid_i (rx_outcome_valid_i),
-      .rx_outcome_i       (rx_outcome_i),
-      .ecc_corrected_i    (ecc_corrected_i),
-      .ecc_uncorrectable_i(ecc_uncorrectable_i),
-      .ecc_zeroed_valid_i (ecc_zeroed_valid_i),
-      .ecc_zeroed_stream_i(ecc_zeroed_stream_i),
-      .ecc_zeroed_count_i (ecc_zeroed_count_i),
-      .read_global_i      (addr_q[11] && addr_q[8]),
-      .read_port_i        (addr_q[11]),
-      .read_group_i       (addr_q[11] ? stream_t'(addr_q[6]) : addr_q[10:8]),
-      .read_index_i       (addr_q[11] ? {1'b0, addr_q[5:3]} : addr_q[6:3]),
-      .read_latch_i       (read_counter_low),
-      .read_low_o         (counter_low_word),
-      .read_high_o        (counter_high_word)
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .class_valid_i       (class_valid_i),
+      .class_stream_i      (class_stream_i),
+      .class_i             (class_i),
+      .zero_valid_i        (zero_valid_i),
+      .zero_stream_i       (zero_stream_i),
+      .zero_count_i        (zero_count_i),
+      .discard_valid_i     (discard_valid_i),
+      .discard_stream_i    (discard_stream_i),
+      .radio_event_i       (radio_event_i),
+      .rx_outcome_valid_i  (rx_outcome_valid_i),
+      .rx_outcome_i        (rx_outcome_i),
+      .ecc_corrected_i     (ecc_corrected_i),
+      .ecc_uncorrectable_i (ecc_uncorrectable_i),
+      .ecc_zeroed_valid_i  (ecc_zeroed_valid_i),
+      .ecc_zeroed_stream_i (ecc_zeroed_stream_i),
+      .ecc_zeroed_count_i  (ecc_zeroed_count_i),
+      .reasm_event_valid_i (reasm_event_valid_i),
+      .reasm_event_stream_i(reasm_event_stream_i),
+      .reasm_event_i       (reasm_event_i),
+      .read_global_i       (addr_q[11] && addr_q[8]),
+      .read_port_i         (addr_q[11]),
+      .read_group_i        (addr_q[11] ? stream_t'(addr_q[6]) : addr_q[10:8]),
+      .read_index_i        (addr_q[11] ? {1'b0, addr_q[5:3]} : addr_q[6:3]),
+      .read_latch_i        (read_counter_low),
+      .read_low_o          (counter_low_word),
+      .read_high_o         (counter_high_word)
   );
 
   // Outputs
@@ -700,18 +736,20 @@ module bby_csr
     end
   end
 
-  assign prdata_o           = prdata_q;
-  assign pready_o           = pready_q;
-  assign pslverr_o          = pslverr_q;
-  assign stream_cfg_o       = stream_cfg;
-  assign stream_enable_o    = stream_enable;
-  assign switch_armed_o     = switch_armed;
-  assign switch_cfg_o       = switch_cfg;
-  assign switch_taken_o     = switch_take;
-  assign eaxc_table_o       = eaxc_q;
-  assign period_value_o     = period_q;
-  assign frame_load_value_o = frame_load_q;
-  assign high_water_clear_o = high_water_clear_q;
+  assign prdata_o             = prdata_q;
+  assign pready_o             = pready_q;
+  assign pslverr_o            = pslverr_q;
+  assign stream_cfg_o         = stream_cfg;
+  assign stream_enable_o      = stream_enable;
+  assign switch_armed_o       = switch_armed;
+  assign switch_cfg_o         = switch_cfg;
+  assign switch_taken_o       = switch_take;
+  assign eaxc_table_o         = eaxc_q;
+  assign period_value_o       = period_q;
+  assign frame_load_value_o   = frame_load_q;
+  assign high_water_clear_o   = high_water_clear_q;
+  assign reassembly_o         = reassembly_q;
+  assign reassembly_timeout_o = reassembly_timeout_q;
 
   // verilog_format: off
   // APB protocol
@@ -768,6 +806,11 @@ module bby_csr
   // Time base handover, dropped by the crossing while the radio side is in reset
   `BBY_ASSERT(a_update_taken,
       (period_update_o || frame_load_update_o) && !radio_in_reset_i |=> timebase_update_busy_i)
+  // REASSEMBLY only changes while every stream is stopped
+  `BBY_ASSERT(a_reassembly_stopped, !$stable(reassembly_q) |-> $past(not_stopped) == '0)
+  `BBY_ASSERT(a_timeout_minimum,
+      reassembly_timeout_q >= REASM_TIMEOUT_W'(TIMEOUT_MIN))
+
   `BBY_ASSERT(a_update_value_held, update_active |=> $stable(period_q) && $stable(frame_load_q))
 
   // A latched high word that the live ToD has moved past

@@ -11,7 +11,7 @@
 module bby_csr_counters
   import bby_pkg::*;
 #(
-    parameter int unsigned STREAM_COUNTERS = 13,
+    parameter int unsigned STREAM_COUNTERS = 16,
     parameter int unsigned INDEX_SEL_W = 4,
     parameter int unsigned WORD_W = APB_DATA_W
 ) (
@@ -34,6 +34,9 @@ module bby_csr_counters
     input  logic                                  ecc_zeroed_valid_i,
     input  stream_t                               ecc_zeroed_stream_i,
     input  logic           [            LANE_W:0] ecc_zeroed_count_i,
+    input  logic                                  reasm_event_valid_i,
+    input  stream_t                               reasm_event_stream_i,
+    input  reasm_event_e                          reasm_event_i,
     // Read port, words two cycles after the select
     input  logic                                  read_global_i,
     input  logic                                  read_port_i,
@@ -52,6 +55,9 @@ module bby_csr_counters
   localparam int unsigned COUNT_SATURATED = ARRIVAL_CLASSES + 3;
   localparam int unsigned COUNT_ALIGN_ERROR = ARRIVAL_CLASSES + 4;
   localparam int unsigned COUNT_ECC_ZEROED = ARRIVAL_CLASSES + 5;
+  localparam int unsigned COUNT_REASSEMBLED = ARRIVAL_CLASSES + 6;
+  localparam int unsigned COUNT_FRAGMENTS_DROPPED = ARRIVAL_CLASSES + 7;
+  localparam int unsigned COUNT_ENTRIES_DROPPED = ARRIVAL_CLASSES + 8;
   localparam int unsigned GLOBAL_COUNTERS = 2;
   localparam int unsigned COUNT_CORRECTED = 0;
   localparam int unsigned COUNT_UNCORRECTABLE = 1;
@@ -77,6 +83,9 @@ module bby_csr_counters
   logic [GLOBAL_COUNTERS-1:0][ECC_COUNT_W-1:0] ecc_count_q;
   logic [NUM_STREAMS-1:0] zeroed_add_q;
   logic [NUM_STREAMS-1:0][LANE_W:0] zeroed_count_q;
+  logic reasm_valid_q;
+  stream_t reasm_stream_q;
+  reasm_event_e reasm_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -93,6 +102,9 @@ module bby_csr_counters
       ecc_count_q      <= '0;
       zeroed_add_q     <= '0;
       zeroed_count_q   <= '0;
+      reasm_valid_q    <= 1'b0;
+      reasm_stream_q   <= '0;
+      reasm_q          <= REASM_NONE;
     end else begin
       class_valid_q  <= class_valid_i;
       class_stream_q <= class_stream_i;
@@ -114,6 +126,9 @@ module bby_csr_counters
       rx_outcome_q                     <= rx_outcome_i;
       ecc_count_q[COUNT_CORRECTED]     <= ecc_corrected_i;
       ecc_count_q[COUNT_UNCORRECTABLE] <= ecc_uncorrectable_i;
+      reasm_valid_q                    <= reasm_event_valid_i;
+      reasm_stream_q                   <= reasm_event_stream_i;
+      reasm_q                          <= reasm_event_i;
     end
   end
 
@@ -127,12 +142,18 @@ module bby_csr_counters
         stream_add[s][c] = class_valid_q && (class_stream_q == stream_t'(s))
             && (class_q == arrival_class_e'(c));
       end
-      stream_add[s][COUNT_ZERO]        = zero_add_q[s];
-      stream_add[s][COUNT_DISCARD]     = discard_valid_q && (discard_stream_q == stream_t'(s));
-      stream_add[s][COUNT_LAST_GUARD]  = radio_event_q[s].last_guard;
-      stream_add[s][COUNT_SATURATED]   = radio_event_q[s].saturated;
+      stream_add[s][COUNT_ZERO] = zero_add_q[s];
+      stream_add[s][COUNT_DISCARD] = discard_valid_q && (discard_stream_q == stream_t'(s));
+      stream_add[s][COUNT_LAST_GUARD] = radio_event_q[s].last_guard;
+      stream_add[s][COUNT_SATURATED] = radio_event_q[s].saturated;
       stream_add[s][COUNT_ALIGN_ERROR] = radio_event_q[s].align_error;
-      stream_add[s][COUNT_ECC_ZEROED]  = zeroed_add_q[s];
+      stream_add[s][COUNT_ECC_ZEROED] = zeroed_add_q[s];
+      stream_add[s][COUNT_REASSEMBLED] = reasm_valid_q && (reasm_stream_q == stream_t'(s))
+          && (reasm_q == REASM_DONE);
+      stream_add[s][COUNT_FRAGMENTS_DROPPED] = reasm_valid_q && (reasm_stream_q == stream_t'(s))
+          && (reasm_q == REASM_FRAGMENT_DROP);
+      stream_add[s][COUNT_ENTRIES_DROPPED] = reasm_valid_q && (reasm_stream_q == stream_t'(s))
+          && (reasm_q == REASM_ENTRY_DROP);
     end
   end
 
@@ -332,6 +353,14 @@ module bby_csr_counters
       read_value_q[COUNTER_W-1:WORD_W];
 
   // verilog_format: off
+  `BBY_ASSERT_INIT(a_stream_counters, STREAM_COUNTERS == COUNT_ENTRIES_DROPPED + 1,
+      "bby_csr_counters: every stream counter of the map is placed")
+  `BBY_ASSERT_INIT(a_index_select, STREAM_COUNTERS <= 2 ** INDEX_SEL_W,
+      "bby_csr_counters: the read index is too narrow for the stream counters")
+  `BBY_ASSERT(a_reasm_known,
+      !$isunknown(reasm_event_valid_i)
+      && (reasm_event_valid_i -> !$isunknown({reasm_event_stream_i, reasm_event_i})))
+  `BBY_ASSERT(a_reasm_event, reasm_event_valid_i |-> reasm_event_i != REASM_NONE)
   `BBY_ASSERT(a_class_known,
       !$isunknown(class_valid_i) && (class_valid_i -> !$isunknown({class_stream_i, class_i})))
   `BBY_ASSERT(a_class_code, class_valid_i |-> (int'(class_i) < ARRIVAL_CLASSES))

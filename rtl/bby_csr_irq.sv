@@ -5,7 +5,7 @@
 module bby_csr_irq
   import bby_pkg::*;
 #(
-    parameter int unsigned IRQ_W = 9
+    parameter int unsigned IRQ_W = 10
 ) (
     input  logic                           clk_i,
     input  logic                           rst_ni,
@@ -19,6 +19,7 @@ module bby_csr_irq
     input  logic                           uncorrectable_i,
     input  logic                           corrected_i,
     input  logic                           switch_done_i,
+    input  logic                           reassembly_drop_i,
     // Register writes
     input  logic                           status_write_i,
     input  logic                           enable_write_i,
@@ -37,6 +38,7 @@ module bby_csr_irq
   localparam int unsigned IRQ_UNCORRECTABLE = 6;
   localparam int unsigned IRQ_CORRECTED = 7;
   localparam int unsigned IRQ_SWITCH_DONE = 8;
+  localparam int unsigned IRQ_REASSEMBLY_DROP = 9;
 
   // Events from the parsers, the cell buffer and the radio side
   logic saturation_event_q;
@@ -44,6 +46,7 @@ module bby_csr_irq
   logic no_cell_event_q;
   logic uncorrectable_event_q;
   logic corrected_event_q;
+  logic reassembly_drop_event_q;
   logic saturation_any;
   logic last_guard_any;
   logic no_cell_any;
@@ -63,17 +66,19 @@ module bby_csr_irq
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      saturation_event_q    <= 1'b0;
-      last_guard_event_q    <= 1'b0;
-      no_cell_event_q       <= 1'b0;
-      uncorrectable_event_q <= 1'b0;
-      corrected_event_q     <= 1'b0;
+      saturation_event_q      <= 1'b0;
+      last_guard_event_q      <= 1'b0;
+      no_cell_event_q         <= 1'b0;
+      uncorrectable_event_q   <= 1'b0;
+      corrected_event_q       <= 1'b0;
+      reassembly_drop_event_q <= 1'b0;
     end else begin
-      saturation_event_q    <= saturation_any;
-      last_guard_event_q    <= last_guard_any;
-      no_cell_event_q       <= no_cell_any;
-      uncorrectable_event_q <= uncorrectable_i;
-      corrected_event_q     <= corrected_i;
+      saturation_event_q      <= saturation_any;
+      last_guard_event_q      <= last_guard_any;
+      no_cell_event_q         <= no_cell_any;
+      uncorrectable_event_q   <= uncorrectable_i;
+      corrected_event_q       <= corrected_i;
+      reassembly_drop_event_q <= reassembly_drop_i;
     end
   end
 
@@ -95,6 +100,7 @@ module bby_csr_irq
     set[IRQ_UNCORRECTABLE] = uncorrectable_event_q;
     set[IRQ_CORRECTED] = corrected_event_q;
     set[IRQ_SWITCH_DONE] = switch_done_i;
+    set[IRQ_REASSEMBLY_DROP] = reassembly_drop_event_q;
     clear = status_write_i ? data_i : '0;
   end
 
@@ -118,6 +124,8 @@ module bby_csr_irq
 
   // verilog_format: off
   `BBY_ASSERT(a_event_kept, set != '0 |=> (status_q & $past(set)) == $past(set))
+  `BBY_ASSERT_INIT(a_irq_bits, IRQ_W == IRQ_REASSEMBLY_DROP + 1,
+      "bby_csr_irq: every interrupt bit of the map is placed")
   `BBY_ASSERT(a_one_write, !(status_write_i && enable_write_i))
   `BBY_ASSERT(a_irq_level, irq_o == |($past(status_q) & $past(enable_q)))
   // verilog_format: on

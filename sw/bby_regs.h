@@ -5,7 +5,7 @@
 #include <stdint.h>
 
 /* ID: "BBJ" in bits 31:8, release major.minor in bits 7:4 and 3:0 */
-#define BBY_ID_VALUE 0x42424A13u
+#define BBY_ID_VALUE 0x42424A14u
 
 /* Global registers */
 #define BBY_ID             0x0000u
@@ -25,12 +25,15 @@
 #define BBY_ECC_LOG        0x0034u
 #define BBY_ECC_INJECT     0x0038u
 #define BBY_ECC_STATUS     0x003Cu
+#define BBY_REASSEMBLY     0x0040u
+#define BBY_REASSEMBLY_TIMEOUT 0x0044u
 
 /* Global reset values other than 0 */
 #define BBY_FRAME_PERIOD_RESET   4915200u
 #define BBY_FRAME_NOW_RESET      0x0000FFFFu
 #define BBY_FREE_CELLS_RESET     8192u
 #define BBY_STREAM_STOPPED_RESET 0x000000FFu
+#define BBY_REASSEMBLY_TIMEOUT_RESET 49152u
 
 #define BBY_FRAME_PERIOD_MIN   1024u
 #define BBY_FRAME_PERIOD_MASK  0x00FFFFFFu
@@ -55,7 +58,8 @@
 #define BBY_IRQ_UNCORRECTABLE (1u << 6)
 #define BBY_IRQ_CORRECTED   (1u << 7)
 #define BBY_IRQ_SWITCH_DONE (1u << 8)
-#define BBY_IRQ_ALL         0x1FFu
+#define BBY_IRQ_REASSEMBLY_DROP (1u << 9)
+#define BBY_IRQ_ALL         0x3FFu
 
 /* ECC_LOG: write BBY_ECC_LOG_VALID to clear, cell number = 2 x row + group */
 #define BBY_ECC_LOG_SYNDROME_MASK 0x000001FFu
@@ -84,6 +88,13 @@
 /* ECC_STATUS, write 1 to clear */
 #define BBY_ECC_STATUS_INJECTED (1u << 0)
 #define BBY_ECC_STATUS_MISSED   (1u << 1)
+
+/* REASSEMBLY, written only while every stream is stopped */
+#define BBY_REASSEMBLY_ENABLE (1u << 0)
+
+/* REASSEMBLY_TIMEOUT in radio cycles */
+#define BBY_REASSEMBLY_TIMEOUT_MIN  1024u
+#define BBY_REASSEMBLY_TIMEOUT_MASK 0x00FFFFFFu
 
 /* eAxC tables */
 #define BBY_EAXC_PORTS   2u
@@ -190,7 +201,10 @@
 #define BBY_COUNT_SATURATED  10u
 #define BBY_COUNT_ALIGN      11u
 #define BBY_COUNT_ECC_ZEROED 12u
-#define BBY_STREAM_COUNTERS  13u
+#define BBY_COUNT_REASSEMBLED 13u
+#define BBY_COUNT_FRAGMENTS_DROPPED 14u
+#define BBY_COUNT_ENTRIES_DROPPED 15u
+#define BBY_STREAM_COUNTERS  16u
 
 #define BBY_OUTCOME_ACCEPTED     0u
 #define BBY_OUTCOME_BAD_FCS      1u

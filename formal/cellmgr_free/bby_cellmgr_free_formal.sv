@@ -7,7 +7,7 @@
 module bby_cellmgr_free_formal
   import bby_pkg::*;
 #(
-    parameter int unsigned RETURN_PORTS = 5,
+    parameter int unsigned RETURN_PORTS = 6,
     parameter int unsigned LINK_LATENCY = 3,
     parameter int unsigned LINK_LEVEL_W = 3
 ) (
@@ -76,6 +76,7 @@ module bby_cellmgr_free_formal
       .splice_head_o     (splice_head_o),
       .splice_grant_i    (splice_grant_i),
       .link_rdata_i      (link_rdata_i),
+      .refill_urgent_o   (),
       .free_count_o      (free_count_o),
       .high_water_o      (high_water_o),
       .high_water_clear_i(high_water_clear_i)

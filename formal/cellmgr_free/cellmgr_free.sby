@@ -1,4 +1,4 @@
-# Free lists at full size (8,192 cells, five return sources), one tracked cell
+# Free lists at full size (8,192 cells, six return sources), one tracked cell
 # prove: k-induction of depth 3, unbounded
 # cover: reachability of the tracked cell's places, depth 20
 

@@ -8,7 +8,7 @@
 module bby_csr_counters_formal
   import bby_pkg::*;
 #(
-    parameter int unsigned STREAM_COUNTERS = 13,
+    parameter int unsigned STREAM_COUNTERS = 16,
     parameter int unsigned INDEX_SEL_W = 4,
     parameter int unsigned WORD_W = 32
 ) (
@@ -34,6 +34,9 @@ module bby_csr_counters_formal
     input  logic                                  ecc_zeroed_valid_i,
     input  stream_t                               ecc_zeroed_stream_i,
     input  logic           [            LANE_W:0] ecc_zeroed_count_i,
+    input  logic                                  reasm_event_valid_i,
+    input  stream_t                               reasm_event_stream_i,
+    input  reasm_event_e                          reasm_event_i,
     input  logic                                  read_global_i,
     input  logic                                  read_port_i,
     input  logic           [        STREAM_W-1:0] read_group_i,
@@ -51,6 +54,9 @@ module bby_csr_counters_formal
   localparam int unsigned COUNT_SATURATED = ARRIVAL_CLASSES + 3;
   localparam int unsigned COUNT_ALIGN_ERROR = ARRIVAL_CLASSES + 4;
   localparam int unsigned COUNT_ECC_ZEROED = ARRIVAL_CLASSES + 5;
+  localparam int unsigned COUNT_REASSEMBLED = ARRIVAL_CLASSES + 6;
+  localparam int unsigned COUNT_FRAGMENTS_DROPPED = ARRIVAL_CLASSES + 7;
+  localparam int unsigned COUNT_ENTRIES_DROPPED = ARRIVAL_CLASSES + 8;
   localparam int unsigned GLOBAL_COUNTERS = 2;
   localparam int unsigned COUNT_CORRECTED = 0;
 
@@ -61,31 +67,34 @@ module bby_csr_counters_formal
       .INDEX_SEL_W    (INDEX_SEL_W),
       .WORD_W         (WORD_W)
   ) u_counters (
-      .clk_i              (clk_i),
-      .rst_ni             (rst_ni),
-      .class_valid_i      (class_valid_i),
-      .class_stream_i     (class_stream_i),
-      .class_i            (class_i),
-      .zero_valid_i       (zero_valid_i),
-      .zero_stream_i      (zero_stream_i),
-      .zero_count_i       (zero_count_i),
-      .discard_valid_i    (discard_valid_i),
-      .discard_stream_i   (discard_stream_i),
-      .radio_event_i      (radio_event_i),
-      .rx_outcome_valid_i (rx_outcome_valid_i),
-      .rx_outcome_i       (rx_outcome_i),
-      .ecc_corrected_i    (ecc_corrected_i),
-      .ecc_uncorrectable_i(ecc_uncorrectable_i),
-      .ecc_zeroed_valid_i (ecc_zeroed_valid_i),
-      .ecc_zeroed_stream_i(ecc_zeroed_stream_i),
-      .ecc_zeroed_count_i (ecc_zeroed_count_i),
-      .read_global_i      (read_global_i),
-      .read_port_i        (read_port_i),
-      .read_group_i       (read_group_i),
-      .read_index_i       (read_index_i),
-      .read_latch_i       (read_latch_i),
-      .read_low_o         (read_low_o),
-      .read_high_o        (read_high_o)
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .class_valid_i       (class_valid_i),
+      .class_stream_i      (class_stream_i),
+      .class_i             (class_i),
+      .zero_valid_i        (zero_valid_i),
+      .zero_stream_i       (zero_stream_i),
+      .zero_count_i        (zero_count_i),
+      .discard_valid_i     (discard_valid_i),
+      .discard_stream_i    (discard_stream_i),
+      .radio_event_i       (radio_event_i),
+      .rx_outcome_valid_i  (rx_outcome_valid_i),
+      .rx_outcome_i        (rx_outcome_i),
+      .ecc_corrected_i     (ecc_corrected_i),
+      .ecc_uncorrectable_i (ecc_uncorrectable_i),
+      .ecc_zeroed_valid_i  (ecc_zeroed_valid_i),
+      .ecc_zeroed_stream_i (ecc_zeroed_stream_i),
+      .ecc_zeroed_count_i  (ecc_zeroed_count_i),
+      .reasm_event_valid_i (reasm_event_valid_i),
+      .reasm_event_stream_i(reasm_event_stream_i),
+      .reasm_event_i       (reasm_event_i),
+      .read_global_i       (read_global_i),
+      .read_port_i         (read_port_i),
+      .read_group_i        (read_group_i),
+      .read_index_i        (read_index_i),
+      .read_latch_i        (read_latch_i),
+      .read_low_o          (read_low_o),
+      .read_high_o         (read_high_o)
   );
 
   // Tracked counter, fixed from reset on
@@ -144,6 +153,18 @@ module bby_csr_counters_formal
           if (ecc_zeroed_valid_i && ecc_zeroed_stream_i == tracked_group) begin
             amount = INDEX_W'(ecc_zeroed_count_i);
           end
+        end
+        COUNT_REASSEMBLED: begin
+          amount = INDEX_W'(reasm_event_valid_i && reasm_event_stream_i == tracked_group
+              && reasm_event_i == REASM_DONE);
+        end
+        COUNT_FRAGMENTS_DROPPED: begin
+          amount = INDEX_W'(reasm_event_valid_i && reasm_event_stream_i == tracked_group
+              && reasm_event_i == REASM_FRAGMENT_DROP);
+        end
+        COUNT_ENTRIES_DROPPED: begin
+          amount = INDEX_W'(reasm_event_valid_i && reasm_event_stream_i == tracked_group
+              && reasm_event_i == REASM_ENTRY_DROP);
         end
         default: amount = '0;
       endcase
@@ -285,6 +306,9 @@ module bby_csr_counters_formal
       c_zeroed_read :
       cover (!tracked_global && !tracked_port && int'(tracked_index) == COUNT_ECC_ZEROED
              && read_tracked && read_low_o > WORD_W'(LANES));
+      c_entries_dropped_read :
+      cover (!tracked_global && !tracked_port && int'(tracked_index) == COUNT_ENTRIES_DROPPED
+             && read_tracked && read_low_o > WORD_W'(2));
     end
   end
 `else

@@ -1,7 +1,7 @@
 # Counters at full width (48 bits, every stream, port and global counter), one tracked counter
 # prove: k-induction of depth 4, unbounded
 # cover: a read while the tracked counter's carry is pending, the latch returned after the
-# low half has wrapped, reads of a global and an ECC_ZEROED counter, depth 16
+# low half has wrapped, reads of a global, an ECC_ZEROED and an ENTRIES_DROPPED counter, depth 16
 
 [tasks]
 prove

@@ -7,9 +7,9 @@ from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, with_timeout
 
 CELL_COUNT = 8192
 CELL_W = 13
-CHAIN_LEN_W = 5
+CHAIN_LEN_W = 10
 CHAIN_W = 2 * CELL_W + CHAIN_LEN_W
-RETURN_PORTS = 5
+RETURN_PORTS = 6
 LINK_LATENCY = 3
 LINK_LEVEL_W = 3
 MAX_CHAIN = 24

@@ -7,7 +7,7 @@ from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, with_timeout
 
 STREAMS = 8
 PORTS = 2
-STREAM_COUNTERS = 13
+STREAM_COUNTERS = 16
 OUTCOMES = 7
 GLOBAL_COUNTERS = 2
 COUNT_ZERO = 7
@@ -90,6 +90,9 @@ class CounterBench:
         dut.ecc_zeroed_valid_i.value = int(rng.random() < chance)
         dut.ecc_zeroed_stream_i.value = rng.randrange(STREAMS)
         dut.ecc_zeroed_count_i.value = rng.randint(1, LANES)
+        dut.reasm_event_valid_i.value = int(rng.random() < chance)
+        dut.reasm_event_stream_i.value = rng.randrange(STREAMS)
+        dut.reasm_event_i.value = rng.randint(1, 3)
 
     def drive_read(self, latch):
         dut = self.dut

@@ -11,15 +11,19 @@ import ecc
 CELL_COUNT = 8192
 CELL_W = 13
 CELL_DATA_W = 512
-CHAIN_LEN_W = 5
+CHAIN_LEN_W = 10
 CHAIN_W = 2 * CELL_W + CHAIN_LEN_W
 CELL_WORDS = ecc.CELL_WORDS
 CODE_W = ecc.CODE_BITS
 WRITE_W = 2 * CELL_W + 1 + CELL_WORDS * CODE_W
 ECC_LOG_W = 1 + 12 + 2 + ecc.CHECK_BITS
 NUM_PORTS = 2
-RETURN_PORTS = 5
-MAX_MSG_CELLS = 24
+RETURN_PORTS = 6
+RETURN_REASSEMBLY = 5
+MAX_FRAME_CELLS = 24
+LINK_BYTES_W = 7
+CELL_BYTES = 64
+JOIN_W = 2 * CELL_W + LINK_BYTES_W
 MAX_READ_LATENCY = 18
 MAX_WRITE_WAIT = 4
 STALL_LIMIT = 2000
@@ -34,6 +38,10 @@ def pack_write(cell, has_next, following, data):
     for code in reversed(ecc.encode_cell(data)):
         word = (word << CODE_W) | code
     return word
+
+
+def pack_join(cell, following, count):
+    return (cell << (CELL_W + LINK_BYTES_W)) | (following << LINK_BYTES_W) | count
 
 
 def word_outcome(flips):
@@ -84,10 +92,12 @@ class Bench:
         self.pool = [[] for _ in range(NUM_PORTS)]
         self.memory = {}
         self.links = {}
+        self.link_bytes = {}
         self.chains = []
         self.high_water = 0
         self.held_last = 0
         self.checked_reads = 0
+        self.checked_counts = {}
         self.returned_cells = 0
         self.allocated_cells = 0
         self.max_read_latency = 0
@@ -110,7 +120,7 @@ class Bench:
         self.garbage_tail_chance = 0.2
         self.clear_chance = 0.002
         self.return_at_once_chance = 0.0
-        self.longest_message = MAX_MSG_CELLS
+        self.longest_message = MAX_FRAME_CELLS
         self.write_gap = 4
         self.read_gap = 2
         self.check_latency = True
@@ -163,6 +173,15 @@ class Bench:
         self.returns = [None] * RETURN_PORTS
         self.clear = False
 
+        # Joins as the reassembly unit drives them, with the cycle each was
+        # offered and the write the link RAM must see one cycle after it lands
+        self.join = None
+        self.join_queue = deque()
+        self.join_offered = 0
+        self.join_landed = None
+        self.joins_done = 0
+        self.max_join_wait = 0
+
     # Reset and clock
 
     async def start(self, reset_cycles=4):
@@ -184,6 +203,8 @@ class Bench:
         dut.ret_valid_i.value = 0
         dut.ret_chain_i.value = 0
         dut.high_water_clear_i.value = 0
+        dut.join_valid_i.value = 0
+        dut.join_i.value = 0
 
     def apply(self):
         dut = self.dut
@@ -207,6 +228,8 @@ class Bench:
         dut.ret_valid_i.value = ret_valid
         dut.ret_chain_i.value = ret_word
         dut.high_water_clear_i.value = int(self.clear)
+        dut.join_valid_i.value = int(self.join is not None)
+        dut.join_i.value = pack_join(*self.join) if self.join is not None else 0
 
     # One cycle: drive after the rising edge, sample at the falling edge
 
@@ -225,6 +248,7 @@ class Bench:
     def busy(self):
         return (any(w is not None for w in self.write) or self.read_request is not None
                 or any(r is not None for r in self.returns) or self.expected
+                or self.join is not None or self.join_queue
                 or self.read_queue or any(self.message) or any(self.drop_queue)
                 or any(self.frame_chains) or self.window_drops)
 
@@ -280,8 +304,10 @@ class Bench:
                 self.flips.pop(cell, None)
                 if has_next:
                     self.links[cell] = following
+                    self.link_bytes[cell] = CELL_BYTES
                 else:
                     self.links.pop(cell, None)
+                    self.link_bytes.pop(cell, None)
                 self.write[port] = None
                 self.last_write[port] = self.cycle
                 if self.frame_chains[port]:
@@ -299,19 +325,25 @@ class Bench:
             cell, chain = self.read_request
             flips = {word: set(bits) for word, bits in self.flips.get(cell, {}).items()}
             self.expected.append((cell, chain, self.memory[cell], self.links.get(cell), self.cycle,
-                                  flips))
+                                  flips, self.link_bytes.get(cell)))
             self.read_request = None
             self.last_read = self.cycle
             progress = True
         if rd_rsp_valid:
             assert self.expected, f"cycle {self.cycle}: read response without a request"
             rsp = dut.rd_rsp_o.value
-            cell, chain, data, following, issued, flips = self.expected.popleft()
+            cell, chain, data, following, issued, flips, count = self.expected.popleft()
             self.check_decode(cell, data, flips, rsp, corrected, uncorrectable, log_valid)
             if following is not None:
-                got = known_field(rsp, CELL_DATA_W + CELL_WORDS, CELL_W, f"link of cell {cell}")
+                got = known_field(rsp, CELL_DATA_W + CELL_WORDS + LINK_BYTES_W, CELL_W,
+                                  f"link of cell {cell}")
                 assert got == following, (
                     f"cycle {self.cycle}: link of cell {cell} is {got}, expected {following}")
+                got = known_field(rsp, CELL_DATA_W + CELL_WORDS, LINK_BYTES_W,
+                                  f"byte count of cell {cell}")
+                assert got == count, (
+                    f"cycle {self.cycle}: cell {cell} holds {got} bytes, expected {count}")
+                self.checked_counts[count] = self.checked_counts.get(count, 0) + 1
             latency = self.cycle - issued
             self.max_read_latency = max(self.max_read_latency, latency)
             if self.check_latency:
@@ -324,6 +356,8 @@ class Bench:
             assert corrected == 0 and uncorrectable == 0 and log_valid == 0, (
                 f"cycle {self.cycle}: decode outcome without a read response")
 
+        self.sample_join()
+
         # Chain returns
         for source in range(RETURN_PORTS):
             chain = self.returns[source]
@@ -333,6 +367,7 @@ class Bench:
                     self.owned.remove(cell)
                     self.memory.pop(cell, None)
                     self.links.pop(cell, None)
+                    self.link_bytes.pop(cell, None)
                     self.flips.pop(cell, None)
                 self.returned_cells += len(chain.cells)
                 self.returns[source] = None
@@ -351,6 +386,37 @@ class Bench:
             self.last_progress = self.cycle
         assert self.cycle - self.last_progress < STALL_LIMIT, (
             f"cycle {self.cycle}: no transfer for {STALL_LIMIT} cycles")
+
+    def sample_join(self):
+        """Join handshake, and the link RAM write of the join taken one cycle earlier."""
+        dut = self.dut
+        ready = int(dut.join_ready_o.value)
+        if self.join_landed is not None:
+            cell, following, count = self.join_landed
+            ram = dut.u_link_ram
+            assert int(ram.en_i.value) == 1 and int(ram.we_i.value) == 1, (
+                f"cycle {self.cycle}: join of cell {cell} taken without a link RAM write")
+            assert int(ram.addr_i.value) == cell, (
+                f"cycle {self.cycle}: link RAM wrote cell {int(ram.addr_i.value)}, join was {cell}")
+            expect = (following << LINK_BYTES_W) | count
+            assert int(ram.wdata_i.value) == expect, (
+                f"cycle {self.cycle}: link RAM wrote {int(ram.wdata_i.value):05x} for cell {cell}, "
+                f"expected {expect:05x}")
+            self.join_landed = None
+        if self.join is None:
+            assert ready == 0, f"cycle {self.cycle}: join ready without a join"
+            return
+        self.max_join_wait = max(self.max_join_wait, self.cycle - self.join_offered)
+        if ready:
+            cell, following, count = self.join
+            assert cell in self.owned and following in self.owned, (
+                f"bench joined cell {cell} to {following} without holding both")
+            self.links[cell] = following
+            self.link_bytes[cell] = count
+            self.join_landed = self.join
+            self.join = None
+            self.joins_done += 1
+            self.last_progress = self.cycle
 
     def check_decode(self, cell, data, flips, rsp, corrected, uncorrectable, log_valid):
         """Corrected data, poison, counts and log of one response against the flips made."""
@@ -443,6 +509,10 @@ class Bench:
             if self.drop_queue[port] and self.returns[port] is None:
                 chain, _ = self.drop_queue[port][0]
                 self.give_back(port, chain.cells)
+
+        if self.join is None and self.join_queue:
+            self.join = self.join_queue.popleft()
+            self.join_offered = self.cycle + 1
 
         self.plan_read()
         self.plan_returns()

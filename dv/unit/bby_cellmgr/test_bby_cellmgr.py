@@ -3,8 +3,8 @@ import cocotb
 from cocotb.triggers import RisingEdge, with_timeout
 
 import ecc
-from cellmgr_bench import (CELL_COUNT, CELL_W, CELL_WORDS, MAX_MSG_CELLS, MAX_WRITE_WAIT, Bench,
-                           Chain)
+from cellmgr_bench import (CELL_BYTES, CELL_COUNT, CELL_W, CELL_WORDS, MAX_FRAME_CELLS,
+                           MAX_WRITE_WAIT, RETURN_REASSEMBLY, Bench, Chain)
 
 PARSER_WRITE_DEPTH = 2
 PARSER_DROP_DEPTH = 2
@@ -378,7 +378,7 @@ async def line_rate(dut, seed, kinds, cycles):
 
     bench.check_latency = True
     bench.alloc_chance = 1.0
-    bench.pool_limit = MAX_MSG_CELLS + 4
+    bench.pool_limit = MAX_FRAME_CELLS + 4
     bench.held_limit = CELL_COUNT
     bench.garbage_tail_chance = 0.0
     bench.playout = True
@@ -386,7 +386,7 @@ async def line_rate(dut, seed, kinds, cycles):
     bench.read_request_chance = 1.0
     bench.discard_chance = 0.02
     bench.window_drop_chance = 0.2
-    await bench.wait_for(lambda: all(len(pool) >= MAX_MSG_CELLS for pool in bench.pool), 500)
+    await bench.wait_for(lambda: all(len(pool) >= MAX_FRAME_CELLS for pool in bench.pool), 500)
 
     # Figures of the line-rate traffic alone
     bench.max_write_wait = 0
@@ -711,3 +711,207 @@ async def dropped_chain_with_queued_link(dut):
     dut._log.info("tail link still queued when the pair was taken in %d of %d attempts",
                   hits, attempts)
     assert hits >= attempts // 2
+
+
+# Fragment joins. The bench stands in for the reassembly unit: it holds
+# written fragments, links each one's tail to the next one's head with the
+# tail's byte count, and gives the joined message back on its own source.
+MAX_MSG_CELLS = 543
+JOIN_WAIT_BOUND = 8
+
+
+async def written_fragments(bench, cells, longest):
+    """Written one-fragment chains, held by the bench, with at least the given number of cells."""
+    bench.longest_message = longest
+    bench.garbage_tail_chance = 0.3
+    chains = await written_chains(bench, cells)
+    for chain in chains:
+        bench.chains.remove(chain)
+    return chains
+
+
+def join_message(bench, fragments, counts):
+    """Queue the joins of fragments into one message, the tail counts taken in turn."""
+    for index, (fragment, following) in enumerate(zip(fragments, fragments[1:])):
+        count = counts[index % len(counts)]
+        bench.join_queue.append((fragment.cells[-1], following.cells[0], count))
+    message = Chain([cell for fragment in fragments for cell in fragment.cells])
+    bench.chains.append(message)
+    return message
+
+
+@cocotb.test()
+async def joined_chains(dut):
+    """Joins with every byte count, read back from head to tail and returned on the new source.
+
+    Port links must read back 64 bytes and every join its own count. Each
+    message is then returned whole by the reassembly source, up to the largest
+    message of 543 cells, and every cell must later be handed out once.
+    """
+    bench = Bench(dut, seed() + 40, held_limit=CELL_COUNT)
+    bench.check_latency = False
+    fragments = await written_fragments(bench, 1400, 12)
+    bench.read_gap = 0
+    bench.read_request_chance = 1.0
+
+    # Every count from 1 to 64 on short messages
+    counts = list(range(1, CELL_BYTES + 1))
+    bench.rng.shuffle(counts)
+    messages = []
+    taken = 0
+    while taken < 70:
+        part = fragments[:bench.rng.randint(2, 5)]
+        del fragments[:len(part)]
+        messages.append(join_message(bench, part, counts[taken % 64:] + counts[:taken % 64]))
+        taken += len(part) - 1
+
+    # The largest message, and one just past 255 cells
+    for length in (MAX_MSG_CELLS, 300):
+        part = []
+        while sum(len(f.cells) for f in part) < length:
+            part.append(fragments.pop(0))
+        surplus = sum(len(f.cells) for f in part) - length
+        if surplus:
+            last = part[-1]
+            keep = len(last.cells) - surplus
+            assert keep > 0
+            fragments.append(Chain(last.cells[keep:]))
+            part[-1] = Chain(last.cells[:keep])
+        messages.append(join_message(bench, part, [bench.rng.randint(1, CELL_BYTES)]))
+        assert len(messages[-1].cells) == length
+    await with_timeout(bench.wait_for(lambda: not bench.join_queue and bench.join is None,
+                                      4000), 1, "ms")
+
+    # Read every message in link order, each read checking next and byte count
+    for message in messages:
+        bench.read_cells(message, list(message.cells))
+    await with_timeout(bench.wait_for(lambda: all(m.reading == 0 for m in messages), 20000),
+                       2, "ms")
+    assert set(bench.checked_counts) == set(range(1, CELL_BYTES + 1)), sorted(bench.checked_counts)
+    assert bench.checked_counts[CELL_BYTES] > 500
+    dut._log.info("%d joins, longest wait %d cycles, byte counts read %s", bench.joins_done,
+                  bench.max_join_wait, len(bench.checked_counts))
+
+    # Whole messages back on the reassembly source, the rest of the cells elsewhere
+    for message in messages:
+        bench.chains.remove(message)
+        bench.give_back(RETURN_REASSEMBLY, message.cells)
+        await bench.wait_for(lambda: bench.returns[RETURN_REASSEMBLY] is None, 200)
+        assert bench.last_return[1:] == (RETURN_REASSEMBLY, message.cells)
+    bench.chains.extend(fragments)
+    for port in range(NUM_PORTS_TB):
+        bench.chains.extend(Chain([cell]) for cell in bench.pool[port])
+        bench.pool[port].clear()
+    bench.return_sources = [2, 3, 4]
+    bench.return_chance = 1.0
+    await with_timeout(bench.wait_for(lambda: not bench.owned and not bench.busy(), 20000),
+                       1, "ms")
+
+    # Every cell out once more, down the spliced messages
+    bench.alloc_chance = 1.0
+    await with_timeout(bench.wait_for(lambda: len(bench.owned) == CELL_COUNT, 20000), 1, "ms")
+    await bench.run(20)
+    assert dut.free_count_o.value.to_unsigned() == 0
+
+
+@cocotb.test()
+async def join_lands_in_write_cycle(dut):
+    """A join is taken in the cycle it wins the link port, and a read right after sees it."""
+    bench = Bench(dut, seed() + 41)
+    fragments = await written_fragments(bench, 40, 3)
+    bench.read_gap = 0
+    bench.read_request_chance = 1.0
+    seen = 0
+    for first, second in zip(fragments, fragments[1:]):
+        count = bench.rng.randint(1, CELL_BYTES)
+        bench.join_queue.append((first.cells[-1], second.cells[0], count))
+        done = bench.joins_done
+        await bench.wait_for(lambda: bench.joins_done > done, 50)
+
+        # The link RAM write was checked in the sampling after the handshake.
+        # The read goes in on the next cycle.
+        assert bench.join_landed is not None
+        reader = Chain([first.cells[-1]])
+        bench.chains.append(reader)
+        bench.read_cells(reader, list(reader.cells))
+        await bench.wait_for(lambda: reader.reading == 0, 100)
+        bench.chains.remove(reader)
+        seen += 1
+    assert bench.checked_counts and sum(bench.checked_counts.values()) >= seen
+    assert bench.max_join_wait <= JOIN_WAIT_BOUND
+
+
+async def join_bursts(dut, seed_value, burst_chance):
+    """Line-rate one-cell fragments with bursts of joins, returning the bench and the traffic."""
+    bench = Bench(dut, seed_value, held_limit=CELL_COUNT)
+    await bench.start()
+    await use_every_cell(bench)
+
+    # Cells of the fragments that the joins link, held apart from the traffic
+    bench.alloc_chance = 1.0
+    bench.pool_limit = 40
+    await bench.wait_for(lambda: all(len(pool) >= 32 for pool in bench.pool), 500)
+    held = []
+    for port in range(NUM_PORTS_TB):
+        held += bench.pool[port][:32]
+        del bench.pool[port][:32]
+
+    bench.check_latency = True
+    bench.pool_limit = 1
+    bench.garbage_tail_chance = 0.0
+    bench.playout = True
+    bench.read_gap = 0
+    bench.read_request_chance = 1.0
+    bench.discard_chance = 0.02
+    bench.window_drop_chance = 0.2
+    bench.max_alloc_wait = 0
+    traffic = LineRate(bench, [(MIN_FRAME, False), (MIN_FRAME, False), (MIN_FRAME, True)],
+                       offsets=[0, bench.rng.randrange(8)])
+    bursts = [0]
+    messages = [held[:32], held[32:]]
+
+    def schedule(bench):
+        traffic(bench)
+        if not bench.join_queue and bench.join is None and bench.rng.random() < burst_chance:
+            order = list(held)
+            bench.rng.shuffle(order)
+            messages[:] = [order[:32], order[32:]]
+            for message in messages:
+                for cell, following in zip(message, message[1:]):
+                    bench.join_queue.append((cell, following, bench.rng.randint(1, CELL_BYTES)))
+            bursts[0] += 1
+
+    bench.schedule = schedule
+    await with_timeout(bench.run(5000), 2, "ms")
+    bench.schedule = None
+    await with_timeout(bench.wait_for(lambda: not bench.join_queue and bench.join is None,
+                                      1000), 1, "ms")
+
+    # The two messages of the last burst go back on the reassembly source
+    for message in messages:
+        bench.give_back(RETURN_REASSEMBLY, message)
+        await bench.wait_for(lambda: bench.returns[RETURN_REASSEMBLY] is None, 200)
+        assert bench.last_return[1:] == (RETURN_REASSEMBLY, message)
+    await with_timeout(bench.drain(), 1, "ms")
+    report(dut, bench)
+    dut._log.info("%d frames, %d join bursts, %d joins, longest join wait %d, longest "
+                  "allocation wait %d, fewest pooled cells %d", traffic.frames, bursts[0],
+                  bench.joins_done, bench.max_join_wait, bench.max_alloc_wait,
+                  traffic.lowest_pool)
+    return bench, traffic, bursts[0]
+
+
+@cocotb.test()
+async def join_burst_at_line_rate(dut):
+    """Bursts of 62 joins beside one-cell fragments on both ports at line rate.
+
+    Two messages of 32 one-cell fragments completing together give 62 joins
+    in a row. Each port holds at most one cell beyond its prefetch queue, so a
+    queue that the joins starved would drop a frame at once. Reads run at full
+    rate and every chain is returned, so pops, splices, joins and reads all
+    compete for the link port.
+    """
+    bench, traffic, bursts = await join_bursts(dut, seed() + 42, 0.02)
+    assert bursts >= 20
+    assert traffic.starved == 0, f"{traffic.starved} frames found no free cell"
+    assert bench.max_write_wait <= MAX_WRITE_WAIT

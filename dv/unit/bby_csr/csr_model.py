@@ -9,12 +9,12 @@ NUM_PORTS = 2
 EAXC_ENTRIES = 16
 COEF_SETS = 8
 TAPS_MAX = 48
-STREAM_COUNTERS = 13
+STREAM_COUNTERS = 16
 GLOBAL_COUNTERS = 2
 PORT_COUNTERS = 7
 COUNTER_MASK = (1 << 48) - 1
 
-BLOCK_ID = 0x42424A13
+BLOCK_ID = 0x42424A14
 PERIOD_RESET = 4_915_200
 PERIOD_MIN = 1024
 LATE_MIN = 2048
@@ -39,6 +39,8 @@ STREAM_STOPPED = 0x0030
 ECC_LOG = 0x0034
 ECC_INJECT = 0x0038
 ECC_STATUS = 0x003C
+REASSEMBLY = 0x0040
+REASSEMBLY_TIMEOUT = 0x0044
 GLOBAL_RO = (ID, FRAME_NOW, TOD_SEC_LO, TOD_SEC_HI, TOD_NSEC, STATUS, FREE_CELLS, STREAM_STOPPED)
 
 # Stream registers
@@ -70,7 +72,8 @@ IRQ_LAST_GUARD = 5
 IRQ_UNCORRECTABLE = 6
 IRQ_CORRECTED = 7
 IRQ_SWITCH_DONE = 8
-IRQ_MASK = 0x1FF
+IRQ_REASSEMBLY_DROP = 9
+IRQ_MASK = 0x3FF
 
 # Counters
 COUNT_ZERO = 7
@@ -79,6 +82,9 @@ COUNT_LAST_GUARD = 9
 COUNT_SATURATED = 10
 COUNT_ALIGN_ERROR = 11
 COUNT_ECC_ZEROED = 12
+COUNT_REASSEMBLED = 13
+COUNT_FRAGMENTS_DROPPED = 14
+COUNT_ENTRIES_DROPPED = 15
 CORRECTED = 0x2900
 UNCORRECTABLE = 0x2908
 OUTCOME_NO_CELL = 5
@@ -87,12 +93,21 @@ CYCLES_PER_SAMPLE = {0: 4, 1: 8, 2: 16}
 
 # Payload protection
 CODE_BITS = 137
-MAX_MSG_CELLS = 24
+MAX_FRAME_CELLS = 24
 LOG_VALID = 1 << 31
 INJECT_ARM = 1 << 31
 INJECT_FIELDS = (1 << 25) - 1
 STATUS_INJECTED = 1
 STATUS_MISSED = 2
+
+# Fragment reassembly
+TIMEOUT_RESET = 49_152
+TIMEOUT_MIN = 1024
+REASM_DONE = 1
+REASM_FRAGMENT_DROP = 2
+REASM_ENTRY_DROP = 3
+REASM_COUNTER = {REASM_DONE: COUNT_REASSEMBLED, REASM_FRAGMENT_DROP: COUNT_FRAGMENTS_DROPPED,
+                 REASM_ENTRY_DROP: COUNT_ENTRIES_DROPPED}
 
 
 def log_word(syndrome, word, row, group):
@@ -270,6 +285,8 @@ class CsrModel:
         self.switch_done = [False] * NUM_STREAMS
         self.switch_cancelled = [False] * NUM_STREAMS
         self.started = [False] * NUM_STREAMS
+        self.reassembly = 0
+        self.timeout = TIMEOUT_RESET
 
     # Stream state
 
@@ -444,7 +461,7 @@ class CsrModel:
     def decode(addr):
         if addr & 3:
             return None
-        if addr <= ECC_STATUS:
+        if addr <= REASSEMBLY_TIMEOUT:
             return ("global", addr)
         if 0x0100 <= addr < 0x0180:
             return ("eaxc", (addr - 0x0100) // 0x40, (addr & 0x3F) // 4)
@@ -501,6 +518,14 @@ class CsrModel:
                 self.inject_write(data)
             elif reg == ECC_STATUS:
                 self.ecc_status &= ~data & (STATUS_INJECTED | STATUS_MISSED)
+            elif reg == REASSEMBLY:
+                if self.any_not_stopped():
+                    return True, effects
+                self.reassembly = data & 1
+            elif reg == REASSEMBLY_TIMEOUT:
+                if data & 0xFFFFFF < TIMEOUT_MIN:
+                    return True, effects
+                self.timeout = data & 0xFFFFFF
             else:
                 return True, effects
         elif kind == "eaxc":
@@ -627,6 +652,8 @@ class CsrModel:
             ECC_LOG: self.log,
             ECC_INJECT: self.inject,
             ECC_STATUS: self.ecc_status,
+            REASSEMBLY: self.reassembly,
+            REASSEMBLY_TIMEOUT: self.timeout,
         }
         return words[reg]
 
@@ -689,6 +716,11 @@ class CsrModel:
     def count(self, stream, counter, amount=1):
         self.stream_count[stream][counter] = (self.stream_count[stream][counter] + amount) & COUNTER_MASK
 
+    def reasm_event(self, stream, kind):
+        self.count(stream, REASM_COUNTER[kind])
+        if kind == REASM_ENTRY_DROP:
+            self.irq_status |= 1 << IRQ_REASSEMBLY_DROP
+
     def outcome(self, port, code):
         self.port_count[port][code] = (self.port_count[port][code] + 1) & COUNTER_MASK
         if code == OUTCOME_NO_CELL:
@@ -706,7 +738,7 @@ class CsrModel:
         armed = self.armed() if armed_at_setup is None else armed_at_setup
         bit_a, bit_b = data & 0xFF, (data >> 8) & 0xFF
         double, cell = (data >> 16) & 1, (data >> 19) & 0x1F
-        return (armed or bit_a >= CODE_BITS or cell >= MAX_MSG_CELLS
+        return (armed or bit_a >= CODE_BITS or cell >= MAX_FRAME_CELLS
                 or (double and (bit_b >= CODE_BITS or bit_b == bit_a)))
 
     def inject_write(self, data):

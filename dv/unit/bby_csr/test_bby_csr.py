@@ -23,8 +23,8 @@ APB_OPTIONAL = {"penable": "penable_i", "pstrb": "pstrb_i", "pprot": "pprot_i",
                 "pslverr": "pslverr_o"}
 
 # Addresses that no register holds
-UNMAPPED = [0x0001, 0x0002, 0x0040, 0x00FC, 0x0180, 0x01FC, 0x0220, 0x03FC, 0x042C, 0x0430,
-            0x043C, 0x05EC, 0x05F8, 0x0600, 0x0426, 0x0FFC, 0x10C0, 0x10FC, 0x17C0, 0x1800, 0x1FFC, 0x2068, 0x207C,
+UNMAPPED = [0x0001, 0x0002, 0x0048, 0x00FC, 0x0180, 0x01FC, 0x0220, 0x03FC, 0x042C, 0x0430,
+            0x043C, 0x05EC, 0x05F8, 0x0600, 0x0426, 0x0FFC, 0x10C0, 0x10FC, 0x17C0, 0x1800, 0x1FFC, 0x2780, 0x20F8,
             0x2080, 0x27FC, 0x2838, 0x283C, 0x2878, 0x2880, 0x28FC, 0x2910, 0x2914, 0x2A00,
             0x2B00, 0x3000, 0x8000, 0xFFFC, 0x0402, 0x3900, 0x2902]
 
@@ -76,7 +76,8 @@ class Bench:
                      "radio_event_i", "radio_in_reset_i", "ecc_corrected_i",
                      "ecc_uncorrectable_i", "ecc_log_valid_i", "ecc_log_i", "ecc_zeroed_valid_i",
                      "ecc_zeroed_stream_i", "ecc_zeroed_count_i", "inject_taken_i",
-                     "inject_done_i", "inject_missed_i"):
+                     "inject_done_i", "inject_missed_i", "reasm_event_valid_i",
+                     "reasm_event_stream_i", "reasm_event_i"):
             getattr(dut, name).value = 0
         dut.stream_stopped_i.value = 0xFF
         self.drive_environment()
@@ -246,6 +247,17 @@ class Bench:
                 self.counted("scount", stream, m.COUNT_ECC_ZEROED, amount)
             else:
                 dut.ecc_zeroed_valid_i.value = 0
+            if rng.random() < mix.get("reasm", 0):
+                stream = rng.randrange(8)
+                kind = rng.choice(list(m.REASM_COUNTER))
+                dut.reasm_event_valid_i.value = 1
+                dut.reasm_event_stream_i.value = stream
+                dut.reasm_event_i.value = kind
+                self.counted("scount", stream, m.REASM_COUNTER[kind], 1)
+                if kind == m.REASM_ENTRY_DROP:
+                    model.irq_status |= 1 << m.IRQ_REASSEMBLY_DROP
+            else:
+                dut.reasm_event_valid_i.value = 0
 
     def counted(self, kind, group, index, amount):
         if kind == "scount":
@@ -265,7 +277,7 @@ class Bench:
         await FallingEdge(self.dut.clk_i)
         for name in ("class_valid_i", "zero_valid_i", "discard_valid_i", "radio_event_i",
                      "rx_outcome_valid_i", "ecc_corrected_i", "ecc_uncorrectable_i",
-                     "ecc_zeroed_valid_i"):
+                     "ecc_zeroed_valid_i", "reasm_event_valid_i"):
             getattr(self.dut, name).value = 0
         await self.cycles(6)
 
@@ -335,7 +347,7 @@ class Bench:
         return {name: int(getattr(dut, name).value) for name in
                 ("stream_cfg_o", "stream_enable_o", "eaxc_table_o", "coef_o", "tap_count_o",
                  "period_value_o", "frame_load_value_o", "switch_armed_o", "switch_cfg_o",
-                 "switch_frame_o")}
+                 "switch_frame_o", "reassembly_o", "reassembly_timeout_o")}
 
     def check_outputs(self):
         model = self.model
@@ -361,9 +373,11 @@ class Bench:
                 assert got == model.coef[coef_set][tap], f"coef_o[{coef_set}][{tap}]"
         assert snap["period_value_o"] == model.period
         assert snap["frame_load_value_o"] == model.frame_load
+        assert snap["reassembly_o"] == model.reassembly
+        assert snap["reassembly_timeout_o"] == model.timeout
 
     async def read_all(self):
-        for addr in range(0, m.ECC_STATUS + 4, 4):
+        for addr in range(0, m.REASSEMBLY_TIMEOUT + 4, 4):
             await self.read(addr)
         for port in range(m.NUM_PORTS):
             for entry in range(m.EAXC_ENTRIES):
@@ -782,7 +796,7 @@ async def test_counters(dut):
     bench = await new_bench(dut)
     rng = bench.rng
     bench.event_mix = {"class": 0.7, "zero": 0.5, "discard": 0.3, "radio": 0.15, "outcome": 0.6,
-                       "ecc": 0.6, "zeroed": 0.5}
+                       "ecc": 0.6, "zeroed": 0.5, "reasm": 0.6}
     bench.events_on = True
 
     async def read_counter(key):
@@ -795,7 +809,7 @@ async def test_counters(dut):
         return addr, low, first, last
 
     # Reads and writes while events arrive in every cycle
-    keys = [("scount", s, c) for s in range(8) for c in range(13)] + \
+    keys = [("scount", s, c) for s in range(8) for c in range(m.STREAM_COUNTERS)] + \
            [("pcount", p, c) for p in range(2) for c in range(7)] + \
            [("gcount", 0, c) for c in range(2)] * 8
     for _ in range(150):
@@ -1172,11 +1186,12 @@ async def test_register_header(dut):
                  "TOD_NSEC", "STATUS", "FREE_CELLS", "HIGH_WATER", "IRQ_STATUS", "IRQ_ENABLE",
                  "STREAM_STOPPED", "CFG", "EARLY_LIMIT", "LATE_LIMIT", "TIMING_ADVANCE",
                  "ARM_FRAME", "GAIN", "ENABLE", "ECC_LOG", "ECC_INJECT", "ECC_STATUS",
-                 "CORRECTED", "UNCORRECTABLE", "PENDING_CFG", "PENDING_GAIN", "SWITCH"):
+                 "CORRECTED", "UNCORRECTABLE", "PENDING_CFG", "PENDING_GAIN", "SWITCH",
+                 "REASSEMBLY", "REASSEMBLY_TIMEOUT"):
         checks[f"BBY_{name}"] = getattr(m, name)
     checks["BBY_SSTATUS"] = m.SSTATUS
     for name in ("RADIO_RESET", "ALIGN_ERROR", "ARM_MISSED", "NO_CELL", "SATURATION",
-                 "LAST_GUARD", "UNCORRECTABLE", "CORRECTED", "SWITCH_DONE"):
+                 "LAST_GUARD", "UNCORRECTABLE", "CORRECTED", "SWITCH_DONE", "REASSEMBLY_DROP"):
         checks[f"BBY_IRQ_{name}"] = 1 << getattr(m, f"IRQ_{name}")
     cfg = StreamConfig(rate=3, packing=3, interp=15, decim=15, coef_set=7, phase=7,
                        delay_drop=63)
@@ -1228,12 +1243,22 @@ async def test_register_header(dut):
     for field, shift in (("BIT_A", 0), ("BIT_B", 8), ("WORD", 17), ("CELL", 19)):
         checks[f"BBY_ECC_INJECT_{field}_SHIFT"] = shift
     checks["BBY_ECC_INJECT_BIT_MAX"] = m.CODE_BITS - 1
-    checks["BBY_ECC_INJECT_CELL_MAX"] = m.MAX_MSG_CELLS - 1
+    checks["BBY_ECC_INJECT_CELL_MAX"] = m.MAX_FRAME_CELLS - 1
     checks["BBY_ECC_STATUS_INJECTED"] = m.STATUS_INJECTED
     checks["BBY_ECC_STATUS_MISSED"] = m.STATUS_MISSED
+    checks["BBY_REASSEMBLY_ENABLE"] = 1
+    checks["BBY_REASSEMBLY_TIMEOUT_RESET"] = m.TIMEOUT_RESET
+    checks["BBY_REASSEMBLY_TIMEOUT_MIN"] = m.TIMEOUT_MIN
+    checks["BBY_REASSEMBLY_TIMEOUT_MASK"] = 0xFFFFFF
     for s in (0, 7):
         checks[f"BBY_STREAM_COUNTER({s}, BBY_COUNT_ECC_ZEROED)"] = \
             m.stream_counter_addr(s, m.COUNT_ECC_ZEROED)
+        checks[f"BBY_STREAM_COUNTER({s}, BBY_COUNT_REASSEMBLED)"] = \
+            m.stream_counter_addr(s, m.COUNT_REASSEMBLED)
+        checks[f"BBY_STREAM_COUNTER({s}, BBY_COUNT_FRAGMENTS_DROPPED)"] = \
+            m.stream_counter_addr(s, m.COUNT_FRAGMENTS_DROPPED)
+        checks[f"BBY_STREAM_COUNTER({s}, BBY_COUNT_ENTRIES_DROPPED)"] = \
+            m.stream_counter_addr(s, m.COUNT_ENTRIES_DROPPED)
     for port in range(m.NUM_PORTS):
         checks[f"BBY_PORT_COUNTER({port}, BBY_OUTCOME_NO_CELL)"] = m.port_counter_addr(port, 5)
         checks[f"BBY_PORT_COUNTER({port}, BBY_OUTCOME_NOT_ECPRI)"] = m.port_counter_addr(port, 6)
@@ -1330,7 +1355,7 @@ async def log_event(bench, entry, words=1):
 async def test_ecc_reset_values(dut):
     """The release number and the reset values of the protection registers and counters."""
     bench = await new_bench(dut)
-    assert await bench.read(m.ID) == 0x42424A13
+    assert await bench.read(m.ID) == 0x42424A14
     for addr in (m.ECC_LOG, m.ECC_INJECT, m.ECC_STATUS, m.CORRECTED, m.CORRECTED + 4,
                  m.UNCORRECTABLE, m.UNCORRECTABLE + 4):
         assert await bench.read(addr) == 0, f"0x{addr:04x} after reset"
@@ -1649,3 +1674,168 @@ async def test_ecc_counters(dut):
         await bench.read(addr)
         await bench.read(addr + 4)
     await bench.read_counters()
+
+
+# Fragment reassembly
+
+async def reasm_pulse(bench, stream, kind):
+    """One reassembly event, driven for one cycle and counted in the model."""
+    dut = bench.dut
+    await FallingEdge(dut.clk_i)
+    dut.reasm_event_valid_i.value = 1
+    dut.reasm_event_stream_i.value = stream
+    dut.reasm_event_i.value = kind
+    bench.counted("scount", stream, m.REASM_COUNTER[kind], 1)
+    if kind == m.REASM_ENTRY_DROP:
+        bench.model.irq_status |= 1 << m.IRQ_REASSEMBLY_DROP
+    await FallingEdge(dut.clk_i)
+    dut.reasm_event_valid_i.value = 0
+
+
+@cocotb.test()
+async def test_reassembly_registers(dut):
+    """REASSEMBLY and REASSEMBLY_TIMEOUT reset values, writes, refusals and outputs."""
+    bench = await new_bench(dut, stop_delay=(300, 400))
+    rng = bench.rng
+    model = bench.model
+    assert await bench.read(m.REASSEMBLY) == 0
+    assert await bench.read(m.REASSEMBLY_TIMEOUT) == m.TIMEOUT_RESET
+    bench.check_outputs()
+
+    # Accepted with every stream stopped, reserved bits dropped
+    for value in (1, 0xFFFFFFFF, 0xFFFFFFFE, 0x80000001):
+        error, _ = await bench.write(m.REASSEMBLY, value)
+        assert not error
+        assert await bench.read(m.REASSEMBLY) == value & 1
+        bench.check_outputs()
+    for value in (m.TIMEOUT_MIN, 0xFFFFFF, 0xFF000400, 49_152, rng.randint(1024, 1 << 24)):
+        error, _ = await bench.write(m.REASSEMBLY_TIMEOUT, value)
+        assert not error
+        assert await bench.read(m.REASSEMBLY_TIMEOUT) == value & 0xFFFFFF
+        bench.check_outputs()
+
+    # Timeout below the minimum, and partial strobes
+    kept = model.timeout
+    for value in (0, 1, m.TIMEOUT_MIN - 1, 0xFF0003FF):
+        error, _ = await bench.write(m.REASSEMBLY_TIMEOUT, value)
+        assert error, f"timeout 0x{value:x} taken"
+    for strb in (0x1, 0x7, 0xE):
+        error, _ = await bench.write(m.REASSEMBLY_TIMEOUT, 0x2000, strb)
+        assert error
+        error, _ = await bench.write(m.REASSEMBLY, 0, strb)
+        assert error
+    assert await bench.read(m.REASSEMBLY_TIMEOUT) == kept
+    bench.check_outputs()
+
+    # REASSEMBLY refused while one stream runs and while it stops
+    enabled = model.reassembly
+    await bench.configure(5, bench.valid_config(5), taps=12)
+    assert not await bench.enable(5, expect_ok=True)
+    await bench.cycles(4)
+    error, _ = await bench.write(m.REASSEMBLY, enabled ^ 1)
+    assert error, "REASSEMBLY written with a stream running"
+    error, _ = await bench.write(m.REASSEMBLY_TIMEOUT, 5000)
+    assert not error, "the timeout is writable at any time"
+    await bench.write(m.stream_addr(5, m.ENABLE), 0)
+    await bench.cycles(2)
+    assert model.not_stopped(5)
+    error, _ = await bench.write(m.REASSEMBLY, enabled ^ 1)
+    assert error, "REASSEMBLY written with a stream stopping"
+    assert int(dut.reassembly_o.value) == enabled
+    await bench.settle()
+    error, _ = await bench.write(m.REASSEMBLY, enabled ^ 1)
+    assert not error
+    await bench.read_all()
+    bench.check_outputs()
+
+
+@cocotb.test()
+async def test_reassembly_counters(dut):
+    """Reassembly events on every stream, one in each cycle of a read, and IRQ bit 9."""
+    bench = await new_bench(dut)
+    rng = bench.rng
+    model = bench.model
+
+    # Every stream and every kind, with only entry drops setting the interrupt
+    await bench.write(m.IRQ_ENABLE, 1 << m.IRQ_REASSEMBLY_DROP)
+    for stream in range(m.NUM_STREAMS):
+        for kind in (m.REASM_DONE, m.REASM_FRAGMENT_DROP):
+            for _ in range(stream + 1):
+                await reasm_pulse(bench, stream, kind)
+    await bench.cycles(4)
+    assert await bench.read(m.IRQ_STATUS) == 0
+    assert int(dut.irq_o.value) == 0
+    await reasm_pulse(bench, 6, m.REASM_ENTRY_DROP)
+    await bench.cycles(4)
+    assert await bench.read(m.IRQ_STATUS) == 1 << m.IRQ_REASSEMBLY_DROP
+    assert int(dut.irq_o.value) == 1
+    await bench.write(m.IRQ_STATUS, 1 << m.IRQ_REASSEMBLY_DROP)
+    await bench.cycles(3)
+    assert int(dut.irq_o.value) == 0
+    for stream in range(m.NUM_STREAMS):
+        await reasm_pulse(bench, stream, m.REASM_ENTRY_DROP)
+    await bench.cycles(4)
+    await bench.read(m.IRQ_STATUS)
+    await bench.read_counters()
+    for stream in range(m.NUM_STREAMS):
+        assert model.stream_count[stream][m.COUNT_REASSEMBLED] == stream + 1
+        assert model.stream_count[stream][m.COUNT_ENTRIES_DROPPED] == 1 + (stream == 6)
+
+    # One event swept over the cycles of a read of its own counter. The read
+    # returns the count before or after the event, and the event is never lost.
+    for offset in range(10):
+        stream, kind = rng.randrange(m.NUM_STREAMS), rng.choice(list(m.REASM_COUNTER))
+        counter = m.REASM_COUNTER[kind]
+        before = model.stream_count[stream][counter]
+        task = cocotb.start_soon(bench.read(m.stream_counter_addr(stream, counter), check=False))
+        while True:
+            await FallingEdge(dut.clk_i)
+            if int(dut.psel_i.value) and not int(dut.penable_i.value):
+                break
+        for _ in range(offset):
+            await FallingEdge(dut.clk_i)
+        dut.reasm_event_valid_i.value = 1
+        dut.reasm_event_stream_i.value = stream
+        dut.reasm_event_i.value = kind
+        model.reasm_event(stream, kind)
+        await FallingEdge(dut.clk_i)
+        dut.reasm_event_valid_i.value = 0
+        low = await task
+        assert low in (before, before + 1), f"read {low} around an event on {before}"
+        await bench.cycles(4)
+        await bench.read(m.stream_counter_addr(stream, counter))
+
+    # An entry drop swept over a write that clears IRQ_STATUS is kept once it
+    # comes late enough
+    kept = []
+    for offset in range(12):
+        task = cocotb.start_soon(bench.write(m.IRQ_STATUS, 1 << m.IRQ_REASSEMBLY_DROP))
+        while True:
+            await FallingEdge(dut.clk_i)
+            if int(dut.psel_i.value) and not int(dut.penable_i.value):
+                break
+        for _ in range(offset):
+            await FallingEdge(dut.clk_i)
+        dut.reasm_event_valid_i.value = 1
+        dut.reasm_event_stream_i.value = 2
+        dut.reasm_event_i.value = m.REASM_ENTRY_DROP
+        model.count(2, m.COUNT_ENTRIES_DROPPED)
+        await FallingEdge(dut.clk_i)
+        dut.reasm_event_valid_i.value = 0
+        await task
+        await bench.cycles(4)
+        status = await bench.read(m.IRQ_STATUS, check=False)
+        kept.append(status >> m.IRQ_REASSEMBLY_DROP & 1)
+        await bench.write(m.IRQ_STATUS, 0x3FF)
+    assert kept[0] == 0 and kept[-1] == 1, kept
+    assert kept == sorted(kept), f"an entry drop was lost next to a clear: {kept}"
+
+    # Random events on every stream in every cycle, then exact totals
+    bench.event_mix = {"reasm": 1.0, "class": 0.5}
+    bench.events_on = True
+    await bench.cycles(500)
+    await bench.quiet_events()
+    await bench.read_counters()
+    await bench.read(m.IRQ_STATUS)
+    for stream in range(m.NUM_STREAMS):
+        assert all(model.stream_count[stream][c] > 0 for c in m.REASM_COUNTER.values())

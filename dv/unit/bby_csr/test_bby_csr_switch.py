@@ -213,7 +213,7 @@ async def test_switch_registers(dut):
     bench = await switch_bench(dut)
     rng = bench.rng
     model = bench.model
-    assert await bench.read(m.ID) == 0x42424A13
+    assert await bench.read(m.ID) == 0x42424A14
     for s in range(m.NUM_STREAMS):
         assert await bench.read(m.stream_addr(s, m.PENDING_CFG)) == 0x110
         assert await bench.read(m.stream_addr(s, m.PENDING_GAIN)) == 0x20000
