@@ -1,0 +1,777 @@
+// Fragment reassembly between the parsers and the window
+//
+// Descriptors of both ports are taken one at a time into a single
+// read-modify-write stage over a 16-slot table in flops, found by stream and
+// sequence number. Whole messages only move the stream's newest sequence
+// number and pass on at a fixed latency. Fragments are recorded in a RAM by
+// slot and subsequence and joined to their neighbours as they arrive, so a
+// completed entry leaves as one descriptor once its last joins are written.
+`include "bby_assert.svh"
+
+module bby_reassembly
+  import bby_pkg::*;
+(
+    input  logic                               clk_i,
+    input  logic                               rst_ni,
+    input  logic         [REASM_TIMEOUT_W-1:0] timeout_i,
+    input  time_t                              time_now_i,
+    input  logic         [    NUM_STREAMS-1:0] stream_active_i,
+    // From the parsers
+    input  logic         [      NUM_PORTS-1:0] frag_valid_i,
+    input  frag_desc_t   [      NUM_PORTS-1:0] frag_i,
+    output logic         [      NUM_PORTS-1:0] frag_ready_o,
+    // To the window
+    output logic         [      NUM_PORTS-1:0] desc_valid_o,
+    output msg_desc_t    [      NUM_PORTS-1:0] desc_o,
+    input  logic         [      NUM_PORTS-1:0] desc_ready_i,
+    // Joins to the cell manager
+    output logic                               join_valid_o,
+    output link_write_t                        join_o,
+    input  logic                               join_ready_i,
+    // Chain returns
+    output logic                               ret_valid_o,
+    output chain_t                             ret_chain_o,
+    input  logic                               ret_ready_i,
+    // Counter events
+    output logic                               event_valid_o,
+    output stream_t                            event_stream_o,
+    output reasm_event_e                       event_o,
+    output logic         [    NUM_STREAMS-1:0] busy_o
+);
+
+  localparam int unsigned SLOTS = REASM_ENTRIES;
+  localparam int unsigned BLOCKS = 2 * SLOTS;
+  localparam int unsigned BLOCK_W = REASM_ENTRY_W + 1;
+  localparam int unsigned ROW_W = BLOCK_W + SUBSEQ_W;
+  localparam int unsigned FRAG_CELLS_W = $clog2(MAX_FRAME_CELLS + 1);
+  localparam int unsigned HELD_W = SUBSEQ_W + 1;
+  localparam int unsigned JOIN_DEPTH = 8;
+  localparam int unsigned JOIN_COUNT_W = 5;
+  localparam int unsigned ALONE_DEPTH = 4;
+  localparam int unsigned OUT_DEPTH = 4;
+  localparam int unsigned LEVEL_W = 3;
+  localparam int unsigned LENGTH_W = MSG_BYTES_W + 4;
+  localparam int unsigned INTAKE_BOUND = 8;
+
+  typedef logic [MAX_FRAGMENTS-1:0] mask_t;
+
+
+  localparam int unsigned RECORD_W = 2 * CELL_W + FRAG_CELLS_W + LINK_BYTES_W;
+  // A message in progress
+  typedef struct packed {
+    stream_t                stream;
+    seq_t                   seq;
+    logic                   half;
+    mask_t                  mask;
+    logic [HELD_W-1:0]      held;
+    logic                   last_known;
+    logic [SUBSEQ_W-1:0]    last;
+    cell_t                  first_head;
+    cell_t                  last_tail;
+    logic [MSG_BYTES_W-1:0] bytes;
+    logic [CHAIN_LEN_W-1:0] cells;
+    frame_t                 frame;
+    index_t                 index;
+    count_t                 count;
+    packing_e               packing;
+    time_t                  arrival;
+  } slot_t;
+
+  typedef enum logic [2:0] {
+    OP_NONE      = 3'd0,
+    OP_WHOLE     = 3'd1,
+    OP_ALONE     = 3'd2,
+    OP_MALFORMED = 3'd3,
+    OP_ADD       = 3'd4,
+    OP_CREATE    = 3'd5
+  } op_e;
+
+  // Table state
+  slot_t [SLOTS-1:0] slot_q, slot_d;
+  logic [SLOTS-1:0] live_q, live_d;
+  logic [SLOTS-1:0][SLOTS-1:0] older_q, older_d;
+  logic [NUM_STREAMS-1:0] newest_valid_q, newest_valid_d;
+  seq_t [NUM_STREAMS-1:0] newest_q, newest_d;
+  logic [BLOCKS-1:0] block_idle;
+
+  // Shared counts
+  logic [JOIN_COUNT_W-1:0] owed_q;
+  logic join_pop;
+  logic [LEVEL_W-1:0] alone_level;
+  logic [NUM_PORTS-1:0][LEVEL_W-1:0] whole_level;
+  logic [NUM_PORTS-1:0][LEVEL_W-1:0] done_level;
+
+  // Later stages, declared here for the intake
+  logic s1_valid_q;
+  frag_desc_t s1_q;
+  logic [PORT_W-1:0] s1_port_q;
+  mask_t s1_bit_q;
+  mask_t s1_above_q;
+  logic s2_complete_q;
+  logic s3_complete_q;
+  logic [PORT_W-1:0] s2_port_q;
+  logic [PORT_W-1:0] s3_port_q;
+
+  // Intake. Fragments are taken at least two cycles apart because each one
+  // reads and then writes both record copies, so a fragment never finds
+  // another fragment in stage 1 when it asks for room.
+  logic turn_q;
+  logic gap_q;
+  logic [NUM_PORTS-1:0] allowed;
+  logic [NUM_PORTS-1:0] candidate;
+  logic [NUM_PORTS-1:0] grant;
+  frag_desc_t taken;
+
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (frag_i[p].fragment) begin
+        allowed[p] = !gap_q && owed_q <= JOIN_COUNT_W'(JOIN_DEPTH - 2) &&
+            alone_level < LEVEL_W'(ALONE_DEPTH) &&
+            done_level[p] + LEVEL_W'(s2_complete_q && s2_port_q == PORT_W'(p)) +
+            LEVEL_W'(s3_complete_q && s3_port_q == PORT_W'(p)) < LEVEL_W'(OUT_DEPTH);
+      end else begin
+        allowed[p] = whole_level[p] +
+            LEVEL_W'(s1_valid_q && !s1_q.fragment && s1_port_q == PORT_W'(p)) <
+            LEVEL_W'(OUT_DEPTH);
+      end
+    end
+    candidate = frag_valid_i & allowed;
+    grant = candidate;
+    if (&candidate) begin
+      grant = turn_q ? 2'b10 : 2'b01;
+    end
+  end
+
+  assign frag_ready_o = grant;
+  assign taken = grant[1] ? frag_i[1] : frag_i[0];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      turn_q <= 1'b0;
+      gap_q <= 1'b0;
+      s1_valid_q <= 1'b0;
+      s1_q <= '0;
+      s1_port_q <= '0;
+      s1_bit_q <= '0;
+      s1_above_q <= '0;
+    end else begin
+      if (|grant) begin
+        turn_q <= grant[0];
+      end
+      gap_q <= |grant && taken.fragment;
+      s1_valid_q <= |grant;
+      if (|grant) begin
+        s1_q <= taken;
+        s1_port_q <= grant[1];
+        s1_bit_q <= mask_t'(1) << taken.subseq;
+        s1_above_q <= ~((mask_t'(2) << taken.subseq) - mask_t'(1));
+      end
+    end
+  end
+
+  // Stage 1: the table
+  stream_t op_stream;
+  seq_t op_seq;
+  logic [SUBSEQ_W-1:0] op_subseq;
+  mask_t op_bit;
+  mask_t op_above;
+  logic running;
+  seq_t ahead;
+  seq_t behind;
+  logic newer;
+  logic stale;
+
+  assign op_stream = s1_q.msg.stream;
+  assign op_seq = s1_q.msg.seq;
+  assign op_subseq = s1_q.subseq;
+  assign op_bit = s1_bit_q;
+  assign op_above = s1_above_q;
+  assign running = stream_active_i[op_stream];
+  assign ahead = op_seq - newest_q[op_stream];
+  assign behind = newest_q[op_stream] - op_seq;
+  assign newer = running && (!newest_valid_q[op_stream] || (ahead != '0 && !ahead[SEQ_W-1]));
+  assign stale = newest_valid_q[op_stream] && behind >= SEQ_W'(REASM_STALE_DISTANCE) &&
+      behind <= SEQ_W'(2 * REASM_STALE_DISTANCE);
+
+  // Match, a free slot and the oldest slot that can be dropped
+  logic [SLOTS-1:0] hit;
+  slot_t hit_slot;
+  logic [REASM_ENTRY_W-1:0] hit_index;
+  logic free_any;
+  logic [REASM_ENTRY_W-1:0] free_index;
+  logic free_half;
+  logic [SLOTS-1:0] can_evict;
+  logic victim_any;
+  logic [REASM_ENTRY_W-1:0] victim_index;
+
+  always_comb begin
+    hit_slot  = '0;
+    hit_index = '0;
+    for (int i = 0; i < SLOTS; i++) begin
+      hit[i] = live_q[i] && slot_q[i].stream == op_stream && slot_q[i].seq == op_seq;
+      if (hit[i]) begin
+        hit_slot  = slot_t'(hit_slot | slot_q[i]);
+        hit_index = hit_index | REASM_ENTRY_W'(i);
+      end
+    end
+  end
+
+  always_comb begin
+    free_any   = 1'b0;
+    free_index = '0;
+    free_half  = 1'b0;
+    for (int i = SLOTS - 1; i >= 0; i--) begin
+      if (!live_q[i] && (block_idle[2*i] || block_idle[2*i+1])) begin
+        free_any   = 1'b1;
+        free_index = REASM_ENTRY_W'(i);
+        free_half  = !block_idle[2*i];
+      end
+    end
+  end
+
+  function automatic logic [SLOTS-1:0] older_column(logic [REASM_ENTRY_W-1:0] i);
+    logic [SLOTS-1:0] column;
+    for (int j = 0; j < SLOTS; j++) begin
+      column[j] = older_q[j][i];
+    end
+    return column;
+  endfunction
+
+  // A live slot can be evicted only while its other block is idle, because
+  // the new message needs that block at once.
+  always_comb begin
+    for (int i = 0; i < SLOTS; i++) begin
+      can_evict[i] = live_q[i] && block_idle[2*i+int'(!slot_q[i].half)];
+    end
+    victim_any   = 1'b0;
+    victim_index = '0;
+    for (int i = 0; i < SLOTS; i++) begin
+      if (can_evict[i] && (can_evict & older_column(REASM_ENTRY_W'(i))) == '0) begin
+        victim_any   = 1'b1;
+        victim_index = REASM_ENTRY_W'(i);
+      end
+    end
+  end
+
+  // Outcome
+  op_e op;
+  logic duplicate;
+  logic malformed;
+  logic [REASM_ENTRY_W-1:0] new_index;
+  logic new_half;
+  logic evict;
+
+  assign duplicate = |hit && (hit_slot.mask & op_bit) != '0;
+  assign malformed = |hit && ((s1_q.last && hit_slot.last_known) ||
+      (s1_q.last && (hit_slot.mask & op_above) != '0) ||
+      (hit_slot.last_known && hit_slot.last < op_subseq));
+
+  always_comb begin
+    op = OP_NONE;
+    new_index = free_index;
+    new_half = free_half;
+    evict = 1'b0;
+    if (s1_valid_q) begin
+      if (!s1_q.fragment) begin
+        op = OP_WHOLE;
+      end else if (!running || stale || duplicate) begin
+        op = OP_ALONE;
+      end else if (malformed) begin
+        op = OP_MALFORMED;
+      end else if (|hit) begin
+        op = OP_ADD;
+      end else if (free_any) begin
+        op = OP_CREATE;
+      end else if (victim_any) begin
+        op = OP_CREATE;
+        new_index = victim_index;
+        new_half = !slot_q[victim_index].half;
+        evict = 1'b1;
+      end else begin
+        op = OP_ALONE;
+      end
+    end
+  end
+
+  // Entry after the fragment is added
+  slot_t added;
+  logic  complete;
+  logic  read_low;
+  logic  read_high;
+
+  always_comb begin
+    added = hit_slot;
+    added.mask = hit_slot.mask | op_bit;
+    added.held = hit_slot.held + 1'b1;
+    added.bytes = hit_slot.bytes + MSG_BYTES_W'(s1_q.bytes);
+    added.cells = hit_slot.cells + s1_q.msg.body.chain.length;
+    if (s1_q.last) begin
+      added.last_known = 1'b1;
+      added.last = op_subseq;
+      added.last_tail = s1_q.msg.body.chain.tail;
+    end
+    if (op_subseq == '0) begin
+      added.first_head = s1_q.msg.body.chain.head;
+      added.frame = s1_q.msg.body.frame;
+      added.index = s1_q.msg.body.index;
+      added.count = s1_q.msg.body.count;
+      added.packing = s1_q.msg.body.packing;
+    end
+  end
+
+  assign complete  = added.last_known && added.held == HELD_W'(added.last) + 1'b1;
+  assign read_low  = (hit_slot.mask & (op_bit >> 1)) != '0;
+  assign read_high = (hit_slot.mask & (op_bit << 1)) != '0;
+
+  slot_t created;
+
+  always_comb begin
+    created = '0;
+    created.stream = op_stream;
+    created.seq = op_seq;
+    created.half = new_half;
+    created.mask = op_bit;
+    created.held = HELD_W'(1);
+    created.last_known = s1_q.last;
+    created.last = op_subseq;
+    created.first_head = s1_q.msg.body.chain.head;
+    created.last_tail = s1_q.msg.body.chain.tail;
+    created.bytes = MSG_BYTES_W'(s1_q.bytes);
+    created.cells = s1_q.msg.body.chain.length;
+    created.frame = s1_q.msg.body.frame;
+    created.index = s1_q.msg.body.index;
+    created.count = s1_q.msg.body.count;
+    created.packing = s1_q.msg.body.packing;
+    created.arrival = s1_q.msg.arrival;
+  end
+
+  // Timeout scan
+  logic creating;
+  logic expired;
+  logic [REASM_ENTRY_W-1:0] expired_index;
+  time_t [SLOTS-1:0] arrival;
+
+  assign creating = op == OP_CREATE;
+
+  always_comb begin
+    for (int i = 0; i < SLOTS; i++) begin
+      arrival[i] = slot_q[i].arrival;
+    end
+  end
+
+  bby_reassembly_scan u_scan (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .timeout_i      (timeout_i),
+      .time_now_i     (time_now_i),
+      .live_i         (live_q),
+      .arrival_i      (arrival),
+      .create_valid_i (creating),
+      .create_index_i (new_index),
+      .expired_o      (expired),
+      .expired_index_o(expired_index)
+  );
+
+  // Drops and updates
+  logic [SLOTS-1:0] drop;
+  logic [SLOTS-1:0] touched;
+  logic [SLOTS-1:0] drop_half;
+  mask_t [SLOTS-1:0] drop_mask;
+  stream_t [SLOTS-1:0] drop_stream;
+  logic claim;
+  logic check;
+
+  always_comb begin
+    touched = '0;
+    if (op == OP_ADD || op == OP_MALFORMED) begin
+      touched[hit_index] = 1'b1;
+    end
+    if (creating) begin
+      touched[new_index] = 1'b1;
+    end
+  end
+
+  always_comb begin
+    for (int i = 0; i < SLOTS; i++) begin
+      seq_t distance;
+      distance = op_seq - slot_q[i].seq;
+      drop[i]  = 1'b0;
+      if (live_q[i]) begin
+        if (!stream_active_i[slot_q[i].stream]) begin
+          drop[i] = 1'b1;
+        end
+        if (s1_valid_q && newer && slot_q[i].stream == op_stream &&
+            distance >= SEQ_W'(REASM_STALE_DISTANCE) && !(creating && new_index == REASM_ENTRY_W'(i))) begin
+          drop[i] = 1'b1;
+        end
+        if (expired && expired_index == REASM_ENTRY_W'(i) && !touched[i]) begin
+          drop[i] = 1'b1;
+        end
+      end
+      drop_half[i]   = slot_q[i].half;
+      drop_mask[i]   = slot_q[i].mask;
+      drop_stream[i] = slot_q[i].stream;
+    end
+    if (op == OP_MALFORMED) begin
+      drop[hit_index] = 1'b1;
+    end
+    if (evict) begin
+      drop[victim_index] = 1'b1;
+    end
+  end
+
+  assign claim = creating;
+  assign check = op == OP_ADD && complete;
+
+  always_comb begin
+    slot_d = slot_q;
+    live_d = live_q & ~drop;
+    older_d = older_q;
+    newest_valid_d = newest_valid_q;
+    newest_d = newest_q;
+
+    if (s1_valid_q && newer) begin
+      newest_valid_d[op_stream] = 1'b1;
+      newest_d[op_stream] = op_seq;
+    end
+    newest_valid_d = newest_valid_d & stream_active_i;
+
+    if (op == OP_ADD) begin
+      slot_d[hit_index] = added;
+      if (complete) begin
+        live_d[hit_index] = 1'b0;
+      end
+    end
+
+    if (creating) begin
+      slot_d[new_index] = created;
+      live_d[new_index] = 1'b1;
+      for (int j = 0; j < SLOTS; j++) begin
+        older_d[new_index][j] = 1'b0;
+        older_d[j][new_index] = j != int'(new_index);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      live_q <= '0;
+      slot_q <= '0;
+      older_q <= '0;
+      newest_valid_q <= '0;
+      newest_q <= '0;
+    end else begin
+      live_q <= live_d;
+      slot_q <= slot_d;
+      older_q <= older_d;
+      newest_valid_q <= newest_valid_d;
+      newest_q <= newest_d;
+    end
+  end
+
+  // Completion check, two cycles behind the table
+  msg_desc_t s2_desc_q;
+  logic [MSG_BYTES_W-1:0] s2_bytes_q;
+  logic s2_alone_q;
+  stream_t s2_stream_q;
+  logic [BLOCK_W-1:0] s2_block_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s2_complete_q <= 1'b0;
+      s2_alone_q <= 1'b0;
+      s2_desc_q <= '0;
+      s2_bytes_q <= '0;
+      s2_stream_q <= '0;
+      s2_block_q <= '0;
+      s2_port_q <= '0;
+    end else begin
+      s2_complete_q <= check;
+      s2_alone_q <= op == OP_ALONE;
+      s2_stream_q <= op_stream;
+      s2_port_q <= s1_port_q;
+      if (check) begin
+        s2_block_q <= {hit_index, hit_slot.half};
+        s2_desc_q.stream <= op_stream;
+        s2_desc_q.seq <= op_seq;
+        s2_desc_q.arrival <= s1_q.msg.arrival;
+        s2_desc_q.body.frame <= added.frame;
+        s2_desc_q.body.index <= added.index;
+        s2_desc_q.body.count <= added.count;
+        s2_desc_q.body.packing <= added.packing;
+        s2_desc_q.body.chain.head <= added.first_head;
+        s2_desc_q.body.chain.tail <= added.last_tail;
+        s2_desc_q.body.chain.length <= added.cells;
+        s2_bytes_q <= added.bytes;
+      end
+    end
+  end
+
+  logic [LENGTH_W-1:0] s2_total;
+  logic [LENGTH_W-1:0] s2_expected;
+  logic [LENGTH_W-1:0] count_wide;
+
+  // Both sides are scaled by 12 so that no divide is needed
+  assign count_wide = LENGTH_W'(s2_desc_q.body.count);
+  assign s2_total   = (LENGTH_W'(s2_bytes_q) << 3) + (LENGTH_W'(s2_bytes_q) << 2);
+
+  always_comb begin
+    case (s2_desc_q.body.packing)
+      PACK_BFP9: s2_expected = (count_wide << 4) + (count_wide << 3) + (count_wide << 2);
+      PACK_BFP12: s2_expected = (count_wide << 5) + (count_wide << 2) + count_wide;
+      default: s2_expected = (count_wide << 5) + (count_wide << 4);
+    endcase
+  end
+
+  msg_desc_t s3_desc_q;
+  logic s3_alone_q;
+  stream_t s3_stream_q;
+  logic [BLOCK_W-1:0] s3_block_q;
+  logic s3_length_ok_q;
+  logic s3_pass;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s3_complete_q <= 1'b0;
+      s3_alone_q <= 1'b0;
+      s3_desc_q <= '0;
+      s3_stream_q <= '0;
+      s3_block_q <= '0;
+      s3_port_q <= '0;
+      s3_length_ok_q <= 1'b0;
+    end else begin
+      s3_complete_q <= s2_complete_q;
+      s3_alone_q <= s2_alone_q;
+      s3_desc_q <= s2_desc_q;
+      s3_stream_q <= s2_stream_q;
+      s3_block_q <= s2_block_q;
+      s3_port_q <= s2_port_q;
+      s3_length_ok_q <= s2_total == s2_expected;
+    end
+  end
+
+  assign s3_pass = s3_complete_q && s3_length_ok_q;
+
+  // Records and joins
+  logic [1:0] free_read;
+  logic [ROW_W-1:0] free_row;
+  logic [1:0] copy_idle;
+  logic [1:0][RECORD_W-1:0] ram_rdata;
+
+  bby_reassembly_records #(
+      .JOIN_DEPTH(JOIN_DEPTH)
+  ) u_records (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .write_valid_i(op == OP_ADD || creating),
+      .row_i({
+        (creating ? new_index : hit_index), (creating ? new_half : hit_slot.half), op_subseq
+      }),
+      .chain_i(s1_q.msg.body.chain),
+      .bytes_low_i(s1_q.bytes[5:0]),
+      .low_i(op == OP_ADD && read_low),
+      .high_i(op == OP_ADD && read_high),
+      .free_read_i(free_read),
+      .free_row_i(free_row),
+      .copy_idle_o(copy_idle),
+      .rdata_o(ram_rdata),
+      .join_valid_o(join_valid_o),
+      .join_o(join_o),
+      .join_ready_i(join_ready_i),
+      .owed_o(owed_q),
+      .join_accept_o(join_pop)
+  );
+
+  // Fragments dropped alone go straight back
+  logic   alone_push;
+  logic   alone_pop;
+  logic   alone_empty;
+  chain_t alone_head;
+
+  assign alone_push = op == OP_ALONE || op == OP_MALFORMED;
+
+  bby_fifo #(
+      .WIDTH($bits(chain_t)),
+      .DEPTH(ALONE_DEPTH)
+  ) u_alone_queue (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_i      (alone_push),
+      .push_data_i (s1_q.msg.body.chain),
+      .pop_i       (alone_pop),
+      .head_o      (alone_head),
+      .empty_o     (alone_empty),
+      .full_o      (),
+      .level_o     (alone_level),
+      .entry_o     (),
+      .read_index_o()
+  );
+
+  // Dropped entries
+  logic free_ret_valid;
+  chain_t free_ret_chain;
+  logic free_ret_ready;
+  logic [NUM_STREAMS-1:0] free_busy;
+  logic op_event;
+  logic free_event_valid;
+  stream_t free_event_stream;
+
+  assign op_event = s3_alone_q || s3_pass;
+
+  bby_reassembly_free u_free (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .claim_valid_i  (claim),
+      .claim_block_i  ({new_index, new_half}),
+      .drop_i         (drop),
+      .drop_half_i    (drop_half),
+      .drop_mask_i    (drop_mask),
+      .drop_stream_i  (drop_stream),
+      .check_valid_i  (check),
+      .check_block_i  ({hit_index, hit_slot.half}),
+      .check_mask_i   (added.mask),
+      .check_stream_i (op_stream),
+      .checked_valid_i(s3_complete_q),
+      .checked_block_i(s3_block_q),
+      .checked_pass_i (s3_length_ok_q),
+      .idle_o         (block_idle),
+      .busy_o         (free_busy),
+      .join_owed_i    (owed_q),
+      .join_accept_i  (join_pop),
+      .copy_idle_i    (copy_idle),
+      .read_o         (free_read),
+      .read_row_o     (free_row),
+      .rdata_i        (ram_rdata),
+      .event_busy_i   (op_event),
+      .event_valid_o  (free_event_valid),
+      .event_stream_o (free_event_stream),
+      .ret_valid_o    (free_ret_valid),
+      .ret_chain_o    (free_ret_chain),
+      .ret_ready_i    (free_ret_ready)
+  );
+
+  // Return merge. Fragments dropped alone go first because the intake waits
+  // on their queue, while a dropped entry can take its time.
+  logic ret_hold_q;
+  logic ret_hold_free_q;
+  logic show_free;
+
+  assign show_free = ret_hold_q ? ret_hold_free_q : alone_empty;
+  assign ret_valid_o = show_free ? free_ret_valid : !alone_empty;
+  assign ret_chain_o = show_free ? free_ret_chain : alone_head;
+  assign alone_pop = ret_valid_o && ret_ready_i && !show_free;
+  assign free_ret_ready = ret_ready_i && show_free;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ret_hold_q <= 1'b0;
+      ret_hold_free_q <= 1'b0;
+    end else begin
+      ret_hold_q <= ret_valid_o && !ret_ready_i;
+      ret_hold_free_q <= show_free;
+    end
+  end
+
+  // Counter events
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      event_valid_o <= 1'b0;
+      event_stream_o <= '0;
+      event_o <= REASM_NONE;
+    end else begin
+      event_valid_o <= op_event || free_event_valid;
+      if (op_event) begin
+        event_stream_o <= s3_stream_q;
+        event_o <= s3_pass ? REASM_DONE : REASM_FRAGMENT_DROP;
+      end else if (free_event_valid) begin
+        event_stream_o <= free_event_stream;
+        event_o <= REASM_ENTRY_DROP;
+      end else begin
+        event_o <= REASM_NONE;
+      end
+    end
+  end
+
+  // Descriptors out, per port
+  logic [NUM_PORTS-1:0][NUM_STREAMS-1:0] out_busy;
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
+    bby_reassembly_output u_output (
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .whole_push_i (op == OP_WHOLE && s1_port_q == PORT_W'(p)),
+        .whole_i      (s1_q.msg),
+        .done_push_i  (s3_pass && s3_port_q == PORT_W'(p)),
+        .done_i       (s3_desc_q),
+        .done_wait_i  (owed_q - JOIN_COUNT_W'(join_pop)),
+        .join_accept_i(join_pop),
+        .whole_level_o(whole_level[p]),
+        .done_level_o (done_level[p]),
+        .desc_valid_o (desc_valid_o[p]),
+        .desc_o       (desc_o[p]),
+        .desc_ready_i (desc_ready_i[p]),
+        .busy_o       (out_busy[p])
+    );
+  end
+
+  // Streams with anything here
+  always_comb begin
+    busy_o = free_busy | out_busy[0] | out_busy[1];
+    for (int i = 0; i < SLOTS; i++) begin
+      if (live_q[i]) begin
+        busy_o[slot_q[i].stream] = 1'b1;
+      end
+    end
+    if (s1_valid_q) begin
+      busy_o[op_stream] = 1'b1;
+    end
+  end
+
+  // Assertions
+  logic [NUM_PORTS-1:0][3:0] intake_wait_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      intake_wait_q <= '0;
+    end else begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        intake_wait_q[p] <= (frag_valid_i[p] && !frag_ready_o[p]) ? intake_wait_q[p] + 1'b1 : '0;
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  logic one_entry_per_message;
+
+  always_comb begin
+    one_entry_per_message = 1'b1;
+    for (int i = 0; i < SLOTS; i++) begin
+      for (int j = i + 1; j < SLOTS; j++) begin
+        if (live_q[i] && live_q[j] && slot_q[i].stream == slot_q[j].stream &&
+            slot_q[i].seq == slot_q[j].seq) begin
+          one_entry_per_message = 1'b0;
+        end
+      end
+    end
+  end
+`endif
+
+  // verilog_format: off
+  `BBY_ASSERT(a_one_entry_per_message, one_entry_per_message)
+
+  `BBY_ASSERT(a_one_hit, $onehot0(hit))
+
+  `BBY_ASSERT(a_fragments_apart, s1_valid_q && s1_q.fragment |-> !(|grant && taken.fragment))
+
+  `BBY_ASSERT(a_ret_held, ret_valid_o && !ret_ready_i |=> ret_valid_o && $stable(ret_chain_o))
+
+  `BBY_ASSERT(a_alone_no_overflow, alone_push |-> alone_level < LEVEL_W'(ALONE_DEPTH))
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port_checks
+    `BBY_ASSERT(a_frag_held, frag_valid_i[p] && !frag_ready_o[p] |=> frag_valid_i[p] && $stable(frag_i[p]))
+
+    `BBY_ASSERT(a_intake_bound, intake_wait_q[p] < 4'(INTAKE_BOUND))
+  end
+  // verilog_format: on
+
+endmodule

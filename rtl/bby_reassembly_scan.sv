@@ -1,0 +1,61 @@
+// Timeout scan of the reassembly table, one slot a cycle
+//
+// The age of a slot is taken in its own stage because the 40-bit subtract
+// fills a cycle. A slot created while its age is in flight is skipped until
+// the next round, 16 cycles later.
+`include "bby_assert.svh"
+
+module bby_reassembly_scan
+  import bby_pkg::*;
+(
+    input  logic                        clk_i,
+    input  logic                        rst_ni,
+    input  logic  [REASM_TIMEOUT_W-1:0] timeout_i,
+    input  time_t                       time_now_i,
+    input  logic  [  REASM_ENTRIES-1:0] live_i,
+    input  time_t [  REASM_ENTRIES-1:0] arrival_i,
+    input  logic                        create_valid_i,
+    input  logic  [  REASM_ENTRY_W-1:0] create_index_i,
+    output logic                        expired_o,
+    output logic  [  REASM_ENTRY_W-1:0] expired_index_o
+);
+
+  logic [REASM_ENTRY_W-1:0] index_q;
+  logic first_valid_q;
+  logic [REASM_ENTRY_W-1:0] first_index_q;
+  time_t first_arrival_q;
+  time_t first_now_q;
+  logic age_valid_q;
+  logic [REASM_ENTRY_W-1:0] age_index_q;
+  time_t age_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      index_q <= '0;
+      first_valid_q <= 1'b0;
+      first_index_q <= '0;
+      first_arrival_q <= '0;
+      first_now_q <= '0;
+      age_valid_q <= 1'b0;
+      age_index_q <= '0;
+      age_q <= '0;
+    end else begin
+      index_q <= index_q + 1'b1;
+      first_valid_q <= live_i[index_q] && !(create_valid_i && create_index_i == index_q);
+      first_index_q <= index_q;
+      first_arrival_q <= arrival_i[index_q];
+      first_now_q <= time_now_i;
+      age_valid_q <= first_valid_q && !(create_valid_i && create_index_i == first_index_q);
+      age_index_q <= first_index_q;
+      age_q <= first_now_q - first_arrival_q;
+    end
+  end
+
+  assign expired_o = age_valid_q && (age_q[TIME_W-1:REASM_TIMEOUT_W] != '0 ||
+      age_q[REASM_TIMEOUT_W-1:0] > timeout_i);
+  assign expired_index_o = age_index_q;
+
+  // Assertions
+  `BBY_ASSERT(a_time_known, !$isunknown({timeout_i, time_now_i}))
+
+endmodule
