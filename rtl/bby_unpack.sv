@@ -2,18 +2,17 @@
 //
 // Each stream runs its run commands in order from a two-entry queue. A step
 // takes one stream that has work and FIFO room, reads one cell of its message
-// (or takes up to 32 zeros) and turns it into 4-sample chunks at one chunk per
-// cycle. BFP groups that straddle cells wait in the stream's carry, and the 0
-// to 3 samples that do not fill a FIFO word wait in its residual, so any run
-// length packs without a slip and a run's frame tag and switch flag stay on
-// the lane of its first sample. Each byte keeps the poison mark of its word
-// through the carry and the window, and a sample with a poisoned bit, or in a
-// group with a poisoned shift byte, is written as zero and counted.
+// (or takes up to 32 zeros), and the engine turns it into 4-sample chunks at
+// one chunk per cycle. Bytes that do not complete a sample or BFP group wait in
+// the stream's carry, and the 0 to 3 samples that do not fill a FIFO word wait
+// in its residual, so cells of any byte count and runs of any length pack
+// without a slip.
 
 `include "bby_assert.svh"
 
 module bby_unpack
   import bby_pkg::*;
+  import bby_unpack_pkg::*;
 (
     input  logic                                                       clk_i,
     input  logic                                                       rst_ni,
@@ -43,112 +42,6 @@ module bby_unpack
   localparam int unsigned STEP_DEPTH = 4;
   localparam int unsigned STEP_COUNT_W = $clog2(STEP_DEPTH + 1);
   localparam int unsigned RETURN_DEPTH = 2;
-  localparam int unsigned CARRY_BYTES = 36;
-  localparam int unsigned CARRY_W = CARRY_BYTES * 8;
-  localparam int unsigned WINDOW_BYTES = CARRY_BYTES + CELL_BYTES;
-  localparam int unsigned WINDOW_W = WINDOW_BYTES * 8;
-  localparam int unsigned WORD_BYTES = BANK_DATA_W / 8;
-  localparam int unsigned OFFSET_W = $clog2(WINDOW_BYTES);
-  localparam int unsigned FREE_W = $clog2(CDC_FIFO_WORDS) + 1;
-  localparam int unsigned RESIDUAL_LANES = LANES - 1;
-  localparam int unsigned ZERO_STEP = 32;
-  localparam int unsigned PLAIN_STEP = CELL_BYTES / 4;
-  localparam int unsigned GROUP_SAMPLES = 12;
-  localparam int unsigned BFP9_GROUP = 28;
-  localparam int unsigned BFP12_GROUP = 37;
-  localparam int unsigned BFP9_CHUNK = 9;
-  localparam int unsigned BFP12_CHUNK = 12;
-  localparam int unsigned PLAIN_CHUNK = 16;
-  localparam int unsigned EXPONENT_W = 4;
-  localparam int unsigned STEP_GROUPS = 3;
-  localparam int unsigned STEP_SAMPLES_MAX = ZERO_STEP > STEP_GROUPS * GROUP_SAMPLES ? ZERO_STEP :
-      STEP_GROUPS * GROUP_SAMPLES;
-  localparam int unsigned STEP_SAMPLES_W = $clog2(STEP_SAMPLES_MAX + 1);
-  localparam int unsigned GROUPS_W = $clog2(STEP_GROUPS + 1);
-  localparam int unsigned GROUP_CHUNKS = GROUP_SAMPLES / LANES;
-  localparam int unsigned CHUNK_INDEX_W = $clog2(GROUP_CHUNKS);
-  localparam int unsigned CHUNK_COUNT_W = LANE_W + 1;
-
-  typedef struct packed {
-    logic                      started;
-    count_t                    left;
-    logic [OFFSET_W-1:0]       carry_length;
-    logic [OFFSET_W-1:0]       bytes_available;
-    logic [OFFSET_W-1:0]       groups_bytes;
-    logic [STEP_SAMPLES_W-1:0] step_limit;
-  } plan_t;
-
-  typedef struct packed {
-    stream_t stream;
-    logic    read;
-    plan_t   plan;
-  } step_t;
-
-  typedef enum logic [1:0] {
-    ENGINE_IDLE  = 2'd0,
-    ENGINE_BUILD = 2'd1,
-    ENGINE_RUN   = 2'd2
-  } engine_state_e;
-
-  // FIFO words one step can write, residual included
-  function automatic logic [FREE_W-1:0] step_words(run_kind_e kind, packing_e packing);
-    if (kind == RUN_ZERO) begin
-      return FREE_W'((RESIDUAL_LANES + ZERO_STEP) / LANES);
-    end
-    unique case (packing)
-      PACK_BFP9:  return FREE_W'((RESIDUAL_LANES + 3 * GROUP_SAMPLES) / LANES);
-      PACK_BFP12: return FREE_W'((RESIDUAL_LANES + 2 * GROUP_SAMPLES) / LANES);
-      default:    return FREE_W'((RESIDUAL_LANES + PLAIN_STEP) / LANES);
-    endcase
-  endfunction
-
-  // Size of a step from its command and its stream's context
-  function automatic plan_t plan_of(run_kind_e kind, packing_e packing, count_t count,
-                                    logic started, count_t left, logic [OFFSET_W-1:0] carry_stored);
-    plan_t plan;
-    logic zero;
-    logic bfp;
-    logic [OFFSET_W-1:0] group_size;
-    logic [GROUPS_W-1:0] groups_fit;
-    logic [GROUPS_W-1:0] groups_needed;
-    logic [GROUPS_W-1:0] groups;
-
-    zero = kind == RUN_ZERO;
-    bfp = !zero && packing != PACK_16BIT;
-    plan.started = started;
-    plan.left = started ? left : count;
-    plan.carry_length = started ? carry_stored : '0;
-    plan.bytes_available = plan.carry_length + OFFSET_W'(CELL_BYTES);
-    group_size = packing == PACK_BFP12 ? OFFSET_W'(BFP12_GROUP) : OFFSET_W'(BFP9_GROUP);
-
-    if (packing == PACK_BFP12) begin
-      groups_fit = plan.bytes_available >= OFFSET_W'(2 * BFP12_GROUP) ? GROUPS_W'(2) : GROUPS_W'(1);
-    end else begin
-      groups_fit = plan.bytes_available >= OFFSET_W'(3 * BFP9_GROUP) ? GROUPS_W'(3) : GROUPS_W'(2);
-    end
-    if (plan.left > count_t'(2 * GROUP_SAMPLES)) begin
-      groups_needed = GROUPS_W'(3);
-    end else if (plan.left > count_t'(GROUP_SAMPLES)) begin
-      groups_needed = GROUPS_W'(2);
-    end else begin
-      groups_needed = GROUPS_W'(1);
-    end
-    groups = groups_fit < groups_needed ? groups_fit : groups_needed;
-    unique case (groups)
-      GROUPS_W'(1): plan.groups_bytes = group_size;
-      GROUPS_W'(2): plan.groups_bytes = OFFSET_W'(2 * group_size);
-      default: plan.groups_bytes = OFFSET_W'(3 * group_size);
-    endcase
-
-    if (zero) begin
-      plan.step_limit = STEP_SAMPLES_W'(ZERO_STEP);
-    end else if (bfp) begin
-      plan.step_limit = STEP_SAMPLES_W'(groups * GROUP_SAMPLES);
-    end else begin
-      plan.step_limit = STEP_SAMPLES_W'(PLAIN_STEP);
-    end
-    return plan;
-  endfunction
 
   // Command queues
   run_cmd_t [NUM_STREAMS-1:0] head_cmd;
@@ -174,6 +67,7 @@ module bby_unpack
   // Stream context
   logic   [NUM_STREAMS-1:0] busy_q;
   logic   [NUM_STREAMS-1:0] started_q;
+  logic   [NUM_STREAMS-1:0] sent_q;
   count_t [NUM_STREAMS-1:0] left_q;
   cell_t  [NUM_STREAMS-1:0] cell_q;
   logic   [NUM_STREAMS-1:0] clear;
@@ -284,14 +178,21 @@ module bby_unpack
       .pop_i         (data_pop)
   );
 
-  // The step is sized when it is queued, which keeps the plan off the take.
-  // Each stream's plan is registered every cycle from its own head and
+  // The step is planned when it is queued, as far as it can be without its
+  // cell's byte count, which keeps the plan off the take. Each stream's plan is registered every cycle from its own head and
   // context, so the push only selects one. A stream's head and context do not
   // change in the cycle of its pick, and it stays busy from then until the
   // step's last word, so the plan holds from the pick to the take.
-  logic [NUM_STREAMS-1:0][OFFSET_W-1:0] carry_lengths;
+  offset_t [NUM_STREAMS-1:0] carry_lengths;
+  logic [NUM_STREAMS-1:0] at_tail;
   plan_t [NUM_STREAMS-1:0] plan_q;
   plan_t pick_plan;
+
+  always_comb begin
+    for (int s = 0; s < NUM_STREAMS; s++) begin
+      at_tail[s] = (started_q[s] ? cell_q[s] : head_cmd[s].chain.head) == head_cmd[s].chain.tail;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -303,8 +204,10 @@ module bby_unpack
             head_cmd[s].packing,
             head_cmd[s].count,
             started_q[s],
+            sent_q[s],
             left_q[s],
-            carry_lengths[s]
+            carry_lengths[s],
+            at_tail[s]
         );
       end
     end
@@ -330,223 +233,80 @@ module bby_unpack
       .read_index_o()
   );
 
-  // Engine: take a step and snapshot its stream
-  engine_state_e engine_state_q;
+  // Engine
   run_cmd_t take_cmd;
-  logic take;
-  logic run_advance;
-  logic last_chunk;
-
-  stream_t engine_stream_q;
-  logic engine_read_q;
-  logic engine_zero_q;
-  packing_e engine_packing_q;
-  logic engine_sof_q;
-  logic engine_switch_q;
-  count_t engine_left_q;
-  chain_t engine_chain_q;
-  logic [CARRY_W-1:0] engine_carry_q;
-  logic [CARRY_BYTES-1:0] engine_carry_poison_q;
-  logic [OFFSET_W-1:0] engine_carry_length_q;
-  logic [OFFSET_W-1:0] engine_bytes_available_q;
-  logic [OFFSET_W-1:0] engine_groups_bytes_q;
-  logic [STEP_SAMPLES_W-1:0] engine_step_limit_q;
+  logic [CARRY_BYTES*8-1:0] take_carry;
+  logic [CARRY_BYTES-1:0] take_carry_poison;
+  offset_t take_carry_stored;
+  logic engine_return;
+  chain_t engine_chain;
+  logic chunk_valid;
+  stream_t chunk_stream;
+  logic [CHUNK_COUNT_W-1:0] chunk_count;
+  logic chunk_zero;
+  logic chunk_sof;
+  logic chunk_switch;
+  logic chunk_last;
+  packing_e chunk_packing;
+  offset_t chunk_offset;
+  logic [EXPONENT_W-1:0] chunk_exponent;
+  logic chunk_exponent_poison;
+  logic [WINDOW_W-1:0] window;
+  logic [WINDOW_BYTES-1:0] window_poison;
+  logic engine_step_end;
+  stream_t engine_stream;
+  logic engine_read;
+  logic engine_empty;
+  logic message_end;
+  count_t new_left;
+  cell_t next_cell;
+  offset_t carry_shift;
+  offset_t new_carry_length;
 
   assign take_cmd = head_cmd[take_step.stream];
-  assign take = !step_empty && (engine_state_q == ENGINE_IDLE ||
-      (engine_state_q == ENGINE_RUN && last_chunk && run_advance));
-  assign step_pop = take;
 
-  // Engine: the planned step and the stream's carry
-  logic [CARRY_W-1:0] take_carry;
-  logic [CARRY_BYTES-1:0] take_carry_poison;
-  logic [OFFSET_W-1:0] take_carry_stored;
-  logic take_zero;
-  plan_t take_plan;
-
-  assign take_plan = take_step.plan;
-  assign take_zero = take_cmd.kind == RUN_ZERO;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      engine_stream_q          <= '0;
-      engine_read_q            <= 1'b0;
-      engine_zero_q            <= 1'b0;
-      engine_packing_q         <= PACK_16BIT;
-      engine_sof_q             <= 1'b0;
-      engine_switch_q          <= 1'b0;
-      engine_left_q            <= '0;
-      engine_chain_q           <= '0;
-      engine_carry_q           <= '0;
-      engine_carry_poison_q    <= '0;
-      engine_carry_length_q    <= '0;
-      engine_bytes_available_q <= '0;
-      engine_groups_bytes_q    <= '0;
-      engine_step_limit_q      <= '0;
-    end else if (take) begin
-      engine_stream_q <= take_step.stream;
-      engine_read_q <= take_step.read;
-      engine_zero_q <= take_cmd.kind == RUN_ZERO;
-      engine_packing_q <= take_cmd.packing;
-      engine_sof_q <= take_cmd.start_of_frame && !take_plan.started;
-      engine_switch_q <= take_cmd.switch_flag && !take_plan.started;
-      engine_left_q <= take_plan.left;
-      engine_chain_q <= take_cmd.chain;
-      engine_carry_q <= take_plan.started ? take_carry : '0;
-      engine_carry_poison_q <= take_plan.started ? take_carry_poison : '0;
-      engine_carry_length_q <= take_plan.carry_length;
-      engine_bytes_available_q <= take_plan.bytes_available;
-      engine_groups_bytes_q <= take_plan.groups_bytes;
-      engine_step_limit_q <= take_plan.step_limit;
-    end
-  end
-
-  // Engine: size the step and build the window
-  logic build;
-  logic engine_bfp;
-  logic [OFFSET_W-1:0] group_bytes;
-  logic step_short;
-  logic [STEP_SAMPLES_W-1:0] step_samples;
-  count_t step_left;
-  logic [WINDOW_W-1:0] window_d;
-  logic [CELL_BYTES-1:0] cell_poison;
-  logic [WINDOW_BYTES-1:0] window_poison_d;
-
-  assign build = engine_state_q == ENGINE_BUILD && (!engine_read_q || data_valid);
-  assign data_pop = build && engine_read_q;
-  assign engine_bfp = !engine_zero_q && engine_packing_q != PACK_16BIT;
-  assign group_bytes = engine_packing_q == PACK_BFP12 ? OFFSET_W'(BFP12_GROUP) :
-      OFFSET_W'(BFP9_GROUP);
-
-  assign step_short = engine_left_q <= count_t'(engine_step_limit_q);
-  assign step_samples = step_short ? STEP_SAMPLES_W'(engine_left_q) : engine_step_limit_q;
-  assign step_left = step_short ? '0 : engine_left_q - count_t'(engine_step_limit_q);
-
-  // The carry holds the start of a group, so the new cell lands right behind
-  // it and group g of the step starts at byte g times the group size.
-  assign window_d = WINDOW_W'(engine_carry_q) |
-      (WINDOW_W'(data_head.data) << (engine_carry_length_q * 8));
-
-  // Poison mark of every byte, from its word
-  always_comb begin
-    for (int b = 0; b < CELL_BYTES; b++) begin
-      cell_poison[b] = data_head.poison[b/WORD_BYTES];
-    end
-  end
-
-  assign window_poison_d = WINDOW_BYTES'(engine_carry_poison_q) |
-      (WINDOW_BYTES'(cell_poison) << engine_carry_length_q);
-
-  // Engine: chunk per cycle
-  logic [WINDOW_W-1:0] window_q;
-  logic [WINDOW_BYTES-1:0] window_poison_q;
-  cell_t next_cell_q;
-  logic [STEP_SAMPLES_W-1:0] run_left_q;
-  count_t new_left_q;
-  logic message_end_q;
-  logic [OFFSET_W-1:0] new_carry_length_q;
-  logic [OFFSET_W-1:0] carry_shift_q;
-  logic [OFFSET_W-1:0] run_offset_q;
-  logic [OFFSET_W-1:0] run_exponent_q;
-  logic [EXPONENT_W-1:0] exponent_q;
-  logic exponent_poison_q;
-  logic [CHUNK_INDEX_W-1:0] run_sub_q;
-  logic first_chunk_q;
-  logic [CHUNK_COUNT_W-1:0] chunk_samples;
-  logic engine_return;
-  logic [OFFSET_W-1:0] chunk_bytes;
-
-  // The last-chunk flag is kept in a register beside the count, because it
-  // enables the take and with it the wide snapshot.
-  logic last_chunk_q;
-
-  assign last_chunk = last_chunk_q;
-  assign chunk_samples = last_chunk ? CHUNK_COUNT_W'(run_left_q) : CHUNK_COUNT_W'(LANES);
-  assign engine_return = engine_state_q == ENGINE_RUN && last_chunk && message_end_q &&
-      engine_read_q;
-  assign run_advance = engine_state_q == ENGINE_RUN && !(engine_return && return_full);
-  assign chunk_bytes = engine_packing_q == PACK_BFP12 ? OFFSET_W'(BFP12_CHUNK) :
-      engine_packing_q == PACK_BFP9 ? OFFSET_W'(BFP9_CHUNK) : OFFSET_W'(PLAIN_CHUNK);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      engine_state_q     <= ENGINE_IDLE;
-      window_q           <= '0;
-      next_cell_q        <= '0;
-      run_left_q         <= '0;
-      new_left_q         <= '0;
-      message_end_q      <= 1'b0;
-      new_carry_length_q <= '0;
-      carry_shift_q      <= '0;
-      run_offset_q       <= '0;
-      run_exponent_q     <= '0;
-      exponent_q         <= '0;
-      run_sub_q          <= '0;
-      first_chunk_q      <= 1'b0;
-    end else begin
-      if (take) begin
-        engine_state_q <= ENGINE_BUILD;
-      end else if (build) begin
-        engine_state_q <= ENGINE_RUN;
-      end else if (run_advance && last_chunk) begin
-        engine_state_q <= ENGINE_IDLE;
-      end
-
-      if (build) begin
-        window_q       <= window_d;
-        next_cell_q    <= data_head.next;
-        run_left_q     <= step_samples;
-        new_left_q     <= step_left;
-        message_end_q  <= step_short;
-        carry_shift_q  <= engine_groups_bytes_q;
-        run_offset_q   <= engine_bfp ? OFFSET_W'(1) : '0;
-        run_exponent_q <= '0;
-        exponent_q     <= window_d[EXPONENT_W-1:0];
-        run_sub_q      <= '0;
-        first_chunk_q  <= 1'b1;
-        if (engine_bfp && !step_short) begin
-          new_carry_length_q <= engine_bytes_available_q - engine_groups_bytes_q;
-        end else begin
-          new_carry_length_q <= '0;
-        end
-      end else if (run_advance) begin
-        run_left_q    <= run_left_q - STEP_SAMPLES_W'(chunk_samples);
-        first_chunk_q <= 1'b0;
-        if (engine_bfp && run_sub_q == CHUNK_INDEX_W'(GROUP_CHUNKS - 1)) begin
-          run_sub_q      <= '0;
-          run_exponent_q <= run_exponent_q + group_bytes;
-          exponent_q     <= EXPONENT_W'(window_q >> ((run_exponent_q + group_bytes) * 8));
-          run_offset_q   <= run_offset_q + chunk_bytes + OFFSET_W'(1);
-        end else begin
-          run_sub_q    <= run_sub_q + CHUNK_INDEX_W'(1);
-          run_offset_q <= run_offset_q + chunk_bytes;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      last_chunk_q <= 1'b1;
-    end else if (build) begin
-      last_chunk_q <= (step_samples <= STEP_SAMPLES_W'(LANES));
-    end else if (run_advance) begin
-      last_chunk_q <= (run_left_q - STEP_SAMPLES_W'(chunk_samples) <= STEP_SAMPLES_W'(LANES));
-    end
-  end
-
-  // Poison marks of the window and of the group's shift byte
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      window_poison_q   <= '0;
-      exponent_poison_q <= 1'b0;
-    end else if (build) begin
-      window_poison_q   <= window_poison_d;
-      exponent_poison_q <= window_poison_d[0];
-    end else if (run_advance && engine_bfp && run_sub_q == CHUNK_INDEX_W'(GROUP_CHUNKS - 1)) begin
-      exponent_poison_q <= 1'(window_poison_q >> (run_exponent_q + group_bytes));
-    end
-  end
+  bby_unpack_engine u_engine (
+      .clk_i                  (clk_i),
+      .rst_ni                 (rst_ni),
+      .step_valid_i           (!step_empty),
+      .step_i                 (take_step),
+      .step_kind_i            (take_cmd.kind),
+      .step_packing_i         (take_cmd.packing),
+      .step_sof_i             (take_cmd.start_of_frame),
+      .step_switch_i          (take_cmd.switch_flag),
+      .step_chain_i           (take_cmd.chain),
+      .step_carry_i           (take_carry),
+      .step_carry_poison_i    (take_carry_poison),
+      .take_o                 (step_pop),
+      .data_valid_i           (data_valid),
+      .data_i                 (data_head),
+      .data_pop_o             (data_pop),
+      .return_full_i          (return_full),
+      .return_o               (engine_return),
+      .return_chain_o         (engine_chain),
+      .chunk_valid_o          (chunk_valid),
+      .chunk_stream_o         (chunk_stream),
+      .chunk_count_o          (chunk_count),
+      .chunk_zero_o           (chunk_zero),
+      .chunk_sof_o            (chunk_sof),
+      .chunk_switch_o         (chunk_switch),
+      .chunk_last_o           (chunk_last),
+      .chunk_packing_o        (chunk_packing),
+      .chunk_offset_o         (chunk_offset),
+      .chunk_exponent_o       (chunk_exponent),
+      .chunk_exponent_poison_o(chunk_exponent_poison),
+      .window_o               (window),
+      .window_poison_o        (window_poison),
+      .step_end_o             (engine_step_end),
+      .step_stream_o          (engine_stream),
+      .step_read_o            (engine_read),
+      .step_empty_o           (engine_empty),
+      .message_end_o          (message_end),
+      .new_left_o             (new_left),
+      .next_cell_o            (next_cell),
+      .carry_shift_o          (carry_shift),
+      .carry_length_o         (new_carry_length)
+  );
 
   // Chunk decode, two stages, with the chunk's tags alongside
   logic decoded_valid;
@@ -570,19 +330,19 @@ module bby_unpack
   ) u_decode (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
-      .valid_i          (run_advance),
-      .stream_i         (engine_stream_q),
-      .count_i          (chunk_samples),
-      .zero_i           (engine_zero_q),
-      .sof_i            (first_chunk_q && engine_sof_q),
-      .switch_i         (first_chunk_q && engine_switch_q),
-      .last_i           (last_chunk),
-      .window_i         (window_q),
-      .window_poison_i  (window_poison_q),
-      .packing_i        (engine_packing_q),
-      .offset_i         (run_offset_q),
-      .exponent_i       (exponent_q),
-      .exponent_poison_i(exponent_poison_q),
+      .valid_i          (chunk_valid),
+      .stream_i         (chunk_stream),
+      .count_i          (chunk_count),
+      .zero_i           (chunk_zero),
+      .sof_i            (chunk_sof),
+      .switch_i         (chunk_switch),
+      .last_i           (chunk_last),
+      .window_i         (window),
+      .window_poison_i  (window_poison),
+      .packing_i        (chunk_packing),
+      .offset_i         (chunk_offset),
+      .exponent_i       (chunk_exponent),
+      .exponent_poison_i(chunk_exponent_poison),
       .valid_o          (decoded_valid),
       .stream_o         (decoded_stream),
       .count_o          (decoded_count),
@@ -658,8 +418,8 @@ module bby_unpack
   assign drop_return = drop_fire && head_cmd[drop_stream].kind == RUN_DATA;
 
   // Return queue
-  assign return_push = (engine_return && run_advance) || drop_return;
-  assign return_push_chain = engine_return ? engine_chain_q : head_cmd[drop_stream].chain;
+  assign return_push = (engine_return && !return_full) || drop_return;
+  assign return_push_chain = engine_return ? engine_chain : head_cmd[drop_stream].chain;
 
   assign return_pop = !return_empty && ret_ready_i;
 
@@ -683,14 +443,10 @@ module bby_unpack
   assign ret_valid_o = !return_empty;
 
   // Queue and context updates
-  logic engine_step_end;
-
-  assign engine_step_end = run_advance && last_chunk;
-
   always_comb begin
     queue_pop = '0;
-    if (engine_step_end && message_end_q) begin
-      queue_pop[engine_stream_q] = 1'b1;
+    if (engine_step_end && message_end) begin
+      queue_pop[engine_stream] = 1'b1;
     end
     if (drop_fire) begin
       queue_pop[drop_stream] = 1'b1;
@@ -701,6 +457,7 @@ module bby_unpack
     if (!rst_ni) begin
       busy_q    <= '0;
       started_q <= '0;
+      sent_q    <= '0;
       left_q    <= '0;
       cell_q    <= '0;
     end else begin
@@ -711,17 +468,25 @@ module bby_unpack
         busy_q[step_done_stream] <= 1'b0;
       end
 
+      // A step that only fills the carry writes no word, so it frees its
+      // stream as it ends instead of through the merge
+      if (engine_step_end && engine_empty) begin
+        busy_q[engine_stream] <= 1'b0;
+      end
+
       if (engine_step_end) begin
-        started_q[engine_stream_q] <= !message_end_q;
-        left_q[engine_stream_q]    <= new_left_q;
-        if (engine_read_q) begin
-          cell_q[engine_stream_q] <= next_cell_q;
+        started_q[engine_stream] <= !message_end;
+        sent_q[engine_stream]    <= !message_end && (sent_q[engine_stream] || !engine_empty);
+        left_q[engine_stream]    <= new_left;
+        if (engine_read) begin
+          cell_q[engine_stream] <= next_cell;
         end
       end
 
       for (int s = 0; s < NUM_STREAMS; s++) begin
         if (clear[s]) begin
           started_q[s] <= 1'b0;
+          sent_q[s]    <= 1'b0;
         end
       end
     end
@@ -740,11 +505,11 @@ module bby_unpack
       .read_length_o  (take_carry_stored),
       .lengths_o      (carry_lengths),
       .write_i        (engine_step_end),
-      .write_stream_i (engine_stream_q),
-      .window_i       (window_q),
-      .window_poison_i(window_poison_q),
-      .shift_i        (carry_shift_q),
-      .length_i       (new_carry_length_q),
+      .write_stream_i (engine_stream),
+      .window_i       (window),
+      .window_poison_i(window_poison),
+      .shift_i        (carry_shift),
+      .length_i       (new_carry_length),
       .clear_i        (clear)
   );
 
@@ -816,11 +581,11 @@ module bby_unpack
 
   // The plan made at the push still holds at the take
   `BBY_ASSERT(a_plan_holds,
-      take |-> take_plan == plan_of(take_cmd.kind, take_cmd.packing, take_cmd.count,
-                                    started_q[take_step.stream], left_q[take_step.stream],
-                                    take_carry_stored))
-
-  `BBY_ASSERT(a_last_chunk, last_chunk_q == (run_left_q <= STEP_SAMPLES_W'(LANES)))
+      step_pop |-> take_step.plan == plan_of(take_cmd.kind, take_cmd.packing, take_cmd.count,
+                                             started_q[take_step.stream],
+                                             sent_q[take_step.stream], left_q[take_step.stream],
+                                             take_carry_stored,
+                                             at_tail[take_step.stream]))
 
   `BBY_ASSERT(a_return_stable,
       ret_valid_o && !ret_ready_i |=> ret_valid_o && $stable(ret_chain_o))
@@ -830,18 +595,7 @@ module bby_unpack
   // A switch starts a frame, so its run always carries the frame tag
   `BBY_ASSERT(a_switch_on_frame_start, cmd_valid_i && cmd_i.switch_flag |-> cmd_i.start_of_frame)
 
-  // The exponent register holds the first byte of the group being decoded
-  `BBY_ASSERT(a_exponent_of_group,
-      engine_state_q == ENGINE_RUN && engine_bfp |->
-      run_exponent_q < run_offset_q
-      && exponent_q == EXPONENT_W'(window_q >> (run_exponent_q * 8))
-      && exponent_poison_q == 1'(window_poison_q >> run_exponent_q))
-
-  // Carries, residuals and frame tags
-  `BBY_COVER(c_group_straddles_cell, build && engine_bfp && engine_carry_length_q != '0)
-  `BBY_COVER(c_poison_in_carry, build && engine_bfp && engine_carry_poison_q != '0)
-  `BBY_COVER(c_poison_behind_carry,
-      build && engine_bfp && engine_carry_length_q != '0 && data_head.poison[0])
+  // Residuals and frame tags
   `BBY_COVER(c_zeroed_word, ecc_zeroed_valid_o && ecc_zeroed_count_o == 3'(LANES))
   `BBY_COVER(c_residual_between_commands, |(~started_q & ~busy_q & ~residual_empty))
   `BBY_COVER(c_sof_lane0, fifo_wr_valid_o && fifo_wr_word_o.start_of_frame[0])
@@ -852,7 +606,7 @@ module bby_unpack
   `BBY_COVER(c_switch_lane1, fifo_wr_valid_o && fifo_wr_word_o.switch_flag[1])
   `BBY_COVER(c_switch_lane2, fifo_wr_valid_o && fifo_wr_word_o.switch_flag[2])
   `BBY_COVER(c_switch_lane3, fifo_wr_valid_o && fifo_wr_word_o.switch_flag[3])
-  `BBY_COVER(c_switch_zero_run, take && take_zero && take_cmd.switch_flag)
+  `BBY_COVER(c_switch_zero_run, step_pop && take_cmd.kind == RUN_ZERO && take_cmd.switch_flag)
   // verilog_format: on
 
 endmodule

@@ -1,5 +1,5 @@
-// Per-stream carry of a BFP group that straddles cells, with a poison mark per
-// byte
+// Per-stream carry of a sample or BFP group that straddles cells, with a
+// poison mark per byte
 
 `include "bby_assert.svh"
 
@@ -32,8 +32,19 @@ module bby_unpack_carry
   logic [NUM_STREAMS-1:0][CARRY_BYTES-1:0] poison_q;
   logic [NUM_STREAMS-1:0][OFFSET_W-1:0] length_q;
 
-  // The bytes past the carry's length stay zero, because the next cell is
-  // ORed in right behind them
+  // The bytes past the carry's length must be zero, because the next cell is
+  // ORed in right behind them. A short cell leaves stale bytes behind its
+  // count in the window, so the kept bytes are masked by the length.
+  logic [CARRY_BYTES-1:0] keep;
+  logic [CARRY_W-1:0] keep_bits;
+
+  always_comb begin
+    for (int b = 0; b < CARRY_BYTES; b++) begin
+      keep[b] = OFFSET_W'(b) < length_i;
+      keep_bits[8*b+:8] = {8{keep[b]}};
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       carry_q  <= '0;
@@ -42,13 +53,8 @@ module bby_unpack_carry
     end else begin
       if (write_i) begin
         length_q[write_stream_i] <= length_i;
-        if (length_i != '0) begin
-          carry_q[write_stream_i]  <= CARRY_W'(window_i >> (shift_i * 8));
-          poison_q[write_stream_i] <= CARRY_BYTES'(window_poison_i >> shift_i);
-        end else begin
-          carry_q[write_stream_i]  <= '0;
-          poison_q[write_stream_i] <= '0;
-        end
+        carry_q[write_stream_i]  <= CARRY_W'(window_i >> (shift_i * 8)) & keep_bits;
+        poison_q[write_stream_i] <= CARRY_BYTES'(window_poison_i >> shift_i) & keep;
       end
 
       for (int s = 0; s < NUM_STREAMS; s++) begin

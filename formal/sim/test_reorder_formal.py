@@ -7,10 +7,10 @@ from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, with_timeout
 
 STREAMS = 8
-BODY = [("frame", 16), ("index", 24), ("count", 12), ("packing", 2),
-        ("chain_head", 13), ("chain_tail", 13), ("chain_length", 5)]
+BODY = [("frame", 16), ("index", 24), ("count", 13), ("packing", 2),
+        ("chain_head", 13), ("chain_tail", 13), ("chain_length", 10)]
 INSERT_REQ = [("stream", 3), ("seq", 8)] + BODY
-INSERT_RSP = [("stream", 3), ("verdict", 2), ("chain_head", 13), ("chain_tail", 13), ("chain_length", 5)]
+INSERT_RSP = [("stream", 3), ("verdict", 2), ("chain_head", 13), ("chain_tail", 13), ("chain_length", 10)]
 DECIDE_REQ = [("stream", 3), ("frame", 16), ("index", 24), ("ready_count", 24), ("stopping", 1)]
 DECIDE_RSP = [("stream", 3), ("outcome", 2), ("zero_count", 24)] + BODY + [("empty", 1)]
 

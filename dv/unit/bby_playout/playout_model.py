@@ -33,11 +33,11 @@ class Field:
         return values
 
 
-CHAIN = Field(("head", 13), ("tail", 13), ("length", 5))
-BODY = Field(("frame", 16), ("index", 24), ("count", 12), ("packing", 2), ("chain", CHAIN.width))
+CHAIN = Field(("head", 13), ("tail", 13), ("length", 10))
+BODY = Field(("frame", 16), ("index", 24), ("count", 13), ("packing", 2), ("chain", CHAIN.width))
 DECIDE_REQ = Field(("stream", 3), ("frame", 16), ("index", 24), ("ready_count", 24), ("stopping", 1))
 DECIDE_RSP = Field(("stream", 3), ("outcome", 2), ("zero_count", 24), ("body", BODY.width), ("empty", 1))
-RUN_CMD = Field(("kind", 1), ("sof", 1), ("switch", 1), ("count", 12), ("packing", 2),
+RUN_CMD = Field(("kind", 1), ("sof", 1), ("switch", 1), ("count", 13), ("packing", 2),
                 ("chain", CHAIN.width))
 STREAM_CFG = Field(("rate", 2), ("packing", 2), ("interp", 4), ("decim", 4), ("coef_set", 3), ("phase", 3),
                    ("delay_drop", 6), ("early", 24), ("late", 24), ("ta", 24), ("arm", 16), ("gain", 18))

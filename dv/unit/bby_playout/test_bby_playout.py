@@ -27,8 +27,9 @@ DECISION_OUTPUT_DELAY = 2
 class StreamPlan:
     """Configuration, message plan and model state of one stream."""
 
-    def __init__(self, rng, timing, arm, packing, drop_rate, late_rate):
+    def __init__(self, rng, timing, arm, packing, drop_rate, late_rate, sizes=None):
         self.timing = timing
+        self.sizes = sizes or [12, 24, 96, 369, 600]
         self.packing = packing
         self.reorder = ReorderModel()
         self.cursor = (arm, 0)
@@ -57,7 +58,7 @@ class StreamPlan:
         """Messages for the next frame: gaps, overlaps and late arrivals on the way."""
         frame = self.planned_frame
         self.planned_frame = (frame + 1) & 0xFFFF
-        size = self.rng.choice([12, 24, 96, 369, 600])
+        size = self.rng.choice(self.sizes)
         index = 0
         n_in = self.timing.n_in(frame)
         while index < n_in:
@@ -86,9 +87,10 @@ class CellIds:
     def __init__(self, rng):
         self.rng = rng
         self.next_head = 1
+        self.longest = 24
 
     def take(self):
-        length = self.rng.randrange(1, 25)
+        length = self.rng.randrange(1, self.longest + 1)
         head = self.next_head
         self.next_head = (self.next_head + 1) % 8192 or 1
         return {"head": head, "tail": (head + 1000) % 8192, "length": length}
@@ -118,6 +120,7 @@ class Bench:
         self.expected_zero = []
         self.expected_discard = []
         self.expected_returns = {}
+        self.seen_data_counts = []
         self.unpack_queue = [[] for _ in range(NUM_STREAMS)]
         self.unpack_drop_delay = [0] * NUM_STREAMS
         self.unpack_rate = [0.3] * NUM_STREAMS
@@ -150,11 +153,12 @@ class Bench:
         return StreamTiming(rate, late, ta, self.period, self.epoch0, self.frame0)
 
     # Stream control
-    def enable_stream(self, stream, rate, late, ta, drop_rate=0.1, late_rate=0.05, arm_ahead=2):
+    def enable_stream(self, stream, rate, late, ta, drop_rate=0.1, late_rate=0.05, arm_ahead=2,
+                      sizes=None):
         frame, _ = self.frame_now()
         arm = (frame + arm_ahead) & 0xFFFF
         plan = StreamPlan(self.rng, self.timing(rate, late, ta), arm, self.rng.randrange(3),
-                          drop_rate, late_rate)
+                          drop_rate, late_rate, sizes)
         for _ in range(2):
             plan.plan_frame(self.cells)
         plan.last_decision = self.time
@@ -433,6 +437,8 @@ class Bench:
                command["packing"] if command["kind"] == RUN_DATA else 0,
                command["chain"] if command["kind"] == RUN_DATA else 0)
         self.check(got == expected, f"run command {got}, expected {expected}")
+        if command["kind"] == RUN_DATA:
+            self.seen_data_counts.append(command)
         self.check(len(self.unpack_queue[stream]) < 2, f"push into full unpack queue {stream}")
         self.unpack_queue[stream].append(command)
 
@@ -545,6 +551,26 @@ async def single_stream_gate(dut):
         bench.check(bench.releases > 5 and bench.zero_runs > 5
                     and plan.filled > plan.timing.n_in(plan.cursor[0]),
                     "too little traffic to mean anything")
+
+
+@cocotb.test()
+async def wide_counts_long_chains(dut):
+    """Messages of 4,096 to 8,191 samples on chains of up to 543 cells, in frames of 8,192."""
+    bench = await start(dut, 30, period=32768)
+    bench.cells.longest = 543
+    bench.enable_stream(2, 0, late=4000, ta=300, drop_rate=0.2, late_rate=0.1,
+                        sizes=[8191, 6000, 4096])
+    bench.enable_stream(5, 0, late=4000, ta=300, drop_rate=0.2, late_rate=0.1,
+                        sizes=[8191, 4097])
+    await run_cycles(bench, 140000)
+    check_no_lag(bench)
+    await drain(bench)
+    counts = [command["count"] for command in bench.seen_data_counts]
+    lengths = [CHAIN.unpack(command["chain"])["length"] for command in bench.seen_data_counts]
+    dut._log.info("decides %d releases %d zero runs %d discards %d, released counts %s",
+                  bench.decides, bench.releases, bench.zero_runs, bench.discards, counts)
+    bench.check(any(count > 4095 for count in counts), "no release above 4,095 samples")
+    bench.check(any(length > 31 for length in lengths), "no release of a chain over 31 cells")
 
 
 @cocotb.test()

@@ -1,8 +1,8 @@
 """Packed structs of bby_pkg as Python integers, most significant field first."""
 
-BODY = [("frame", 16), ("index", 24), ("count", 12), ("packing", 2),
-        ("chain_head", 13), ("chain_tail", 13), ("chain_length", 5)]
-CHAIN = [("chain_head", 13), ("chain_tail", 13), ("chain_length", 5)]
+BODY = [("frame", 16), ("index", 24), ("count", 13), ("packing", 2),
+        ("chain_head", 13), ("chain_tail", 13), ("chain_length", 10)]
+CHAIN = [("chain_head", 13), ("chain_tail", 13), ("chain_length", 10)]
 INSERT_REQ = [("stream", 3), ("seq", 8)] + BODY
 INSERT_RSP = [("stream", 3), ("verdict", 2)] + CHAIN
 DECIDE_REQ = [("stream", 3), ("frame", 16), ("index", 24), ("ready_count", 24), ("stopping", 1)]

@@ -277,6 +277,27 @@ async def decide_outcomes(dut):
                         DECIDE_DISCARD, DECIDE_DISCARD, DECIDE_ZERO], outcomes
 
 
+@cocotb.test()
+async def wide_count_and_chain(dut):
+    """Counts above 4,095 and chains of up to 543 cells come back whole from the descriptor RAM."""
+    bench = Bench(dut)
+    await bench.start()
+    lengths = [32, 512, 543, 1023]
+    counts = [4096, 8191, 6000, 5000]
+    for number, (length, count) in enumerate(zip(lengths, counts)):
+        head = random.randrange(8192)
+        bench.insert(2, 40 + number, {"frame": 7, "index": 10000 * number, "count": count,
+                                      "packing": number % 3, "chain_head": head,
+                                      "chain_tail": (head + length - 1) % 8192,
+                                      "chain_length": length})
+    await bench.finish(100)
+    for number in range(len(lengths)):
+        bench.decide(2, 7, 10000 * number, 100)
+    await bench.finish(200)
+    outcomes = [r[1] for r in bench.results]
+    assert outcomes == [DECIDE_RELEASE] * len(lengths), outcomes
+
+
 FRAME_SAMPLES = 4000
 MSG_SAMPLES = 100
 

@@ -21,8 +21,9 @@ def message_bytes(packing, count):
     return GROUP_BYTES[packing] * count // GROUP_SAMPLES
 
 
-def encode(rng, packing, count):
-    """Random message payload of count samples, as the bytes a sender puts on the wire."""
+def encode(rng, packing, count, max_shift=None):
+    """Random message payload of count samples, as the bytes a sender puts on the wire. BFP
+    shifts go up to max_shift, by default the largest the section header rules allow."""
     payload = bytearray()
     if packing == PACK_16BIT:
         for _ in range(count):
@@ -32,7 +33,7 @@ def encode(rng, packing, count):
         return bytes(payload)
     width = MANTISSA_BITS[packing]
     for _ in range(count // GROUP_SAMPLES):
-        shift = rng.randrange(0, 16 - width + 1)
+        shift = rng.randrange(0, (16 - width if max_shift is None else max_shift) + 1)
         payload.append(rng.randrange(16) << 4 | shift)
         bits = 0
         for _ in range(2 * GROUP_SAMPLES):
@@ -61,6 +62,8 @@ def decode(packing, payload, count):
         values = []
         for m in range(2 * GROUP_SAMPLES):
             mantissa = to_signed(bits >> (total - width * (m + 1)), width)
+            # Bits 15:0 of the shifted mantissa, which matters only for a shift
+            # in a later fragment, where the parser does not check it
             values.append(to_signed(mantissa << shift, 16))
         samples += list(zip(values[0::2], values[1::2]))
     return samples

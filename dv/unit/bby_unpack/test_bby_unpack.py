@@ -38,9 +38,11 @@ def unpack_fields(fields, word):
     return values
 
 
-CHAIN = (("head", 13), ("tail", 13), ("length", 5))
-RUN_CMD = (("kind", 1), ("sof", 1), ("switch", 1), ("count", 12), ("packing", 2),
-           ("chain", 31))
+CHAIN = (("head", 13), ("tail", 13), ("length", 10))
+RUN_CMD = (("kind", 1), ("sof", 1), ("switch", 1), ("count", 13), ("packing", 2),
+           ("chain", 36))
+LINK_BYTES_W = 7
+MAX_COUNT = 8191
 
 
 def word_lanes(word):
@@ -72,7 +74,7 @@ class Command:
     def chain(self):
         if not self.cells:
             return {"head": 0, "tail": 0, "length": 0}
-        return {"head": self.cells[0], "tail": self.cells[-1], "length": len(self.cells) & 31}
+        return {"head": self.cells[0], "tail": self.cells[-1], "length": len(self.cells)}
 
     def word(self):
         return pack_fields(RUN_CMD, {"kind": self.kind, "sof": self.sof, "switch": self.switch,
@@ -115,30 +117,49 @@ class Bench:
 
     # Messages and runs
     #
+    # A message's payload is stored as the sender's fragments, each from byte
+    # 0 of a cell of its own, so every fragment's last cell holds 1 to 64
+    # bytes. Fragments gives their byte counts, and by default the message is
+    # whole. Each cell keeps a link byte count, and the message's last cell a
+    # stale one (stale_count, or a random 1 to 64) as left by an earlier use.
+    #
     # Poison names the uncorrectable words of the message as (cell, word)
-    # pairs, cell 0 holding payload bytes 0 to 63. A poison rate instead marks
+    # pairs, counting the message's cells from 0. A poison rate instead marks
     # each word of the message at random.
-    def data_command(self, stream, packing, count, sof=0, poison=(), poison_rate=0.0, switch=0):
-        payload = encode(self.rng, packing, count)
+    def data_command(self, stream, packing, count, sof=0, poison=(), poison_rate=0.0, switch=0,
+                     fragments=None, stale_count=None, max_shift=None):
+        payload = encode(self.rng, packing, count, max_shift)
         self.check(len(payload) == message_bytes(packing, count), "encoder length")
-        padded = payload + bytes(self.rng.randrange(256) for _ in range(-len(payload) % CELL_BYTES))
-        cell_count = len(padded) // CELL_BYTES
+        fragments = fragments or [len(payload)]
+        self.check(sum(fragments) == len(payload) and min(fragments) > 0, "fragment sizes")
+        spans = []
+        start = 0
+        for size in fragments:
+            for offset in range(0, size, CELL_BYTES):
+                spans.append((start + offset, min(CELL_BYTES, size - offset)))
+            start += size
         poison = set(poison)
         if poison_rate:
-            poison |= {(index, word) for index in range(cell_count) for word in range(CELL_WORDS)
+            poison |= {(index, word) for index in range(len(spans)) for word in range(CELL_WORDS)
                        if self.rng.random() < poison_rate}
-        poisoned = {CELL_BYTES * index + WORD_BYTES * word + b
-                    for index, word in poison for b in range(WORD_BYTES)}
+        poisoned = {first + WORD_BYTES * word + b
+                    for index, (first, size) in enumerate(spans) for word in range(CELL_WORDS)
+                    if (index, word) in poison
+                    for b in range(WORD_BYTES) if WORD_BYTES * word + b < size}
         samples, zeroed = decode_poisoned(packing, payload, count, poisoned)
         cells = []
-        for index, offset in enumerate(range(0, len(padded), CELL_BYTES)):
+        for index, (first, size) in enumerate(spans):
             cell = self.free_cells.pop()
             cells.append(cell)
             marks = sum(1 << word for word in range(CELL_WORDS) if (index, word) in poison)
-            self.cells[cell] = [padded[offset:offset + CELL_BYTES], self.rng.randrange(CELL_COUNT),
-                                marks]
+            # Bytes past the count are whatever the cell held before
+            data = payload[first:first + size] + bytes(
+                self.rng.randrange(256) for _ in range(CELL_BYTES - size))
+            self.cells[cell] = [data, self.rng.randrange(CELL_COUNT), marks, size]
         for cell, following in zip(cells, cells[1:]):
             self.cells[cell][1] = following
+        self.cells[cells[-1]][3] = stale_count if stale_count is not None else self.rng.randrange(
+            1, CELL_BYTES + 1)
         command = Command(RUN_DATA, sof, count, packing, cells, samples, zeroed, switch)
         self.plans[stream].append(command)
         return command
@@ -148,8 +169,18 @@ class Bench:
         self.plans[stream].append(command)
         return command
 
+    def random_fragments(self, total):
+        """Random fragment sizes of a message, one-byte fragments included."""
+        sizes = []
+        while total:
+            size = min(total, self.rng.choice([1, 1, 2, 3, 5, 27, 28, 37, 63, 64, 65, 100,
+                                               self.rng.randrange(1, 1493)]))
+            sizes.append(size)
+            total -= size
+        return sizes[:31] + ([sum(sizes[31:])] if sizes[31:] else [])
+
     def random_commands(self, stream, number, packings=(0, 1, 2), zero_rate=0.3, poison_rate=0.0,
-                        switch_rate=0.0):
+                        switch_rate=0.0, fragment_rate=0.0):
         for _ in range(number):
             sof = int(self.rng.random() < 0.2)
             switch = int(sof and switch_rate > 0 and self.rng.random() < switch_rate)
@@ -165,7 +196,11 @@ class Bench:
                 count = 12 * self.rng.randrange(1, 53)
             else:
                 count = 12 * self.rng.randrange(1, 40)
-            self.data_command(stream, packing, count, sof, poison_rate=poison_rate, switch=switch)
+            fragments = None
+            if self.rng.random() < fragment_rate:
+                fragments = self.random_fragments(message_bytes(packing, count))
+            self.data_command(stream, packing, count, sof, poison_rate=poison_rate, switch=switch,
+                              fragments=fragments, max_shift=15 if fragments else None)
 
     def pending_samples(self, stream):
         return len(self.expected[stream])
@@ -222,8 +257,9 @@ class Bench:
         rsp_valid = 0
         if self.reads and self.reads[0][0] <= self.cycle:
             _, cell = self.reads.pop(0)
-            data, following, marks = self.cells[cell]
-            dut.rd_rsp_i.value = (following << (8 * CELL_BYTES + CELL_WORDS)
+            data, following, marks, size = self.cells[cell]
+            dut.rd_rsp_i.value = (following << (8 * CELL_BYTES + CELL_WORDS + LINK_BYTES_W)
+                                  | size << (8 * CELL_BYTES + CELL_WORDS)
                                   | marks << (8 * CELL_BYTES) | int.from_bytes(data, "little"))
             rsp_valid = 1
         dut.rd_rsp_valid_i.value = rsp_valid
@@ -510,15 +546,19 @@ async def return_backpressure(dut):
 
 async def poison_cases(dut, seed, packing, limit, cases):
     """One message per case (stream, count, poisoned words, zeroed) and a flush, then each stream's zeroed
-    total. A case with zeroed None takes the model's count, which must not be zero."""
+    total. A case with zeroed None takes the model's count, which must not be zero. A case may
+    add its fragment sizes and packing after the count."""
     bench = await start(dut, seed)
     commands = {}
-    for stream, count, poison, _ in cases:
-        commands[stream] = [bench.data_command(stream, packing, count, sof=1, poison=poison)]
+    for stream, count, poison, _, *rest in cases:
+        fragments = rest[0] if rest else None
+        case_packing = rest[1] if len(rest) > 1 else packing
+        commands[stream] = [bench.data_command(stream, case_packing, count, sof=1, poison=poison,
+                                               fragments=fragments, max_shift=15)]
         flush(bench, stream)
     await run_until_done(bench, limit)
     check_finished(bench)
-    for stream, _, _, zeroed in cases:
+    for stream, _, _, zeroed, *_ in cases:
         if zeroed is None:
             zeroed = sum(commands[stream][0].zeroed)
             bench.check(zeroed > 0, f"stream {stream}: nothing zeroed")
@@ -721,3 +761,133 @@ async def switch_flag_random_with_stops(dut):
     flags = sum(len(words) for words in bench.switch_words)
     dut._log.info("switch flags seen %d", flags)
     bench.check(flags >= 5, f"only {flags} switch flags written")
+
+
+@cocotb.test()
+async def short_cells_plain(dut):
+    """16-bit messages whose fragments end at every byte of a sample, up to three in one sample."""
+    bench = await start(dut, 17)
+    splits = [[k, 80 - k] for k in range(1, 12)]
+    splits += [[5, 1, 1, 1, 72], [1, 1, 1, 1, 76], [2, 2, 76], [3, 1, 76], [63, 2, 15],
+               [65, 15], [64, 1, 15], [79, 1], [1, 79], [30, 30, 20]]
+    for number, fragments in enumerate(splits):
+        stream = number % NUM_STREAMS
+        bench.data_command(stream, PACK_16BIT, 20, sof=int(number % 3 == 0), fragments=fragments)
+        if number % 4 == 1:
+            bench.zero_command(stream, bench.rng.randrange(1, 4))
+    for stream in range(NUM_STREAMS):
+        flush(bench, stream)
+    await run_until_done(bench, 20000)
+    check_finished(bench)
+
+
+@cocotb.test()
+async def short_cells_bfp(dut):
+    """BFP9 and BFP12 groups across several short cells, one-byte cells and shifts up to 15."""
+    bench = await start(dut, 18)
+    cases = [
+        (PACK_BFP9, 24, [1, 27, 28]),
+        (PACK_BFP9, 24, [1, 1, 1, 1, 52]),
+        (PACK_BFP9, 36, [20, 1, 1, 1, 61]),
+        (PACK_BFP9, 36, [27, 1, 56]),
+        (PACK_BFP9, 36, [29, 1, 1, 1, 52]),
+        (PACK_BFP9, 120, [64, 1, 64, 1, 64, 1, 85]),
+        (PACK_BFP12, 24, [1, 36, 37]),
+        (PACK_BFP12, 24, [36, 1, 37]),
+        (PACK_BFP12, 36, [10, 1, 1, 1, 1, 1, 96]),
+        (PACK_BFP12, 48, [37, 1, 36, 1, 73]),
+        (PACK_BFP12, 120, [64, 1, 1, 64, 2, 64, 174]),
+        (PACK_BFP12, 12, [1] * 31 + [6]),
+    ]
+    for number, (packing, count, fragments) in enumerate(cases):
+        stream = number % NUM_STREAMS
+        bench.data_command(stream, packing, count, sof=int(number % 2 == 0), fragments=fragments,
+                           max_shift=15)
+    for stream in range(NUM_STREAMS):
+        for _ in range(6):
+            packing = bench.rng.choice([PACK_BFP9, PACK_BFP12])
+            count = 12 * bench.rng.randrange(1, 20)
+            size = message_bytes(packing, count)
+            bench.data_command(stream, packing, count, fragments=bench.random_fragments(size),
+                               max_shift=15)
+        flush(bench, stream)
+    await run_until_done(bench, 40000)
+    check_finished(bench)
+
+
+@cocotb.test()
+async def short_cells_poison(dut):
+    """A poisoned word in a short cell zeroes the samples and groups whose bytes it carries."""
+    # Stream 0: payload byte 2 alone in cell 1, part of sample 0. Stream 2:
+    # the shift byte of group 0 alone in cell 0. Stream 3: byte 36 alone, the
+    # last of BFP12 group 0, holds only pair 11. Stream 4: byte 21 alone, in
+    # BFP9 pairs 8 and 9. Stream 5: word 3 of cell 0 (samples 12 to 15) and
+    # cell 1 holding bytes 64 to 66 (sample 16).
+    await poison_cases(dut, 19, PACK_16BIT, 20000, [
+        (0, 8, [(1, 0)], 1, [2, 1, 1, 28]),
+        (1, 8, [(0, 0)], 1, [3, 29]),
+        (2, 24, [(0, 0)], 12, [1, 27, 28], PACK_BFP9),
+        (3, 24, [(1, 0)], 1, [36, 1, 37], PACK_BFP12),
+        (4, 24, [(2, 0)], 2, [20, 1, 1, 34], PACK_BFP9),
+        (5, 20, [(0, 3), (1, 0)], 5, [64, 3, 13]),
+        (6, 36, [(1, 0), (3, 0)], None, [27, 1, 1, 1, 54], PACK_BFP9),
+        (7, 120, [(2, 0), (3, 0)], None, [64, 1, 1, 64, 2, 64, 174], PACK_BFP12),
+    ])
+
+
+@cocotb.test()
+async def stale_last_count(dut):
+    """The link count of a message's last cell is ignored, even where it is below its bytes."""
+    bench = await start(dut, 20)
+    cases = [
+        (PACK_16BIT, 5, None, 1),
+        (PACK_16BIT, 16, None, 1),
+        (PACK_16BIT, 21, None, 0),
+        (PACK_16BIT, 20, [70, 10], 127),
+        (PACK_BFP9, 12, None, 1),
+        (PACK_BFP9, 36, [63, 21], 1),
+        (PACK_BFP12, 24, None, 3),
+        (PACK_BFP12, 12, [36, 1], 64),
+    ]
+    for number, (packing, count, fragments, stale) in enumerate(cases):
+        bench.data_command(number, packing, count, sof=1, fragments=fragments, stale_count=stale)
+        flush(bench, number)
+    await run_until_done(bench, 20000)
+    check_finished(bench)
+
+
+@cocotb.test()
+async def long_messages(dut):
+    """Counts up to 8,191 and chains of 512 cells and more, whole and in 32 fragments."""
+    bench = await start(dut, 21)
+    long_plain = message_bytes(PACK_16BIT, MAX_COUNT)
+    bench.data_command(0, PACK_16BIT, MAX_COUNT, sof=1)
+    bench.data_command(1, PACK_BFP9, 8184, sof=1)
+    bench.data_command(2, PACK_BFP12, 8184, sof=1)
+    # Fragments of 1,025 bytes take 17 cells each
+    sizes = [1025] * 31
+    bench.data_command(3, PACK_16BIT, MAX_COUNT, fragments=sizes + [long_plain - sum(sizes)])
+    sizes = [bench.rng.randrange(1, 1493) for _ in range(31)]
+    bench.data_command(4, PACK_16BIT, MAX_COUNT, fragments=sizes + [long_plain - sum(sizes)])
+    bench.data_command(5, PACK_16BIT, 4096, sof=1)
+    chains = {stream: len(bench.plans[stream][0].cells) for stream in range(6)}
+    dut._log.info("cells per chain %s", chains)
+    bench.check(chains[0] == 512 and chains[3] == 543, f"chains {chains}")
+    for stream in range(6):
+        flush(bench, stream)
+    await run_until_done(bench, 60000)
+    check_finished(bench)
+
+
+@cocotb.test()
+async def short_cells_random(dut):
+    """Random fragmented messages with poison, backpressure and stops."""
+    bench = await start(dut, 22)
+    for stream in range(NUM_STREAMS):
+        bench.random_commands(stream, 8, poison_rate=0.05, fragment_rate=0.6)
+        bench.fifo_rate[stream] = bench.rng.choice([0.05, 0.2, 0.6, 1.0])
+    bench.read_ready_rate = 0.6
+    bench.ret_ready_rate = 0.4
+    await stop_rounds(dut, bench, 4, poison_rate=0.05)
+    await run_until_done(bench, 80000)
+    check_finished(bench)

@@ -316,7 +316,7 @@ class Bench:
         assert self.observed_returns == self.expected_returns, "returned chains differ"
 
 
-CHAIN_ONLY = [("chain_head", 13), ("chain_tail", 13), ("chain_length", 5)]
+CHAIN_ONLY = [("chain_head", 13), ("chain_tail", 13), ("chain_length", 10)]
 
 
 @cocotb.test()
@@ -344,6 +344,31 @@ async def class_boundaries(dut):
         bench.offer(number % 2, desc, at=8 * number)
     await bench.finish(400)
     want = Counter((stream, kind) for _, kind in cases)
+    assert bench.observed == want, f"{dict(bench.observed)}"
+
+
+@cocotb.test()
+async def wide_count_at_frame_end(dut):
+    """Counts above 4,095 against the frame end, with chains of up to 543 cells."""
+    bench = Bench(dut)
+    await bench.start()
+    config = bench.config
+    stream = 3
+    late = config.streams[stream]["late_limit"]
+    in_frame = config.samples_in_frame(stream)
+    cases = [
+        (8191, in_frame - 8191, 543, ON_TIME),
+        (8191, in_frame - 8190, 512, MISPLACED),
+        (4096, in_frame - 4096, 257, ON_TIME),
+        (4096, in_frame - 4095, 32, MISPLACED),
+        (6000, 0, 376, ON_TIME),
+    ]
+    for number, (count, index, length, _) in enumerate(cases):
+        desc = bench.message(stream, 20 + number, late + 100, index=index, count=count)
+        desc["chain_length"] = length
+        bench.offer(number % 2, desc, at=8 * number)
+    await bench.finish(400)
+    want = Counter((stream, kind) for *_, kind in cases)
     assert bench.observed == want, f"{dict(bench.observed)}"
 
 
