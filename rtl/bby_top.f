@@ -2,6 +2,7 @@
 bby_pkg.sv
 bby_ecc_pkg.sv
 bby_src_pkg.sv
+bby_unpack_pkg.sv
 bby_arbiter.sv
 bby_ecc_encode.sv
 bby_ecc_decode.sv
@@ -40,6 +41,11 @@ bby_playout_rate.sv
 bby_playout_result.sv
 bby_playout.sv
 bby_ram_sp.sv
+bby_reassembly_scan.sv
+bby_reassembly_records.sv
+bby_reassembly_free.sv
+bby_reassembly_output.sv
+bby_reassembly.sv
 bby_reorder.sv
 bby_rx_parse.sv
 bby_rx_parse_header.sv
@@ -59,6 +65,7 @@ bby_timebase.sv
 bby_unpack.sv
 bby_unpack_carry.sv
 bby_unpack_decode.sv
+bby_unpack_engine.sv
 bby_unpack_merge.sv
 bby_unpack_queue.sv
 bby_unpack_read.sv

@@ -1,6 +1,7 @@
 // Banbury-JB downlink fronthaul jitter buffer
 //
 // Two MAC ports feed parsers that pack payload into the shared cell buffer.
+// Fragments are joined into whole messages on their way to the window.
 // Window, reorder and playout decide per stream what fills each sample
 // position, unpack turns cells into samples, and the radio side resamples
 // and strobes every stream into the up-converter on its own air time.
@@ -50,11 +51,12 @@ module bby_top
     output logic                                 irq_o
 );
 
-  localparam int unsigned RETURN_PORTS = 5;
+  localparam int unsigned RETURN_PORTS = 6;
   localparam int unsigned RETURN_PARSER0 = 0;
   localparam int unsigned RETURN_WINDOW = 2;
   localparam int unsigned RETURN_PLAYOUT = 3;
   localparam int unsigned RETURN_UNPACK = 4;
+  localparam int unsigned RETURN_REASSEMBLY = 5;
 
   // Resets
   logic rst_pkt_n;
@@ -84,6 +86,8 @@ module bby_top
   logic frame_load_update;
   logic timebase_update_busy;
   logic high_water_clear;
+  logic reassembly;
+  logic [REASM_TIMEOUT_W-1:0] reassembly_timeout;
 
   // Switch armed by the registers
   logic [NUM_STREAMS-1:0] switch_armed;
@@ -112,9 +116,22 @@ module bby_top
   logic [NUM_PORTS-1:0] cell_wr_valid;
   cell_write_t [NUM_PORTS-1:0] cell_wr;
   logic [NUM_PORTS-1:0] cell_wr_ready;
+  logic [NUM_PORTS-1:0] frag_valid;
+  frag_desc_t [NUM_PORTS-1:0] frag;
+  logic [NUM_PORTS-1:0] frag_ready;
+
+  // Reassembly
   logic [NUM_PORTS-1:0] desc_valid;
   msg_desc_t [NUM_PORTS-1:0] desc;
   logic [NUM_PORTS-1:0] desc_ready;
+  logic join_valid;
+  link_write_t join_write;
+  logic join_ready;
+  logic reasm_event_valid;
+  stream_t reasm_event_stream;
+  reasm_event_e reasm_event;
+  logic [NUM_STREAMS-1:0] reasm_busy;
+  logic [NUM_STREAMS-1:0] stop_busy;
   logic [NUM_PORTS-1:0] rx_outcome_valid;
   rx_outcome_e [NUM_PORTS-1:0] rx_outcome;
 
@@ -249,6 +266,7 @@ module bby_top
         .s_axis_tready_o(mac_tready[port]),
         .eaxc_table_i   (eaxc_table[port]),
         .stream_cfg_i   (stream_cfg),
+        .reassembly_i   (reassembly),
         .time_now_i     (time_now),
         .alloc_valid_i  (alloc_valid[port]),
         .alloc_cell_i   (alloc_cell[port]),
@@ -259,9 +277,9 @@ module bby_top
         .drop_valid_o   (ret_valid[RETURN_PARSER0+port]),
         .drop_chain_o   (ret_chain[RETURN_PARSER0+port]),
         .drop_ready_i   (ret_ready[RETURN_PARSER0+port]),
-        .desc_valid_o   (desc_valid[port]),
-        .desc_o         (desc[port]),
-        .desc_ready_i   (desc_ready[port]),
+        .desc_valid_o   (frag_valid[port]),
+        .desc_o         (frag[port]),
+        .desc_ready_i   (frag_ready[port]),
         .outcome_valid_o(rx_outcome_valid[port]),
         .outcome_o      (rx_outcome[port]),
         .inject_i       (port_inject[port]),
@@ -270,6 +288,31 @@ module bby_top
         .inject_missed_o(inject_missed[port])
     );
   end
+
+  // Fragments joined into messages
+  bby_reassembly u_reassembly (
+      .clk_i          (clk_pkt_i),
+      .rst_ni         (rst_pkt_n),
+      .timeout_i      (reassembly_timeout),
+      .time_now_i     (time_now),
+      .stream_active_i(stream_active),
+      .frag_valid_i   (frag_valid),
+      .frag_i         (frag),
+      .frag_ready_o   (frag_ready),
+      .desc_valid_o   (desc_valid),
+      .desc_o         (desc),
+      .desc_ready_i   (desc_ready),
+      .join_valid_o   (join_valid),
+      .join_o         (join_write),
+      .join_ready_i   (join_ready),
+      .ret_valid_o    (ret_valid[RETURN_REASSEMBLY]),
+      .ret_chain_o    (ret_chain[RETURN_REASSEMBLY]),
+      .ret_ready_i    (ret_ready[RETURN_REASSEMBLY]),
+      .event_valid_o  (reasm_event_valid),
+      .event_stream_o (reasm_event_stream),
+      .event_o        (reasm_event),
+      .busy_o         (reasm_busy)
+  );
 
   // Cell buffer
   bby_cellmgr #(
@@ -283,6 +326,9 @@ module bby_top
       .wr_valid_i         (cell_wr_valid),
       .wr_i               (cell_wr),
       .wr_ready_o         (cell_wr_ready),
+      .join_valid_i       (join_valid),
+      .join_i             (join_write),
+      .join_ready_o       (join_ready),
       .rd_req_valid_i     (rd_req_valid),
       .rd_req_cell_i      (rd_req_cell),
       .rd_req_ready_o     (rd_req_ready),
@@ -374,12 +420,15 @@ module bby_top
       .discard_stream_o(discard_stream),
       .unpack_drop_o   (unpack_drop),
       .unpack_idle_i   (unpack_idle),
-      .window_busy_i   (window_busy),
+      .window_busy_i   (stop_busy),
       .radio_run_o     (radio_run),
       .radio_run_ack_i (radio_run_ack),
       .stream_active_o (stream_active),
       .stream_stopped_o(stream_stopped)
   );
+
+  // A stop flushes reorder only once neither unit holds a message of the stream
+  assign stop_busy = window_busy | reasm_busy;
 
   // Cells to samples
   bby_unpack u_unpack (
@@ -569,6 +618,11 @@ module bby_top
       .free_count_i          (free_count),
       .high_water_i          (high_water),
       .high_water_clear_o    (high_water_clear),
+      .reassembly_o          (reassembly),
+      .reassembly_timeout_o  (reassembly_timeout),
+      .reasm_event_valid_i   (reasm_event_valid),
+      .reasm_event_stream_i  (reasm_event_stream),
+      .reasm_event_i         (reasm_event),
       .ecc_corrected_i       (ecc_corrected),
       .ecc_uncorrectable_i   (ecc_uncorrectable),
       .ecc_log_valid_i       (ecc_log_valid),
