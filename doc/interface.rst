@@ -352,11 +352,18 @@ these rules, in this order. The first that applies wins.
    * - No entry (s, q) exists
      - The fragment creates a new entry
 
+The rules act on the table as it stood before the fragment, so an entry that
+the fragment's own sequence number leaves 64 or more behind is dropped beside
+it and does not make room for it. A full table still drops its earliest
+entry for the new one.
+
 A dropped entry is freed over a few cycles while its chains go back to the
-buffer. If every entry is in use and none can be dropped because all are
-still being freed, a fragment of a new message is dropped alone (table full)
-and counted as a dropped fragment. This is seen only after a stop or a burst
-of drops that frees many entries at once.
+buffer, and its place can take a new message at once. A place can hold one
+entry being freed beside a live one. If the earliest live entry's place is
+still freeing an earlier entry, the earliest live entry whose place is free
+of one is dropped instead. If there is none, the fragment of the new message
+is dropped alone (table full) and counted as a dropped fragment. Both are
+seen only after a stop or a burst of drops that frees many entries at once.
 
 An entry is complete when it holds every subsequence from 0 to its last. Its
 sample bytes must then be exactly 4 x count for 16-bit packing, 28 x count /
