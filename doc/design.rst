@@ -257,6 +257,77 @@ arming write completes is never taken, and it falls as soon as ARM clears or
 a parser takes it. A done or missed pulse clears ARM at the next clock edge. The top level gates the offer with the PORT field, and
 each parser latches the fields when it takes them.
 
+Fragment reassembly
+~~~~~~~~~~~~~~~~~~~
+
+``bby_reassembly`` sits between the two parsers and the window. The parsers
+send it a descriptor for every accepted frame, whole message or fragment, and
+it sends the window the same message descriptors as before. Descriptors of
+both ports are taken one at a time into a single read-modify-write stage over
+a table of 16 slots in flops, so two fragments of one new message that end
+on both ports in one cycle find each other and take one slot. A whole message
+only moves its stream's newest sequence number and leaves two cycles after it
+was taken. A fragment is looked up by stream and sequence number in a compare
+of all slots, and the rule table of the specification is decided in that
+stage from the slot's mask, its last subsequence and the newest sequence
+number of the stream. Fragments are taken at least two cycles apart, whole
+messages in any cycle, and either port's descriptor is taken within two
+cycles in every test, against the eight cycles the parser's two-entry queue
+allows.
+
+Each fragment keeps a record (head cell, tail cell, cells, bytes in the tail
+cell) in a RAM indexed by slot, block and subsequence. A new fragment needs
+the tail of the fragment before it and the head of the one after it in the
+same cycle, so the records are written to two copies, and one copy serves
+each read. Two cycles later every neighbour that was found gives a join, one
+link write {tail of i, head of i + 1, bytes in that tail}, and the joins queue
+for the cell manager in the order they were decided. A completed entry owes
+at most the two joins of its completing fragment, and its descriptor waits in
+the port's output queue until every join owed when it was queued has been
+written. Whole messages queue apart from reassembled ones, so they never wait
+behind a join.
+
+Each slot owns two blocks of 32 records and fills one of them. A dropped
+entry keeps its block until every chain is back, and the slot takes the next
+message in its other block at once. The freeing engine takes dropped blocks
+one at a time, counts the entry drop, waits for the joins already owed, then
+reads the records one by one and returns each fragment's chain. A
+fragment's chain stays valid after a join has written its tail's link,
+because the cell manager's splice writes only the tail link of a list and
+counts cells by length, so returning fragment by fragment needs no unjoin.
+Fragments dropped alone are returned ahead of a dropped entry's chains,
+because the intake waits on their queue. The timeout is checked by a scan of
+one slot a cycle with the 40-bit age subtract in a stage of its own, so an
+entry is dropped within about 20 packet cycles of its timeout.
+
+The length check at completion compares 12 x bytes with 48, 28 or 37 x count
+for 16-bit, BFP9 and BFP12 packing, which needs no divide.
+
+The cell manager gives every link entry a byte count of 7 bits beside the
+next pointer, in the spare columns of the link macros. Port link writes and
+splices store 64 and joins their own count. Reads return the count with the
+link. The ports' link writes still go first. Joins then alternate with pops
+and splices, and they also wait behind pops and splices while either port's
+prefetch queue holds fewer than two cells. Alternation alone still starved
+the ports in a burst of joins beside one-cell fragments at line rate (18
+frames dropped as no cell in ``test_bby_cellmgr.join_burst_at_line_rate``),
+and joins ahead of pops dropped 412 of 1,241 frames in the same test. The
+join handshake completes in the cycle in which the link port grants it, and
+the RAM is written in the next cycle ahead of every later access, so the
+reassembly unit counts a join as written when it is accepted.
+
+Unpack takes each cell's byte count from its link, except for the message's
+last cell, which it treats as 64 bytes long while the samples left end the
+step. The last cell's link entry is stale, left by an earlier use of the
+cell, and an assertion checks a count of 1 to 64 on every other cell. The
+carry now holds up to three bytes of a 16-bit sample as well as a block
+floating point group, and a group can run over any number of short cells.
+A step of a one-byte cell in the middle of a group only fills the carry and
+sends no chunk. The frame and switch tags wait for the first step that sends
+a sample. The step engine moved out of ``bby_unpack`` into
+``bby_unpack_engine``, and its constants and planning functions into
+``bby_unpack_pkg``.
+
 Queues at line rate
 ~~~~~~~~~~~~~~~~~~~
 
@@ -268,10 +339,12 @@ with frames back to back. We size the queues from these facts:
   leaves the realigner with beat 4 + k, and a cell is written with its
   eighth word or with the last word, so cells of a frame are 8 cycles apart,
   except that the last one can follow a full one on the next cycle.
-* The next frame's first write comes at least 5 cycles after the previous
-  frame's last, because the payload starts after 5 header beats. Any three
-  writes of a port therefore span at least 6 cycles, and link writes (full
-  cells only) are at least 6 cycles apart.
+* The next frame's first write comes at least 3 cycles after the previous
+  frame's last, because the payload of a later fragment starts after 3
+  header beats (5 for a message or fragment 0). Any three writes of a port
+  therefore span at least 4 cycles, and link writes (full cells only) are at
+  least 8 cycles apart. The parser's write queue still holds with a write
+  taken only every 4 cycles (``test_bby_rx_parse.test_fragment_line_rate``).
 * A frame of c cells costs the link RAM c pops, c - 1 link writes, one splice
   and at most c reads. Two-cell frames of 14 beats are the worst case, at
   2 x 6 / 14 = 0.86 accesses per cycle for both ports.
@@ -762,19 +835,29 @@ high and ready is low.
      - cellmgr
      - Cell write with link
      - Accepted within 3 cycles. The parser needs one every 4 cycles per port
-   * - rx_parse, window, playout, unpack
+   * - rx_parse, window, playout, unpack, reassembly
      - cellmgr
      - Chain return
      - Every cell but the tail has its link written before the return
+   * - reassembly
+     - cellmgr
+     - Join (link of a fragment's tail with its byte count)
+     - Accepted in the cycle the link port takes it, and written ahead of
+       every later access
    * - unpack
      - cellmgr
      - Cell read
      - In-order responses with corrected data, poison and link within 18
        cycles, no backpressure
    * - rx_parse
+     - reassembly
+     - Descriptor of a message or a fragment
+     - All cell writes of the frame done before it is sent. Taken within 8
+       cycles
+   * - reassembly
      - window
      - Descriptor
-     - All cell writes of the message done before it is sent
+     - A reassembled message only after its joins are written
    * - window
      - reorder
      - Insert, verdict
@@ -812,7 +895,9 @@ Budgets
      - 0.25 row writes and 0.1 row reads per cycle
      - 2 per cycle
    * - Link RAM
-     - 0.86 accesses per cycle at worst (two-cell frames at line rate)
+     - 0.86 accesses per cycle at worst (two-cell frames at line rate), 0.75
+       for one-cell fragments at line rate (a pop, a read and a join or a
+       splice each)
      - 1 per cycle
    * - Buffer at the performance point
      - 3.93 GB/s for about 103 us, about 420 KB
@@ -828,7 +913,9 @@ Memories
 --------
 
 Arrays over 4,096 bits go through ``bby_ram_sp`` to the ASAP7 fakeram
-macros: the payload banks, the link RAM and the descriptor RAM. The platform
+macros: the payload banks, the link RAM, the descriptor RAM and the two
+copies of the reassembly records (1,024 x 38 bits each, one
+fakeram7_2048x39). The platform
 has no macro of those shapes, so the wrapper tiles fakeram7_2048x39 and
 fakeram_256x128 and registers the tile multiplexer, for a read latency of two
 cycles. Every write is a whole word, so no write mask is needed. Arrays that
