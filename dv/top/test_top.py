@@ -101,8 +101,8 @@ async def test_registers(dut):
     await env.write(regs.ID, 0, refused=True)
     await env.write(regs.FRAME_NOW, 5, refused=True)
     await env.write(regs.stream_counter(0, 0), 5, refused=True)
-    await env.write(0x0040, 5, refused=True)
-    if await env.read(0x0040, refused=True) != 0:
+    await env.write(0x0048, 5, refused=True)
+    if await env.read(0x0048, refused=True) != 0:
         faults.append("unmapped read returned data")
     await env.write(regs.stream_reg(2, regs.TIMING_ADVANCE), 0x1234, strobe=0x7, refused=True)
     if await env.read(regs.stream_reg(2, regs.TIMING_ADVANCE)) != 0:
