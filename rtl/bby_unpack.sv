@@ -179,10 +179,11 @@ module bby_unpack
   );
 
   // The step is planned when it is queued, as far as it can be without its
-  // cell's byte count, which keeps the plan off the take. Each stream's plan is registered every cycle from its own head and
-  // context, so the push only selects one. A stream's head and context do not
-  // change in the cycle of its pick, and it stays busy from then until the
-  // step's last word, so the plan holds from the pick to the take.
+  // cell's byte count, which keeps the plan off the take. Each stream's plan
+  // is registered every cycle from its own head and context, so the push only
+  // selects one. A stream's head and context do not change in the cycle of its
+  // pick, and it stays busy from then until the step's last word, so the plan
+  // holds from the pick to the take.
   offset_t [NUM_STREAMS-1:0] carry_lengths;
   logic [NUM_STREAMS-1:0] at_tail;
   plan_t [NUM_STREAMS-1:0] plan_q;
@@ -190,7 +191,8 @@ module bby_unpack
 
   always_comb begin
     for (int s = 0; s < NUM_STREAMS; s++) begin
-      at_tail[s] = (started_q[s] ? cell_q[s] : head_cmd[s].chain.head) == head_cmd[s].chain.tail;
+      at_tail[s] = head_cmd[s].kind == RUN_DATA &&
+          (started_q[s] ? cell_q[s] : head_cmd[s].chain.head) == head_cmd[s].chain.tail;
     end
   end
 
@@ -478,7 +480,10 @@ module bby_unpack
         started_q[engine_stream] <= !message_end;
         sent_q[engine_stream]    <= !message_end && (sent_q[engine_stream] || !engine_empty);
         left_q[engine_stream]    <= new_left;
-        if (engine_read) begin
+        // The link of a message's last cell was never written for this
+        // message, so it is not kept. It would otherwise feed the next zero
+        // run's plan with an unknown cell.
+        if (engine_read && !message_end) begin
           cell_q[engine_stream] <= next_cell;
         end
       end

@@ -81,6 +81,11 @@ package bby_unpack_pkg;
     plan_t plan;
     logic [GROUPS_W-1:0] most;
 
+    // A zero run may carry any packing, so its plan is made without it
+    if (kind == RUN_ZERO) begin
+      packing = PACK_16BIT;
+    end
+
     plan.started = started;
     plan.first_sample = !(started && sent);
     plan.left = started ? left : count;

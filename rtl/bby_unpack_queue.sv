@@ -86,8 +86,10 @@ module bby_unpack_queue
   for (genvar s = 0; s < NUM_STREAMS; s++) begin : g_assert
     `BBY_ASSERT(a_push_room, push[s] |-> room_o[s])
     `BBY_ASSERT(a_pop_filled, pop_i[s] |-> filled_o[s])
+    // The packing of a zero run is a don't-care
     `BBY_ASSERT(a_head_copy,
-        filled_o[s] |-> head_kind_q[s] == head_o[s].kind && head_packing_q[s] == head_o[s].packing)
+        filled_o[s] |-> head_kind_q[s] == head_o[s].kind
+        && (head_o[s].kind == RUN_ZERO || head_packing_q[s] == head_o[s].packing))
   end
 `endif
 

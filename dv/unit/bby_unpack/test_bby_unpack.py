@@ -5,6 +5,7 @@ import random
 import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, RisingEdge
+from cocotb.types import LogicArray
 
 from packing_model import (PACK_16BIT, PACK_BFP9, PACK_BFP12, decode, decode_poisoned, encode,
                            message_bytes)
@@ -77,9 +78,17 @@ class Command:
         return {"head": self.cells[0], "tail": self.cells[-1], "length": len(self.cells)}
 
     def word(self):
-        return pack_fields(RUN_CMD, {"kind": self.kind, "sof": self.sof, "switch": self.switch,
-                                     "count": self.count, "packing": self.packing,
+        word = pack_fields(RUN_CMD, {"kind": self.kind, "sof": self.sof, "switch": self.switch,
+                                     "count": self.count, "packing": self.packing or 0,
                                      "chain": pack_fields(CHAIN, self.chain())})
+        if self.packing is not None:
+            return word
+
+        # Unknown packing (X), as a zero run may carry
+        bits = list(format(word, f"0{sum(width for _, width in RUN_CMD)}b"))
+        first = sum(width for _, width in RUN_CMD[:4])
+        bits[first:first + 2] = "XX"
+        return LogicArray("".join(bits))
 
 
 class Bench:
@@ -123,11 +132,14 @@ class Bench:
     # whole. Each cell keeps a link byte count, and the message's last cell a
     # stale one (stale_count, or a random 1 to 64) as left by an earlier use.
     #
+    # The link of the last cell is a random cell, or unknown (X) with
+    # unknown_tail_link, as in a link RAM whose entry was never written.
+    #
     # Poison names the uncorrectable words of the message as (cell, word)
     # pairs, counting the message's cells from 0. A poison rate instead marks
     # each word of the message at random.
     def data_command(self, stream, packing, count, sof=0, poison=(), poison_rate=0.0, switch=0,
-                     fragments=None, stale_count=None, max_shift=None):
+                     fragments=None, stale_count=None, max_shift=None, unknown_tail_link=False):
         payload = encode(self.rng, packing, count, max_shift)
         self.check(len(payload) == message_bytes(packing, count), "encoder length")
         fragments = fragments or [len(payload)]
@@ -158,14 +170,17 @@ class Bench:
             self.cells[cell] = [data, self.rng.randrange(CELL_COUNT), marks, size]
         for cell, following in zip(cells, cells[1:]):
             self.cells[cell][1] = following
+        if unknown_tail_link:
+            self.cells[cells[-1]][1] = None
         self.cells[cells[-1]][3] = stale_count if stale_count is not None else self.rng.randrange(
             1, CELL_BYTES + 1)
         command = Command(RUN_DATA, sof, count, packing, cells, samples, zeroed, switch)
         self.plans[stream].append(command)
         return command
 
-    def zero_command(self, stream, count, sof=0, switch=0):
-        command = Command(RUN_ZERO, sof, count, samples=[(0, 0)] * count, switch=switch)
+    def zero_command(self, stream, count, sof=0, switch=0, unknown_packing=False):
+        command = Command(RUN_ZERO, sof, count, None if unknown_packing else 0,
+                          samples=[(0, 0)] * count, switch=switch)
         self.plans[stream].append(command)
         return command
 
@@ -258,9 +273,14 @@ class Bench:
         if self.reads and self.reads[0][0] <= self.cycle:
             _, cell = self.reads.pop(0)
             data, following, marks, size = self.cells[cell]
-            dut.rd_rsp_i.value = (following << (8 * CELL_BYTES + CELL_WORDS + LINK_BYTES_W)
-                                  | size << (8 * CELL_BYTES + CELL_WORDS)
-                                  | marks << (8 * CELL_BYTES) | int.from_bytes(data, "little"))
+            low_width = 8 * CELL_BYTES + CELL_WORDS + LINK_BYTES_W
+            low = (size << (8 * CELL_BYTES + CELL_WORDS) | marks << (8 * CELL_BYTES)
+                   | int.from_bytes(data, "little"))
+            if following is None:
+                link_width = len(dut.rd_rsp_i) - low_width
+                dut.rd_rsp_i.value = LogicArray("X" * link_width + format(low, f"0{low_width}b"))
+            else:
+                dut.rd_rsp_i.value = following << low_width | low
             rsp_valid = 1
         dut.rd_rsp_valid_i.value = rsp_valid
 
@@ -465,6 +485,23 @@ async def zero_runs_no_slip(dut):
                                sof=int(bench.rng.random() < 0.3))
             bench.data_command(stream, bench.rng.choice([PACK_BFP9, PACK_BFP12]), 12)
         bench.zero_command(stream, 1024, sof=1)
+    await run_until_done(bench, 30000)
+    check_finished(bench)
+
+
+@cocotb.test()
+async def zero_run_after_unknown_link(dut):
+    """Zero runs of several steps, some of unknown packing, after messages whose last cell has an
+    unknown link."""
+    bench = await start(dut, 21)
+    for stream in range(NUM_STREAMS):
+        packing = [PACK_16BIT, PACK_BFP9, PACK_BFP12][stream % 3]
+        count = 12 * (stream + 1)
+        bench.data_command(stream, packing, count, sof=1, unknown_tail_link=True)
+        bench.zero_command(stream, bench.rng.choice([33, 100, 1024]), unknown_packing=True)
+        bench.data_command(stream, packing, count, fragments=[
+            message_bytes(packing, count) - 1, 1] if stream % 2 else None, unknown_tail_link=True)
+        bench.zero_command(stream, 65, sof=1, unknown_packing=stream % 2 == 0)
     await run_until_done(bench, 30000)
     check_finished(bench)
 
