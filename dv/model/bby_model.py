@@ -8,7 +8,8 @@ import numpy as np
 
 import ecc
 from ecpri import RX_ACCEPTED, RX_NOT_ECPRI, parse_frame
-from playout import CLASS_DELAY, FrameLayout, Message, PendingConfig, StreamConfig, StreamState
+from playout import CLASS_DELAY, STOP_TIME, FrameLayout, Message, PendingConfig, StreamConfig, StreamState
+from reassembly import ENTRY_DROPPED, ORDER_MARGIN, STOP_MARGIN, Fragment, Reassembler
 from resampler import D_ALIGN, OUT_MAX, OUT_MIN, output_offset, outputs_from_flag
 from switch import Switch, SwitchHistory, arm_refusals, boundary_dropped, earliest_take, stream_load
 from timebase import FRAME_RESET, TimeBase, frame_distance
@@ -24,6 +25,8 @@ CNT_DISCARDED = 8
 CNT_LAST_GUARD = 9
 CNT_SATURATED = 10
 CNT_ALIGN_ERROR = 11
+
+IRQ_REASSEMBLY_DROP = 1 << 9
 
 # ECC_INJECT outcomes
 INJECT_DONE = "injected"
@@ -161,6 +164,9 @@ class BbyModel:
         self.histories = {}
         self.flag_writes = {}
         self.strobe_cycles = {}
+        self.reassembly_writes = []
+        self.timeout_writes = []
+        self.reassembler = None
 
     # Setup
     def set_eaxc(self, port, entry, eaxc_id, stream, valid=True):
@@ -197,6 +203,23 @@ class BbyModel:
     def pulse(self, cycle):
         return self.timebase.pulse(cycle)
 
+    def set_reassembly(self, enabled, time):
+        """An accepted write of REASSEMBLY.ENABLE that completed at radio cycle `time`. Such a write is
+        accepted only while every stream is stopped, so no arrival can fall near it."""
+        self.reassembly_writes.append((time, bool(enabled)))
+
+    def set_reassembly_timeout(self, value, time):
+        """An accepted write of REASSEMBLY_TIMEOUT that completed at radio cycle `time`."""
+        self.timeout_writes.append((time, value))
+
+    def reassembly_at(self, t):
+        """The REASSEMBLY bit in force for a frame whose last beat came at cycle t."""
+        enabled = False
+        for time, value in sorted(self.reassembly_writes):
+            if time < t:
+                enabled = value
+        return enabled
+
     def add_frame(self, port, data, bad_fcs, arrival):
         self.frames.append(FrameIn(port, bytes(data), bool(bad_fcs), arrival))
 
@@ -220,7 +243,8 @@ class BbyModel:
                 continue
             taken.add(id(frame))
             self.bound[id(frame)] = injection
-            parsed = parse_frame(frame.data, frame.bad_fcs, self.eaxc[frame.port], self._packing())
+            parsed = parse_frame(frame.data, frame.bad_fcs, self.eaxc[frame.port], self._packing(),
+                                 self.reassembly_at(frame.arrival))
             if parsed.outcome == RX_ACCEPTED:
                 cells = ecc.cell_count(len(parsed.body))
                 outcome = INJECT_DONE if injection.cell < cells else INJECT_MISSED
@@ -412,14 +436,32 @@ class BbyModel:
         packing.update({s: cfg.packing for s, cfg in self.configs.items()})
         port_log = [[] for _ in range(NUM_PORTS)]
         self.unconfigured = [0] * NUM_STREAMS
+        reassembler = Reassembler(self.timeout_writes)
         stops = sorted((t, s) for s, t in self.stops.items())
-        for frame in sorted(self.frames, key=lambda f: (f.arrival, f.port)):
+        ordered = sorted(self.frames, key=lambda f: (f.arrival, f.port))
+        parsed_all = [parse_frame(f.data, f.bad_fcs, self.eaxc[f.port], packing, self.reassembly_at(f.arrival))
+                      for f in ordered]
+        accepted = [k for k, parsed in enumerate(parsed_all) if parsed.outcome == RX_ACCEPTED]
+        following = dict(zip(accepted, accepted[1:]))
+        for number, (frame, parsed) in enumerate(zip(ordered, parsed_all)):
             while stops and stops[0][0] <= frame.arrival:
                 t, s = stops.pop(0)
                 streams[s].stop(t)
-            parsed = parse_frame(frame.data, frame.bad_fcs, self.eaxc[frame.port], packing)
+                reassembler.stop(s, t, t + STOP_TIME)
             port_log[frame.port].append((frame.arrival, parsed.outcome, parsed))
             if parsed.outcome != RX_ACCEPTED:
+                continue
+            if not lagging:
+                self._stop_warning(frame, parsed)
+                if number in following:
+                    self._order_warning(reassembler, (frame, parsed),
+                                        (ordered[following[number]], parsed_all[following[number]]))
+            joined = self._feed(reassembler, frame, parsed)
+            if parsed.fragment:
+                if joined is not None:
+                    streams[joined.stream].arrive(Message(joined.stream, joined.seq, joined.frame, joined.index,
+                                                          joined.count, joined.samples, joined.arrival,
+                                                          joined.port, ecc=joined.ecc))
                 continue
             state = streams.get(parsed.stream)
             if state is None:
@@ -434,11 +476,50 @@ class BbyModel:
                                  samples, frame.arrival, frame.port, ecc=read))
         for t, s in stops:
             streams[s].stop(t)
+            reassembler.stop(s, t, t + STOP_TIME)
+        reassembler.expire(until)
         for state in streams.values():
             state.advance(until)
         if not lagging:
+            self.reassembler = reassembler
+            self.warnings += reassembler.warnings
+        if not lagging:
             self.port_log = port_log
         return streams
+
+    def _feed(self, reassembler, frame, parsed):
+        """Hands one accepted arrival to the reassembly table. Returns the message it completes, if any."""
+        running = self._running_at(parsed.stream, frame.arrival)
+        if not parsed.fragment:
+            reassembler.seen(parsed.stream, parsed.seq, frame.arrival, running)
+            return None
+        return reassembler.take(Fragment(parsed.stream, parsed.seq, parsed.subseq, parsed.last, parsed.body,
+                                         frame.arrival, frame.port, parsed.frame, parsed.index, parsed.count,
+                                         parsed.packing, self.bound.get(id(frame))), running)
+
+    def _stop_warning(self, frame, parsed):
+        stop = self.stops.get(parsed.stream)
+        if parsed.fragment and stop is not None and 0 <= stop - frame.arrival <= STOP_MARGIN:
+            self.warnings.append(f"stream {parsed.stream} seq {parsed.seq} subsequence {parsed.subseq} at "
+                                 f"{frame.arrival}: a fragment this close before the stop may be dropped")
+
+    def _order_warning(self, reassembler, first, second):
+        """Two arrivals of one stream that end on different ports within 4 packet cycles may be taken in either
+        order. Both orders are tried on copies of the table, and a warning is given where they differ."""
+        (frame_a, parsed_a), (frame_b, parsed_b) = first, second
+        if (frame_a.port == frame_b.port or frame_b.arrival - frame_a.arrival > ORDER_MARGIN
+                or parsed_a.stream != parsed_b.stream or not (parsed_a.fragment or parsed_b.fragment)):
+            return
+        results = []
+        for pair in ((first, second), (second, first)):
+            copy = reassembler.fork()
+            joined = [self._feed(copy, frame, parsed) for frame, parsed in pair]
+            events = sorted((e.kind, e.reason, e.seq, e.fragments) for e in copy.events)
+            results.append((events, sorted(j.seq for j in joined if j is not None)))
+        if results[0] != results[1]:
+            self.warnings.append(f"stream {parsed_a.stream}: seq {parsed_a.seq} on port {frame_a.port} and seq "
+                                 f"{parsed_b.seq} on port {frame_b.port} end {frame_b.arrival - frame_a.arrival} "
+                                 f"cycles apart, and the two orders the design may take them in differ")
 
     # Radio side
     def outputs(self, stream, frames):
@@ -667,6 +748,30 @@ class BbyModel:
 
     def classes(self, stream):
         return [(arrival, klass, message.seq) for arrival, klass, message in self.streams[stream].classes]
+
+    # Reassembly
+    def reassembly_counters(self, stream, t=None, latest=False):
+        """REASSEMBLED, FRAGMENTS_DROPPED and ENTRIES_DROPPED (counters 13 to 15) of a stream at radio cycle t.
+
+        Each event is taken at the earliest time the design may count it, or with latest, at the latest."""
+        t = self.until if t is None else t
+        return self.reassembler.counters(stream, t, latest, CLASS_DELAY if latest else 0)
+
+    def reassembly_events(self, stream=None):
+        """Every reassembly counter event (reassembly.ReasmEvent), of one stream or of all."""
+        return [e for e in self.reassembler.events if stream is None or e.stream == stream]
+
+    def reassembled(self, stream=None):
+        """Messages the table completed (reassembly.Joined), in the order they left it."""
+        return [j for j in self.reassembler.joined if stream is None or j.stream == stream]
+
+    def reassembly_irq(self, t=None):
+        """IRQ_STATUS.REASSEMBLY_DROP as (certainly set by cycle t, may be set by cycle t), as bit masks."""
+        t = self.until if t is None else t
+        drops = [e for e in self.reassembler.events if e.kind == ENTRY_DROPPED]
+        certain = any(e.latest + CLASS_DELAY <= t for e in drops)
+        possible = any(e.earliest <= t for e in drops)
+        return (IRQ_REASSEMBLY_DROP if certain else 0), (IRQ_REASSEMBLY_DROP if possible else 0)
 
     # Payload protection
     def _ecc_reads(self, t):

@@ -1498,7 +1498,7 @@ def test_pending_register_word():
     switched = 0x07007FF3
     assert pending.applied_to(ARM_CFG).cfg_word() & ~switched == ARM_CFG.cfg_word() & ~switched
     assert pending.applied_to(ARM_CFG).cfg_word() & switched == regs.pending_word(pending)
-    assert regs.ID_VALUE == 0x42424A13 and regs.SWITCH_ARM == 1 << 31
+    assert regs.ID_VALUE == 0x42424A14 and regs.SWITCH_ARM == 1 << 31
 
 
 def test_switch_decision_need_across_the_flag():
@@ -1830,3 +1830,474 @@ def test_enable_refused_while_not_stopped():
     cfg = StreamConfig(**ENABLE_CFG.__dict__)
     assert enable_refusals(cfg, ENABLE_TAPS, ENABLE_P, 0, stopped=False) == [control.REFUSE_NOT_STOPPED]
     assert enable_refusals(cfg, ENABLE_TAPS, ENABLE_P, 0, busy=True) == [control.REFUSE_NOT_STOPPED]
+
+
+# Fragment reassembly
+
+import reassembly  # noqa: E402
+from ecpri import RX_ACCEPTED, RX_FRAGMENTED, RX_MALFORMED, RX_UNKNOWN_EAXC, fragment_bytes  # noqa: E402
+from reassembly import (DUPLICATE, ENTRY_DROPPED, FRAGMENT_DROPPED, LENGTH, MALFORMED, NOT_RUNNING,  # noqa: E402
+                        REASSEMBLED, STALE, STOPPED, TABLE_FULL, TIMEOUT, BEHIND)
+
+
+def iq_message(seq, frame, index, count, packing=0, seed=0):
+    rng = random.Random(seq * 7 + seed)
+    if packing == PACK_16:
+        return IqMessage(0x100, seq, frame, index, count, packing,
+                         [(rng.randint(-32768, 32767), rng.randint(-32768, 32767)) for _ in range(count)])
+    top = 1 << (ecpri.MANTISSA_BITS[packing] - 1)
+    samples = [(rng.randrange(-top, top), rng.randrange(-top, top)) for _ in range(count)]
+    shifts = [rng.randint(0, 16 - ecpri.MANTISSA_BITS[packing]) for _ in range(count // 12)]
+    return IqMessage(0x100, seq, frame, index, count, packing, samples, shifts)
+
+
+def decoded(message):
+    return unpack_samples(message.packing, message.sample_bytes(), message.count)[0]
+
+
+def reasm_model(cfg=CFG, enable=100, reassembly_on=True):
+    model = build_model(cfg, enable=enable)
+    if reassembly_on:
+        model.set_reassembly(True, 50)
+    return model
+
+
+def send_fragments(model, message, cuts, arrivals, ports=None, order=None):
+    """Sends the fragments of message split at cuts; arrivals[k] and ports[k] are those of subsequence k."""
+    parts = message.fragments(cuts)
+    ports = ports or [0] * len(parts)
+    for k in order if order is not None else range(len(parts)):
+        model.add_frame(ports[k], ether(parts[k]), False, arrivals[k])
+    return parts
+
+
+def outcomes(model, kind=None):
+    return [(e.kind, e.reason, e.seq) for e in model.reassembly_events() if kind is None or e.kind == kind]
+
+
+def test_fragment_parse_rules():
+    rows = table((0, (True, 0x100, 4)))
+    packing = {4: PACK_16}
+    message = iq_message(9, 3, 40, 20)
+    first, second = message.fragments([33])
+    parsed = parse_frame(ether(first), False, rows, packing, reassembly=True)
+    assert (parsed.outcome, parsed.fragment, parsed.subseq, parsed.last) == (RX_ACCEPTED, True, 0, False)
+    assert (parsed.stream, parsed.seq, parsed.frame, parsed.index, parsed.count) == (4, 9, 3, 40, 20)
+    assert parsed.body == message.sample_bytes()[:33]
+    parsed = parse_frame(ether(second), False, rows, packing, reassembly=True)
+    assert (parsed.outcome, parsed.subseq, parsed.last, parsed.frame) == (RX_ACCEPTED, 1, True, None)
+    assert parsed.body == message.sample_bytes()[33:]
+    # the bit clear: fragmented, also for a later fragment whose bytes 8 to 23 hold samples
+    for part in (first, second):
+        assert parse_frame(ether(part), False, rows, packing).outcome == RX_FRAGMENTED
+    assert parse_frame(ether(second), False, table(), packing, reassembly=True).outcome == RX_UNKNOWN_EAXC
+    assert parse_frame(ether(second), False, table(), packing).outcome == RX_FRAGMENTED
+
+
+@pytest.mark.parametrize("case", ["subseq_32", "no_sample_byte", "no_sample_byte_later", "count_8192",
+                                  "count_zero", "bfp_count", "packing_mismatch", "short_frame", "long_payload",
+                                  "shift_in_fragment_0", "index_high"])
+def test_fragment_malformed(case):
+    rows = table((0, (True, 0x100, 4)))
+    packing = {4: PACK_BFP9 if case == "packing_mismatch" else PACK_16}
+    message = iq_message(9, 3, 40, 24, PACK_16)
+    part = message.sample_bytes()[:10]
+    data = {
+        "subseq_32": lambda: fragment_bytes(message, 32, False, part),
+        "no_sample_byte": lambda: fragment_bytes(message, 0, False, b""),
+        "no_sample_byte_later": lambda: fragment_bytes(message, 3, True, b""),
+        "count_8192": lambda: fragment_bytes(IqMessage(0x100, 9, 3, 0, 8192, 0), 0, False, part),
+        "count_zero": lambda: fragment_bytes(IqMessage(0x100, 9, 3, 0, 0, 0), 0, False, part),
+        "bfp_count": lambda: fragment_bytes(IqMessage(0x100, 9, 3, 0, 13, PACK_BFP9), 0, False, part),
+        "packing_mismatch": lambda: fragment_bytes(message, 0, False, part),
+        "short_frame": lambda: fragment_bytes(message, 2, False, bytes(100), size=4 + 120),
+        "long_payload": lambda: fragment_bytes(message, 2, False, bytes(1493)),
+        "shift_in_fragment_0": lambda: fragment_bytes(IqMessage(0x100, 9, 3, 0, 24, PACK_BFP9), 0, False,
+                                                      bytes(28) + bytes([8]) + bytes(3)),
+        "index_high": lambda: fragment_bytes(IqMessage(0x100, 9, 3, 1 << 24, 24, 0), 0, False, part),
+    }[case]()
+    assert parse_frame(ether(data), False, rows, packing, reassembly=True).outcome == RX_MALFORMED
+    assert parse_frame(ether(data), False, rows, packing).outcome == RX_MALFORMED
+
+
+def test_fragment_limits_accepted():
+    rows = table((0, (True, 0x100, 4)))
+    message = iq_message(9, 3, 40, 24, PACK_16)
+    largest = [fragment_bytes(IqMessage(0x100, 9, 3, 0, 8191, 0), 0, False, bytes(1476)),
+               fragment_bytes(message, 31, True, bytes(1492)), fragment_bytes(message, 1, False, b"\x01")]
+    for data in largest:
+        assert parse_frame(ether(data), False, rows, {4: 0}, reassembly=True).outcome == RX_ACCEPTED
+    # a shift byte of a later fragment is not checked, and padding of a 60-byte frame is allowed
+    bfp = fragment_bytes(IqMessage(0x100, 9, 3, 0, 24, PACK_BFP9), 1, True, bytes([15]) + bytes(27))
+    assert parse_frame(ether(bfp), False, rows, {4: PACK_BFP9}, reassembly=True).outcome == RX_ACCEPTED
+    short = ether(fragment_bytes(message, 1, True, b"\x05"))
+    assert len(short) == 60
+    assert parse_frame(short, False, rows, {4: 0}, reassembly=True).outcome == RX_ACCEPTED
+    assert parse_frame(short + b"\0", False, rows, {4: 0}, reassembly=True).outcome == RX_MALFORMED
+
+
+def test_late_shift_keeps_low_bits():
+    # mantissa -1 (0x1FF) shifted by 15 is 0xFFFF8000, whose bits 15:0 are -32768; 0x0FF << 9 is 0x1FE00
+    word = (0x1FF << 9 | 0x0FF) << (9 * 22)
+    data = bytes([15]) + word.to_bytes(27, "big")
+    samples, _ = unpack_samples(PACK_BFP9, data, 12)
+    assert samples[0] == (-32768, _s16((0xFF << 15) & 0xFFFF))
+    data = bytes([9]) + word.to_bytes(27, "big")
+    assert unpack_samples(PACK_BFP9, data, 12)[0][0] == (-512, _s16((0xFF << 9) & 0xFFFF))
+
+
+def _s16(value):
+    return value - 0x10000 if value & 0x8000 else value
+
+
+@pytest.mark.parametrize("packing,count,cuts", [
+    (PACK_16, 30, [1, 2, 3]),
+    (PACK_16, 30, [6, 50, 51]),
+    (PACK_BFP9, 24, [14, 28, 29]),
+    (PACK_BFP12, 36, [1, 37, 60, 100]),
+])
+def test_reassembled_equals_whole(packing, count, cuts):
+    cfg = StreamConfig(**{**CFG.__dict__, "packing": packing})
+    model = reasm_model(cfg)
+    message = iq_message(5, 2, 1200, count, packing)
+    arrivals = [30000 + 100 * k for k in range(len(cuts) + 1)]
+    send_fragments(model, message, cuts, arrivals)
+    model.run(until=1000 + 5 * P)
+    joined = model.reassembled(0)
+    assert len(joined) == 1
+    assert joined[0].samples == decoded(message)
+    assert (joined[0].frame, joined[0].index, joined[0].count, joined[0].arrival) == (2, 1200, count, arrivals[-1])
+    assert model.classes(0) == [(arrivals[-1], CLASS_ON_TIME, 5)]
+    assert model.reassembly_counters(0) == [1, 0, 0]
+    assert model.port_counters(0)[0] == len(cuts) + 1
+    assert model.streams[0].released[0][1].samples == decoded(message)
+    assert not model.warnings
+
+
+def test_one_byte_fragments():
+    model = reasm_model()
+    message = iq_message(6, 2, 0, 8)
+    parts = send_fragments(model, message, range(1, 32), [30000 + 10 * k for k in range(32)])
+    assert len(parts) == 32
+    model.run(until=1000 + 5 * P)
+    assert [j.samples for j in model.reassembled(0)] == [decoded(message)]
+
+
+def test_reversed_interleaved_and_both_ports():
+    model = reasm_model()
+    model.set_eaxc(1, 3, 0x100, 0)
+    first = iq_message(1, 2, 0, 40)
+    second = iq_message(2, 2, 40, 40)
+    send_fragments(model, first, [50, 100], [30300, 30200, 30100], order=[2, 1, 0])
+    send_fragments(model, second, [70], [30150, 30250], ports=[1, 0])
+    send(model, 3, 2, 80, 40, arrival=30180, port=1)
+    model.run(until=1000 + 5 * P)
+    joined = {j.seq: j for j in model.reassembled(0)}
+    assert joined[1].samples == decoded(first) and joined[1].arrival == 30300 and joined[1].port == 0
+    assert joined[2].samples == decoded(second) and joined[2].arrival == 30250 and joined[2].port == 0
+    assert [(a, k, s) for a, k, s in model.classes(0)] == [(30180, CLASS_ON_TIME, 3), (30250, CLASS_ON_TIME, 2),
+                                                           (30300, CLASS_ON_TIME, 1)]
+    assert model.reassembly_counters(0) == [2, 0, 0]
+    assert model.port_counters(0)[0] == 4 and model.port_counters(1)[0] == 2
+
+
+def test_order_across_ports():
+    # fragments 1 and 2 of a message whose fragment 0 is held: either order completes it
+    model = reasm_model()
+    model.set_eaxc(1, 3, 0x100, 0)
+    message = iq_message(1, 2, 0, 40)
+    send_fragments(model, message, [50, 100], [29000, 30000, 30003], ports=[0, 0, 1])
+    model.run(until=1000 + 5 * P)
+    assert not model.warnings and outcomes(model) == [(REASSEMBLED, "", 1)]
+
+    # with fragment 1 carrying E as well, one order completes the entry and the other finds it malformed
+    model = reasm_model()
+    model.set_eaxc(1, 3, 0x100, 0)
+    body = message.sample_bytes()
+    model.add_frame(0, ether(fragment_bytes(message, 0, False, body[:50])), False, 29000)
+    model.add_frame(0, ether(fragment_bytes(message, 2, True, body[100:])), False, 30000)
+    model.add_frame(1, ether(fragment_bytes(message, 1, True, body[50:100])), False, 30002)
+    model.run(until=1000 + 5 * P)
+    assert any("orders" in w for w in model.warnings)
+
+
+def test_duplicate_and_lost_fragments():
+    model = reasm_model()
+    model.set_reassembly_timeout(5000, 60)
+    dup = iq_message(1, 2, 0, 40)
+    send_fragments(model, dup, [50, 100], [30000, 30100, 30300])
+    model.add_frame(0, ether(dup.fragments([50, 100])[1]), False, 30200)
+    lost_head = iq_message(2, 2, 40, 40)
+    parts = lost_head.fragments([50])
+    model.add_frame(0, ether(parts[1]), False, 30400)
+    lost_middle = iq_message(3, 2, 80, 40)
+    parts = lost_middle.fragments([50, 100])
+    model.add_frame(0, ether(parts[0]), False, 30500)
+    model.add_frame(0, ether(parts[2]), False, 30600)
+    model.run(until=1000 + 5 * P)
+    assert outcomes(model) == [(FRAGMENT_DROPPED, DUPLICATE, 1), (REASSEMBLED, "", 1), (ENTRY_DROPPED, TIMEOUT, 2),
+                               (ENTRY_DROPPED, TIMEOUT, 3)]
+    drops = model.reassembly_events(0)[2:]
+    assert [(e.earliest, e.latest, e.fragments) for e in drops] == [(35401, 35465, 1), (35501, 35565, 2)]
+    assert model.reassembly_counters(0, t=35400) == [1, 1, 0]
+    assert model.reassembly_counters(0, t=35600) == [1, 1, 2]
+    assert model.reassembly_irq(t=35300) == (0, 0)
+    assert model.reassembly_irq(t=35402)[1] and not model.reassembly_irq(t=35402)[0]
+    assert model.reassembly_irq(t=36000) == (1 << 9, 1 << 9)
+    assert [s for _, _, s in model.classes(0)] == [1]
+
+
+def test_timeout_register_and_near_expiry_warning():
+    model = reasm_model()
+    model.set_reassembly_timeout(2000, 60)
+    message = iq_message(1, 2, 0, 40)
+    send_fragments(model, message, [50], [30000, 32030])
+    model.run(until=1000 + 5 * P)
+    assert any("times out" in w for w in model.warnings)
+    model = reasm_model()
+    message = iq_message(1, 2, 0, 40)
+    send_fragments(model, message, [50], [30000, 30000 + 49152])
+    model.run(until=1000 + 5 * P)
+    assert outcomes(model) == [(REASSEMBLED, "", 1)]
+
+
+@pytest.mark.parametrize("order,subseqs,last", [
+    ("second E", [(0, False), (2, True), (1, True)], None),
+    ("second E above", [(1, False), (2, True), (4, True)], None),
+    ("E below held", [(0, False), (3, False), (2, True)], None),
+    ("above last", [(2, True), (0, False), (3, False)], None),
+])
+def test_malformed_entries(order, subseqs, last):
+    model = reasm_model()
+    message = iq_message(1, 2, 0, 40)
+    body = message.sample_bytes()
+    for n, (k, e) in enumerate(subseqs):
+        model.add_frame(0, ether(fragment_bytes(message, k, e, body[10 * k:10 * k + 10])), False, 30000 + 100 * n)
+    model.run(until=1000 + 5 * P)
+    assert outcomes(model) == [(ENTRY_DROPPED, MALFORMED, 1)]
+    assert model.reassembly_events()[0].fragments == 3
+    assert model.classes(0) == []
+
+
+def test_length_mismatch():
+    model = reasm_model()
+    message = iq_message(1, 2, 0, 40)
+    body = message.sample_bytes()
+    model.add_frame(0, ether(fragment_bytes(message, 0, False, body[:100])), False, 30000)
+    model.add_frame(0, ether(fragment_bytes(message, 1, True, body[100:-1])), False, 30100)
+    model.run(until=1000 + 5 * P)
+    assert outcomes(model) == [(ENTRY_DROPPED, LENGTH, 1)]
+    assert model.reassembly_counters(0) == [0, 0, 1]
+
+
+def test_unfragmented_passes_and_moves_newest():
+    model = reasm_model()
+    held = iq_message(10, 2, 0, 40)
+    model.add_frame(0, ether(held.fragments([50])[0]), False, 30000)
+    send(model, 10, 2, 40, 40, arrival=30100)
+    send(model, 73, 2, 80, 20, arrival=30200)
+    send(model, 74, 2, 100, 20, arrival=30300)
+    model.add_frame(0, ether(held.fragments([50])[1]), False, 30400)
+    model.run(until=1000 + 5 * P)
+    # 73 lies 63 ahead of 10 and keeps the entry, 74 puts it 64 behind, and its tail is then stale
+    assert outcomes(model) == [(ENTRY_DROPPED, BEHIND, 10), (FRAGMENT_DROPPED, STALE, 10)]
+    assert model.reassembly_events()[0].earliest == 30300
+    # the window still judges 73 and 74 by its own head
+    assert [k for _, k, s in model.classes(0)] == [CLASS_ON_TIME, CLASS_OUTSIDE, CLASS_OUTSIDE]
+
+
+@pytest.mark.parametrize("distance,dropped", [(63, False), (64, True), (128, True), (129, False)])
+def test_stale_fragments(distance, dropped):
+    model = reasm_model()
+    send(model, 200, 2, 0, 20, arrival=30000)
+    seq = (200 - distance) & 0xFF
+    message = iq_message(seq, 2, 100, 20)
+    model.add_frame(0, ether(message.fragments([40])[0]), False, 30100)
+    model.run(until=1000 + 5 * P)
+    if dropped:
+        assert outcomes(model) == [(FRAGMENT_DROPPED, STALE, seq)]
+    else:
+        assert outcomes(model) == [(ENTRY_DROPPED, TIMEOUT, seq)]
+
+
+def test_table_full_evicts_earliest():
+    model = reasm_model()
+    for n in range(17):
+        message = iq_message(n, 2, 20 * n, 20)
+        model.add_frame(0, ether(message.fragments([40])[0]), False, 30000 + 200 * n)
+    message = iq_message(0, 2, 0, 20)
+    model.add_frame(0, ether(message.fragments([40])[1]), False, 34000)
+    message = iq_message(1, 2, 20, 20)
+    model.add_frame(0, ether(message.fragments([40])[1]), False, 34200)
+    model.run(until=1000 + 5 * P)
+    events = outcomes(model)
+    # seq 0 goes for seq 16; its tail then creates an entry and evicts seq 1; seq 1's tail evicts seq 2
+    assert events[:3] == [(ENTRY_DROPPED, TABLE_FULL, 0), (ENTRY_DROPPED, TABLE_FULL, 1),
+                          (ENTRY_DROPPED, TABLE_FULL, 2)]
+    assert REASSEMBLED not in [kind for kind, _, _ in events]
+    assert not any("being freed" in w for w in model.warnings)
+
+
+def test_table_full_right_after_drops_warns():
+    model = reasm_model()
+    for n in range(16):
+        message = iq_message(n, 2, 20 * n, 20)
+        model.add_frame(0, ether(message.fragments([40])[0]), False, 30000 + 10 * n)
+    # seq 100 leaves all 16 behind, and 17 new messages follow while their places are freeing
+    send(model, 100, 2, 600, 20, arrival=31000)
+    for n in range(17):
+        model.add_frame(0, ether(iq_message(101 + n, 3, 20 * n, 20).fragments([40])[0]), False, 31001 + n)
+    model.run(until=1000 + 5 * P)
+    assert [w for w in model.warnings if "freeing" in w] and all("seq 117" in w for w in model.warnings
+                                                                 if "freeing" in w)
+
+
+def test_full_table_evicts_beside_stale_drops():
+    # seq 70 leaves seq 0 to 6 behind; they go as behind the newest and seq 7 still goes for the new entry
+    model = reasm_model()
+    for n in range(16):
+        message = iq_message(n, 2, 20 * n, 20)
+        model.add_frame(0, ether(message.fragments([40])[0]), False, 30000 + 100 * n)
+    model.add_frame(0, ether(iq_message(70, 3, 0, 20).fragments([40])[0]), False, 32000)
+    model.run(until=30000 + 40000)
+    dropped = [(e.reason, e.seq) for e in model.reassembly_events() if e.earliest == 32000]
+    assert dropped == [(BEHIND, n) for n in range(7)] + [(TABLE_FULL, 7)]
+    assert not model.warnings
+
+
+def test_not_full_after_a_completion():
+    # a completion frees a place at once, so the next new message evicts nothing
+    model = reasm_model()
+    for n in range(16):
+        message = iq_message(n, 2, 20 * n, 20)
+        model.add_frame(0, ether(message.fragments([40])[0]), False, 30000 + 100 * n)
+    model.add_frame(0, ether(iq_message(15, 2, 300, 20).fragments([40])[1]), False, 32000)
+    model.add_frame(0, ether(iq_message(16, 2, 320, 20).fragments([40])[0]), False, 32010)
+    model.run(until=30000 + 40000)
+    assert [e.reason for e in model.reassembly_events() if e.earliest < 40000] == [""]
+    assert not model.warnings
+
+
+def test_stop_and_not_running():
+    model = reasm_model(enable=20000)
+    early = iq_message(1, 2, 0, 40)
+    model.add_frame(0, ether(early.fragments([50])[0]), False, 19000)
+    held = iq_message(2, 2, 40, 40)
+    model.add_frame(0, ether(held.fragments([50])[0]), False, 30000)
+    other = iq_message(3, 2, 80, 40)
+    model.add_frame(0, ether(other.fragments([50])[1]), False, 30100)
+    model.stop(0, 31000)
+    model.add_frame(0, ether(held.fragments([50])[1]), False, 31100)
+    model.run(until=1000 + 5 * P)
+    assert outcomes(model) == [(FRAGMENT_DROPPED, NOT_RUNNING, 1), (ENTRY_DROPPED, STOPPED, 2),
+                               (ENTRY_DROPPED, STOPPED, 3), (FRAGMENT_DROPPED, NOT_RUNNING, 2)]
+    stop_events = [e for e in model.reassembly_events() if e.reason == STOPPED]
+    assert all(e.earliest == 31000 and e.latest > 31000 for e in stop_events)
+    assert model.reassembler.newest == {}
+
+
+def test_fragment_near_stop_warns():
+    model = reasm_model()
+    message = iq_message(1, 2, 0, 40)
+    model.add_frame(0, ether(message.fragments([50])[0]), False, 30990)
+    model.stop(0, 31000)
+    model.run(until=1000 + 5 * P)
+    assert any("before the stop" in w for w in model.warnings)
+
+
+def test_reassembly_clear_counts_fragmented():
+    model = reasm_model(reassembly_on=False)
+    message = iq_message(1, 2, 0, 40)
+    send_fragments(model, message, [50], [30000, 30100])
+    model.run(until=1000 + 5 * P)
+    assert model.port_counters(0)[4] == 2
+    assert model.reassembly_events() == [] and model.classes(0) == []
+
+
+def test_reassembly_bit_follows_writes():
+    model = reasm_model()
+    model.set_reassembly(False, 29000)
+    message = iq_message(1, 2, 0, 40)
+    send_fragments(model, message, [50], [28000, 30100])
+    model.run(until=1000 + 5 * P)
+    assert model.port_counters(0)[4] == 1 and model.port_counters(0)[0] == 1
+    assert model.reassembly_at(29001) is False and model.reassembly_at(29000) is True
+
+
+@pytest.mark.parametrize("packing,count,cuts,cell,word", [
+    (PACK_16, 40, [70], 0, 0),
+    (PACK_16, 40, [70], 1, 0),
+    (PACK_BFP9, 36, [30], 0, 1),
+    (PACK_BFP12, 36, [40, 80], 0, 1),
+])
+def test_double_error_in_fragment_cell(packing, count, cuts, cell, word):
+    cfg = StreamConfig(**{**CFG.__dict__, "packing": packing})
+    model = reasm_model(cfg)
+    message = iq_message(4, 2, 0, count, packing)
+    parts = message.fragments(cuts)
+    arrivals = [30000 + 100 * k for k in range(len(parts))]
+    target = 0 if cell == 1 else len(parts) - 1
+    model.inject(0, arrivals[target] - 50, cell, word, 3, 70)
+    for k, part in enumerate(parts):
+        model.add_frame(0, ether(part), False, arrivals[k])
+    model.run(until=1000 + 5 * P)
+    outcome = model.inject_outcomes[0][1]
+    assert outcome == "injected"
+    read = model.reassembled(0)[0].ecc
+    assert read.uncorrectable == 1 and read.corrected == 0
+    assert read.events[0].word == word
+
+    # independent count: message bytes that lie in the named word of the named cell of that fragment
+    start = ([0] + list(cuts))[target]
+    end = start + len(message.fragments(cuts)[target]) - (24 if target == 0 else 8)
+    first = start + 64 * cell + 16 * word
+    poisoned = set(range(first, min(first + 16, end)))
+    whole = decoded(message)
+    hits = [k for k, ((lo, hi), shift) in enumerate(ecc.sample_byte_spans(packing, count))
+            if poisoned & set(range(lo, hi + 1)) or shift in poisoned]
+    assert hits
+    expected = [(0, 0) if k in hits else whole[k] for k in range(count)]
+    assert read.samples == expected and read.zeroed_at == hits
+    assert model.streams[0].released[0][1].samples == expected
+
+
+def test_double_error_past_a_short_tail():
+    # the tail fragment holds 31 bytes, so word 2 of its cell holds no sample byte: counted, nothing zeroed
+    cfg = StreamConfig(**{**CFG.__dict__, "packing": PACK_BFP12})
+    model = reasm_model(cfg)
+    message = iq_message(4, 2, 0, 36, PACK_BFP12)
+    parts = message.fragments([40, 80])
+    model.inject(0, 30150, 0, 2, 3, 70)
+    for k, part in enumerate(parts):
+        model.add_frame(0, ether(part), False, 30000 + 100 * k)
+    model.run(until=1000 + 5 * P)
+    read = model.reassembled(0)[0].ecc
+    assert read.uncorrectable == 1 and read.zeroed == 0 and read.samples == decoded(message)
+    assert read.events[0].cell == 2
+
+
+def test_fragment_moves_newest():
+    model = reasm_model()
+    held = iq_message(10, 2, 0, 40)
+    model.add_frame(0, ether(held.fragments([50])[0]), False, 30000)
+    ahead = iq_message(74, 2, 40, 40)
+    model.add_frame(0, ether(ahead.fragments([50])[0]), False, 30100)
+    model.run(until=1000 + 5 * P)
+    assert [(e.kind, e.reason, e.seq, e.earliest) for e in model.reassembly_events()] == [
+        (ENTRY_DROPPED, BEHIND, 10, 30100), (ENTRY_DROPPED, TIMEOUT, 74, 30100 + 49153)]
+
+
+def test_lost_fragment_zero_fills_its_message():
+    model = reasm_model()
+    model.set_reassembly_timeout(3000, 60)
+    whole = iq_message(1, 2, 0, 100)
+    send_fragments(model, whole, [150], [30000, 30100])
+    lost = iq_message(2, 2, 100, 100)
+    model.add_frame(0, ether(lost.fragments([150])[1]), False, 30200)
+    model.run(until=1000 + 5 * P)
+    state = model.streams[0]
+    assert [m.seq for _, m in state.released] == [1]
+    assert state.zero_runs[0][0] == 100
+    # positions 100 to 199 of frame 2 are zero-filled once the gate of 199 has passed, and 200 is not yet
+    gate_199 = air(2, 199) - CFG.late + GATE_GUARD
+    assert model.stream_counters(0, t=gate_199)[7] == 100

@@ -56,6 +56,8 @@ class BbyEnv:
         self.pending = {}
         self.switches = {}
         self.radio_resets = []
+        self.reassembly = []
+        self.reassembly_timeouts = []
         self.watchdog_cycles = watchdog_cycles
 
     # Bring-up
@@ -221,6 +223,11 @@ class BbyEnv:
     async def stream_counters(self, stream):
         return [await self.read_counter(regs.stream_counter(stream, c)) for c in range(12)]
 
+    async def reassembly_counters(self, stream):
+        """REASSEMBLED, FRAGMENTS_DROPPED and ENTRIES_DROPPED of a stream."""
+        return [await self.read_counter(regs.stream_counter(stream, c))
+                for c in (regs.REASSEMBLED, regs.FRAGMENTS_DROPPED, regs.ENTRIES_DROPPED)]
+
     async def port_counters(self, port):
         return [await self.read_counter(regs.port_counter(port, c)) for c in range(7)]
 
@@ -255,6 +262,16 @@ class BbyEnv:
     async def stop(self, stream):
         await self.write(regs.stream_reg(stream, regs.ENABLE), 0)
         self.stops[stream] = self.radio_cycle()
+
+    async def set_reassembly(self, enabled, refused=False):
+        await self.write(regs.REASSEMBLY, int(enabled), refused=refused)
+        if not refused:
+            self.reassembly.append((self.radio_cycle(), bool(enabled)))
+
+    async def set_reassembly_timeout(self, cycles, refused=False):
+        await self.write(regs.REASSEMBLY_TIMEOUT, cycles, refused=refused)
+        if not refused:
+            self.reassembly_timeouts.append((self.radio_cycle(), cycles & 0xFFFFFF))
 
     async def stream_status(self, stream):
         return await self.read(regs.stream_reg(stream, regs.STREAM_STATUS))
@@ -323,6 +340,10 @@ class BbyEnv:
                 model.arm_switch(stream, frame, pending, when)
         for when in self.radio_resets:
             model.radio_reset(when)
+        for when, enabled in self.reassembly:
+            model.set_reassembly(enabled, when)
+        for when, cycles in self.reassembly_timeouts:
+            model.set_reassembly_timeout(cycles, when)
         for cycle in self.timing.pulses:
             model.pulse(cycle)
         for arrival in self.mac_monitor.arrivals if arrivals is None else arrivals:

@@ -38,6 +38,28 @@ class EcpriIq(Packet):
         return pkt + pay
 
 
+class EcpriFragment(Packet):
+    """Common header and IQ data fields of a fragment after the first, which carries no section header."""
+    name = "eCPRI IQ data fragment"
+    fields_desc = [
+        BitField("revision", 1, 4),
+        BitField("reserved", 0, 3),
+        BitField("c", 0, 1),
+        ByteField("type", 0),
+        ShortField("size", None),
+        ShortField("pc_id", 0),
+        ByteField("seq_id", 0),
+        BitField("e", 0, 1),
+        BitField("subseq", 1, 7),
+    ]
+
+    def post_build(self, pkt, pay):
+        if self.size is None:
+            size = len(pkt) - 4 + len(pay)
+            pkt = pkt[:2] + size.to_bytes(2, "big") + pkt[4:]
+        return pkt + pay
+
+
 bind_layers(Ether, EcpriIq, type=ETHERTYPE_ECPRI)
 bind_layers(Dot1Q, EcpriIq, type=ETHERTYPE_ECPRI)
 
@@ -59,6 +81,40 @@ def iq_packet(message: IqMessage, vlan=None, ethertype=ETHERTYPE_ECPRI, pad=True
     if pad and len(packet) < 60:
         packet = packet / Raw(load=bytes(60 - len(packet)))
     return packet
+
+
+def _framed(header, vlan, pad):
+    if vlan is None:
+        packet = Ether(dst=RADIO_MAC, src=SOURCE_MAC, type=ETHERTYPE_ECPRI) / header
+    else:
+        packet = Ether(dst=RADIO_MAC, src=SOURCE_MAC) / Dot1Q(vlan=vlan, type=ETHERTYPE_ECPRI) / header
+    if pad and len(packet) < 60:
+        packet = packet / Raw(load=bytes(60 - len(packet)))
+    return packet
+
+
+def fragment_packet(message: IqMessage, subseq, last, part, vlan=None, size=None, pad=True):
+    """Scapy packet of one fragment of `message` holding sample bytes `part`. size overrides the payload size."""
+    if size is None:
+        size = (20 if subseq == 0 else 4) + len(part)
+    if subseq == 0:
+        header = EcpriIq(revision=message.revision, reserved=message.reserved_bits, c=message.c_bit,
+                         type=message.msg_type, size=size, pc_id=message.pc_id, seq_id=message.seq & 0xFF,
+                         e=int(last), subseq=0, frame=message.frame & 0xFFFF, index=message.index,
+                         count=message.count, packing=message.packing)
+    else:
+        header = EcpriFragment(revision=message.revision, reserved=message.reserved_bits, c=message.c_bit,
+                               type=message.msg_type, size=size, pc_id=message.pc_id, seq_id=message.seq & 0xFF,
+                               e=int(last), subseq=subseq)
+    return _framed(header / Raw(load=bytes(part)), vlan, pad)
+
+
+def fragment_packets(message: IqMessage, cuts, vlan=None):
+    """Packets of `message` split after each sample byte offset in cuts, in subsequence order."""
+    body = message.sample_bytes()
+    edges = [0] + list(cuts) + [len(body)]
+    parts = [body[a:b] for a, b in zip(edges, edges[1:])]
+    return [fragment_packet(message, k, k == len(parts) - 1, part, vlan) for k, part in enumerate(parts)]
 
 
 def other_packet(length=64, ethertype=0x0800, seed=0):
