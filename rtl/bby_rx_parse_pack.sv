@@ -87,7 +87,7 @@ module bby_rx_parse_pack
   logic storing_q, no_cell_q, shift_bad_q;
   logic [BYTES_W-1:0] remaining_q;
   logic [CELL_SLOT_W-1:0] slot_q;
-  logic [WORDS_PER_CELL-1:0] slot_select_q;
+  logic [WORDS_PER_CELL-1:0] slot_select_q, filled_q;
   logic [GROUP_W-1:0] group_q;
   cell_t head_q, tail_q;
   logic [CHAIN_LEN_W-1:0] length_q;
@@ -98,7 +98,7 @@ module bby_rx_parse_pack
   packing_e packing_now;
   logic [BYTES_W-1:0] remaining_now, bytes_now;
   logic [CELL_SLOT_W-1:0] slot_now;
-  logic [WORDS_PER_CELL-1:0] slot_select_now;
+  logic [WORDS_PER_CELL-1:0] slot_select_now, filled_now;
   logic [GROUP_W-1:0] group_now;
   logic [CHAIN_LEN_W-1:0] length_now;
 
@@ -114,6 +114,7 @@ module bby_rx_parse_pack
   assign shift_bad_now   = first ? 1'b0 : shift_bad_q;
   assign slot_now        = first ? '0 : slot_q;
   assign slot_select_now = first ? WORDS_PER_CELL'(1) : slot_select_q;
+  assign filled_now      = first ? '0 : filled_q;
   assign group_now       = first ? '0 : group_q;
   assign length_now      = first ? '0 : length_q;
 
@@ -145,6 +146,8 @@ module bby_rx_parse_pack
   // Cell taking and writes
   logic store_word, last_word, cell_full, need_first, need_next, took;
   cell_t current_cell;
+  logic [AXIS_KEEP_W-1:0] message_bytes;
+  logic [AXIS_DATA_W-1:0] message_word;
   logic [WORDS_PER_CELL-1:0][AXIS_DATA_W-1:0] cell_merged;
 
   assign store_word = word && storing_now;
@@ -156,9 +159,20 @@ module bby_rx_parse_pack
   assign took = alloc_ready_o && alloc_valid_i;
   assign current_cell = need_first ? alloc_cell_i : tail_q;
 
+  // Cell image
+  // Bytes past the message are written as zeros, in the last word and in the
+  // slots above it. Those slots may hold an earlier frame's words or nothing
+  // loaded since reset, and a cell must be fully defined for its check bits.
   always_comb begin
+    for (int unsigned lane = 0; lane < AXIS_KEEP_W; lane++) begin
+      message_bytes[lane] = remaining_now > BYTES_W'(lane);
+    end
+    for (int unsigned lane = 0; lane < AXIS_KEEP_W; lane++) begin
+      message_word[8*lane+:8] = message_bytes[lane] ? token_word_i[8*lane+:8] : 8'd0;
+    end
     for (int unsigned slot = 0; slot < WORDS_PER_CELL; slot++) begin
-      cell_merged[slot] = slot_select_now[slot] ? token_word_i : cell_data_q[slot];
+      cell_merged[slot] = slot_select_now[slot] ? message_word
+          : filled_now[slot] ? cell_data_q[slot] : '0;
     end
   end
 
@@ -236,20 +250,28 @@ module bby_rx_parse_pack
   // Every word of a frame is written, stored or not, which keeps the store
   // decision off the wide slot enable. A word that is not stored goes to a
   // slot that the next stored words overwrite in order, or to one past the
-  // end of a message, where a cell carries stale words anyway. The slot is
+  // end of a message, which the cell image leaves out. The slot is
   // kept one-hot, and each slot's write enable is worked out a cycle ahead
   // from the next token's flags, so the enables of the 64 flops of a slot
   // start at a register.
-  logic [WORDS_PER_CELL-1:0] slot_select_d;
+  logic [WORDS_PER_CELL-1:0] slot_select_d, filled_d;
   logic [WORDS_PER_CELL-1:0] write_select_d;
   logic [WORDS_PER_CELL-1:0] write_enable_q;
 
   always_comb begin
     slot_select_d = slot_select_q;
+    filled_d = filled_q;
     if (token_valid_i) begin
       slot_select_d = store_word ?
           {slot_select_now[WORDS_PER_CELL-2:0], slot_select_now[WORDS_PER_CELL-1]} :
           slot_select_now;
+      if (!store_word) begin
+        filled_d = filled_now;
+      end else if (cell_full) begin
+        filled_d = '0;
+      end else begin
+        filled_d = filled_now | slot_select_now;
+      end
     end
     write_select_d = (ahead_valid_i && ahead_first_i) ? WORDS_PER_CELL'(1) : slot_select_d;
   end
@@ -257,9 +279,11 @@ module bby_rx_parse_pack
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       slot_select_q  <= WORDS_PER_CELL'(1);
+      filled_q       <= '0;
       write_enable_q <= '0;
     end else begin
       slot_select_q  <= slot_select_d;
+      filled_q       <= filled_d;
       write_enable_q <= {WORDS_PER_CELL{ahead_valid_i && ahead_word_valid_i}} & write_select_d;
     end
   end
@@ -354,6 +378,8 @@ module bby_rx_parse_pack
   `BBY_ASSERT(a_one_take_per_token, !(need_first && need_next))
   `BBY_ASSERT(a_store_in_message, store_word |-> in_message)
   `BBY_ASSERT(a_slot_select, slot_select_q == WORDS_PER_CELL'(1) << slot_q)
+  `BBY_ASSERT(a_filled_below_slot, filled_q == (WORDS_PER_CELL'(1) << slot_q) - 1'b1)
+  `BBY_ASSERT(a_write_known, write_valid_o |-> !$isunknown(write_data_o))
   `BBY_ASSERT(a_write_enable, write_enable_q == ({WORDS_PER_CELL{word}} & slot_select_now))
   // verilog_format: on
 

@@ -377,7 +377,7 @@ class Bench:
         return self.arm_spec is not None
 
     def read_write(self):
-        """Cell write as code words, where bits past the payload may be unknown."""
+        """Cell write as code words, each with the mask of its unknown bits."""
         text = str(self.dut.cell_wr_o.value)
         control = text[:-CODE_BITS]
         if any(bit not in "01" for bit in control):
@@ -390,6 +390,9 @@ class Bench:
             bits = text[end - ecc.CODE_BITS:end]
             value = int("".join(bit if bit in "01" else "0" for bit in bits), 2)
             unknown = int("".join("0" if bit in "01" else "1" for bit in bits), 2)
+            # The buffer reads back every word of a cell, so none may be unknown
+            if unknown:
+                self.error(f"cell {write['cell_id']} word {word}: unknown bits {unknown:#x}")
             words.append((value, unknown))
         write["words"] = words
         return write
@@ -537,18 +540,24 @@ class Bench:
         cells = self.walk(desc, "descriptor")
         if cells is None:
             return
-        data = b""
-        for cell in cells:
+        # Whole cells against the model, with the bytes past the payload as zeros
+        for index, (cell, image) in enumerate(zip(cells, ecc.cells_of(prediction.payload))):
             write = self.written.get(cell)
             if write is None:
                 self.error(f"frame {number}: descriptor before the write of cell {cell}")
                 return
-            data += write["data"].to_bytes(CELL_BYTES, "little")
-        payload = data[:len(prediction.payload)]
-        if payload != prediction.payload:
-            wrong = next(i for i in range(len(payload)) if payload[i] != prediction.payload[i])
-            self.error(f"frame {number}: payload differs from byte {wrong} of "
-                       f"{len(prediction.payload)}")
+            data = write["data"].to_bytes(CELL_BYTES, "little")
+            if data != image:
+                wrong = next(i for i in range(CELL_BYTES) if data[i] != image[i])
+                self.error(f"frame {number}: cell {index} differs from the model at byte {wrong} "
+                           f"({len(prediction.payload)} payload bytes)")
+            record = self.flipped.get(cell)
+            for word, code in enumerate(ecc.encode_cell(int.from_bytes(image, "little"))):
+                if record is not None and record.spec["word"] == word:
+                    code ^= record.mask
+                if write["words"][word][0] != code:
+                    self.error(f"frame {number}: cell {index} word {word} code "
+                               f"{write['words'][word][0]:#x}, expected {code:#x}")
         self.check_injection(number, prediction, cells)
         self.release(cells)
 

@@ -778,6 +778,46 @@ async def test_fragment_inject(dut):
     assert kinds == [(number, kind) for number, (_, _, kind) in enumerate(cases)], kinds
 
 
+async def drain(bench, limit=5000):
+    """Wait until every frame sent so far is done and its cells are back."""
+    for _ in range(limit):
+        if bench.idle():
+            return
+        await ClockCycles(bench.dut.clk_i, 1)
+    raise AssertionError(f"parser not idle after {limit} cycles")
+
+
+@cocotb.test()
+async def test_fragment_short_after_reset(dut):
+    """Fragment 0 of 1 to 30 sample bytes as the first frame after a reset.
+
+    Its only cell is partly filled while the cell register has never been
+    loaded, so every word and check bit must still be known and match the
+    model, which takes the bytes past the payload as zeros. The later fragment
+    of the rest of the message follows on the same cell register.
+    """
+    rng = random.Random(52)
+    bench = Bench(dut, seed=52, reassembly=True, write_ready=Ready(rng),
+                  desc_ready=Ready(rng), drop_ready=Ready(rng))
+    await bench.start()
+    sent = 0
+    for packing in (0, 1):
+        pc_id = PC_ID_OF_PACKING[packing]
+        for vlan in (False, True):
+            for size in range(1, 31):
+                message = first_fragment(rng, pc_id, packing, 240, size, vlan=vlan)
+                prediction = bench.send(build(message, rng))
+                assert prediction.outcome == ACCEPTED, (size, prediction.reasons)
+                rest = later_fragment(rng, pc_id, 36 - size, vlan=vlan, seq=message.seq)
+                prediction = bench.send(build(rest, rng))
+                assert prediction.outcome == ACCEPTED, (size, prediction.reasons)
+                sent += 2
+                await drain(bench)
+                await bench.reset_midway()
+    await run_bench(bench, 400)
+    assert bench.descs == sent, (bench.descs, sent)
+
+
 @cocotb.test()
 async def test_descriptor_latency(dut):
     """Cycles from the last beat to the descriptor, for messages and fragments alike."""
