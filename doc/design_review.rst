@@ -251,3 +251,45 @@ release 1.2 were reviewed the same way before their RTL.
      - Test gap
      - The specification takes the switch at the later of the first strobe of frame S and the landing of the flagged block, 16 cycles after its grant, and the model follows it. The flagged block carries the frame tag and is never skipped.
      - ``test_switch.test_switch_underrun`` (SWITCH_DONE compared with the model's take window, whose early end comes from the observed write of the flagged word into the sample FIFO, with the 64-cycle bound after its late end), the model's take tests
+
+Fragment reassembly
+-------------------
+
+The plan for fragment reassembly was reviewed the same way before its RTL,
+and a Murphi model of the table was checked before the unit was written
+(``make model``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 10 30 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 29
+     - Two messages of 32 one-cell fragments complete together on both ports. Their 62 join writes go ahead of every pop and splice under the fixed link order, the ports' prefetch runs dry in 32 cycles, and frames are dropped as no cell with 7,000 cells free.
+     - Data loss
+     - Joins are made as fragments arrive and take turns with pops and splices behind the ports' link writes. They also wait while either prefetch queue holds fewer than two cells, because alternation alone still dropped 18 frames in the burst test.
+     - ``test_bby_cellmgr.join_burst_at_line_rate`` (bursts of 62 joins beside one-cell fragments on both ports at line rate, no frame short of a cell), ``test_bby_reassembly.line_rate_one_cell_fragments``, ``test_reassembly_load.test_one_cell_line_rate`` (one-cell fragments on both ports at line rate, no-cell count 0)
+   * - 30
+     - Sixteen messages of 32 fragments are interleaved and their last fragments arrive together. Joining at completion costs 496 link writes, so the last descriptor trails its arrival by about 350 radio cycles, past the gate guard G, and an on-time message is zero-filled and discarded.
+     - Data loss
+     - Fragments are joined as they arrive, so a completion owes at most the two joins of its completing fragment, and G is unchanged.
+     - ``test_reassembly_load.test_interleaved_completion`` (16 interleaved messages of 32 fragments, all on time and played bit-exact), ``test_bby_reassembly.fragments_in_order_and_reversed`` (latency of each completion)
+   * - 31
+     - Fragment 0 of message s is lost and fragment 1 holds an entry. With short messages, 50 us later fragment 0 of message s + 256 matches it, the length check passes, and the message plays half of message s, once every 50 us from then on.
+     - Data corruption
+     - An entry is dropped once its sequence number is 64 or more behind the newest seen on its stream, and a fragment that far behind is dropped alone.
+     - ``test_reassembly_load.test_stale_after_loss`` (one lost fragment followed by 512 messages of the stream, each compared with the model), ``test_bby_reassembly.lost_fragment_then_many_messages``
+   * - 32
+     - With the table full every new fragment is refused. When an entry times out, the next fragment is usually a later fragment of a refused message, which takes the slot until its own timeout, so only about 5 of 266 messages are reassembled long after the loss ends.
+     - Data loss, lasting
+     - A new message drops the earliest entry (counted as an entry drop) and takes its place, and a dropped entry's records are freed beside the live entry that replaced it.
+     - ``test_reassembly_load.test_table_full_recovery`` (new messages reassembled as soon as the burst ends), ``test_reassembly_load.test_eviction_after_join``, ``test_bby_reassembly.table_full_and_recovery``
+   * - 33
+     - A cell that was a fragment's tail keeps its byte count of 1 in the link RAM. Reused as the only cell of a 20-byte message, unpack decodes one byte and follows a stale pointer into a cell it does not own.
+     - Data corruption
+     - The last cell of a message takes its count from the message's remaining bytes, and an assertion checks 1 to 64 on every other cell.
+     - ``test_bby_unpack.stale_last_count`` (stale counts of 0, 1, 3, 64 and 127 on the last cell, the 20-byte case among them), ``test_reassembly_load.test_tail_cell_reuse``

@@ -333,6 +333,88 @@ Sub-sample timing advance
      - ``test_switch.test_switch_underrun`` (SWITCH_DONE against the model's
        take window), the model's take tests
 
+Fragment reassembly
+-------------------
+
+Fragments are built by the testbench from whole messages cut at chosen
+bytes, and the model reassembles them by the rules of the specification. At
+the top level every sample and every counter is compared with the model, and
+the free count must return to 8,192 once traffic and streams have stopped.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 30 42
+
+   * - Feature or risk
+     - Cover points
+     - Tests
+   * - Fragment parsing: fragment 0 with its section header and a count up
+       to 8,191, later fragments realigned from the byte after SEQ_ID, with
+       and without a VLAN tag, every packing, subsequence 31 and 32, no
+       sample byte, the shift checked in fragment 0 only, REASSEMBLY clear
+     - ``bby_rx_parse``: ``c_fragment_first``, ``c_fragment_later``,
+       ``c_fragment_residual_only``
+     - ``test_bby_rx_parse`` fragment tests, ``test_fragment_short_after_reset``
+       (fragment 0 of 1 to 30 bytes as the first frame after reset, every
+       written cell and check bit compared), ``test_bby_rx_parse_pair``
+       (both ports at line rate), ``test_framing`` (the fragment pcap decoded
+       by tshark)
+   * - Every packing split inside a 16-bit sample, inside a BFP group and
+       into one-byte fragments, played bit-exact
+     - ``bby_unpack``: ``c_sample_straddles_cell``,
+       ``c_group_straddles_cell``, ``c_group_over_three_cells``,
+       ``c_carry_only_step``
+     - ``test_reassembly.test_fragment_packings``,
+       ``test_bby_unpack.short_cells_plain``, ``short_cells_bfp``,
+       ``short_cells_random``
+   * - Fragments reversed, interleaved with other messages and spread over
+       both ports
+     - None
+     - ``test_reassembly.test_fragment_order``,
+       ``test_bby_reassembly.both_ports_same_cycle``,
+       ``fragments_in_order_and_reversed``
+   * - Fragment 0 lost, a middle fragment lost, a duplicate, a length
+       mismatch and a second E, with every counter exact
+     - None
+     - ``test_reassembly.test_fragment_loss``, ``test_fragment_malformed``,
+       ``test_bby_reassembly.duplicates_and_malformed``
+   * - A stop with entries in progress, REASSEMBLY and its timeout
+       registers and their refusals
+     - None
+     - ``test_reassembly.test_fragment_stop``,
+       ``test_reassembly_registers``,
+       ``test_bby_csr.test_reassembly_registers``,
+       ``test_reassembly_counters``,
+       ``test_bby_reassembly.stop_with_entries``
+   * - An injected double error in a fragment's tail cell
+     - ``bby_unpack``: ``c_poison_in_carry``, ``c_poison_in_sample_carry``,
+       ``c_poison_behind_carry``
+     - ``test_reassembly.test_fragment_ecc``,
+       ``test_bby_unpack.short_cells_poison``
+   * - Table full and recovery, eviction beside a join, stale entries after a
+       loss, the timeout (review findings 31 and 32)
+     - None
+     - ``test_reassembly_load.test_table_full_recovery``,
+       ``test_eviction_after_join``, ``test_stale_after_loss``,
+       ``test_timeout_outside_window``,
+       ``test_bby_reassembly.table_full_and_recovery``,
+       ``lost_fragment_then_many_messages``, ``timeout_drops_entry``,
+       ``timeout_not_early``, ``drop_burst_keeps_every_cell``
+   * - Joins beside pops and splices at line rate, and 16 interleaved
+       messages of 32 fragments completing together (review findings 29 and
+       30)
+     - ``bby_cellmgr_free``: ``c_join_held_by_refill``,
+       ``c_join_beside_pop``
+     - ``test_bby_cellmgr.join_burst_at_line_rate``,
+       ``join_lands_in_write_cycle``, ``joined_chains``,
+       ``test_reassembly_load.test_one_cell_line_rate``,
+       ``test_interleaved_completion``
+   * - A fragment's tail cell reused as a message's last cell (review finding
+       33)
+     - ``bby_unpack``: ``c_stale_last_count``
+     - ``test_bby_unpack.stale_last_count``,
+       ``test_reassembly_load.test_tail_cell_reuse``
+
 Corner cases and review findings
 --------------------------------
 
