@@ -3,7 +3,8 @@
 // We search both the buffer within one lap and the wrapped buffer, and the
 // wrap bits of the pointers only select at the end. Marks at or above the head
 // index come first, then those that wrapped below it. The lowest set bit is
-// found by a tree of halves rather than a priority chain.
+// found by a tree of halves rather than a priority chain. The entries at or
+// above the head and those below the tail come in as masks.
 
 `include "bby_assert.svh"
 
@@ -14,6 +15,8 @@ module bby_align_search
     localparam int unsigned PTR_W  = ADDR_W + 1
 ) (
     input  logic   [OBUF_DEPTH-1:0] mark_i,
+    input  logic   [OBUF_DEPTH-1:0] from_head_i,
+    input  logic   [OBUF_DEPTH-1:0] below_tail_i,
     input  logic   [     PTR_W-1:0] head_i,
     input  logic   [     PTR_W-1:0] tail_i,
     input  logic   [     PTR_W-1:0] written_i,
@@ -41,9 +44,6 @@ module bby_align_search
   endfunction
 
   always_comb begin
-    logic [ADDR_W-1:0] head_index;
-    logic [OBUF_DEPTH-1:0] from_head;
-    logic [OBUF_DEPTH-1:0] below_tail;
     logic [OBUF_DEPTH-1:0] upper;
     logic [OBUF_DEPTH-1:0] lower;
     logic [SEARCH_W-1:0] lap_first;
@@ -52,14 +52,9 @@ module bby_align_search
     logic [PTR_W-1:0] wrap_ptr;
     logic [PTR_W-1:0] fill_end;
     logic [PTR_W-1:0] pay_end;
-    head_index = head_i[ADDR_W-1:0];
-    for (int e = 0; e < OBUF_DEPTH; e++) begin
-      from_head[e]  = ADDR_W'(e) >= head_index;
-      below_tail[e] = ADDR_W'(e) < tail_i[ADDR_W-1:0];
-    end
-    upper = mark_i & from_head;
-    lower = mark_i & below_tail;
-    lap_first = lowest_set({OBUF_DEPTH'(0), upper & below_tail});
+    upper = mark_i & from_head_i;
+    lower = mark_i & below_tail_i;
+    lap_first = lowest_set({OBUF_DEPTH'(0), upper & below_tail_i});
     wrap_first = lowest_set({lower, upper});
     lap_ptr = {head_i[ADDR_W] ^ lap_first[ADDR_W], lap_first[ADDR_W-1:0]};
     wrap_ptr = {head_i[ADDR_W] ^ wrap_first[ADDR_W], wrap_first[ADDR_W-1:0]};
@@ -72,7 +67,7 @@ module bby_align_search
       found_fill_o = fill_end - wrap_ptr;
       found_pay_o  = pay_end - wrap_ptr;
     end else begin
-      found_o      = ((upper & below_tail) != '0);
+      found_o      = ((upper & below_tail_i) != '0);
       found_ptr_o  = lap_ptr;
       found_fill_o = fill_end - lap_ptr;
       found_pay_o  = pay_end - lap_ptr;

@@ -7,7 +7,8 @@
 // missing sample becomes debt, paid by dropping buffered samples or by
 // resampler skips. Each strobe is decided from registered state alone. Owed
 // samples are dropped in the cycle they become available, so a strobe only
-// reads the head entry, and the flush search runs a cycle ahead of its use.
+// reads the head entry, and the flush search runs a cycle ahead of its use
+// on entry ranges decoded from the next head and tail.
 // Across a hitless switch every skip pays with the L of its own block.
 
 `include "bby_assert.svh"
@@ -74,6 +75,8 @@ module bby_align_stream
   localparam logic [DEBT_W-1:0] DEBT_MAX = '1;
   localparam int unsigned PAY_W = PTR_W + 1;
   localparam int unsigned GAP_W = 6;
+  localparam int unsigned LOW_W = 3;
+  localparam int unsigned HIGH_W = ADDR_W - LOW_W;
 
   // Control and cadence
   stream_cfg_t shadow;
@@ -170,6 +173,11 @@ module bby_align_stream
   logic [PTR_W-1:0] found_pay_d, found_pay_q;
   ratio_t mark_pay_q;
   logic [PTR_W-1:0] search_end_q;
+  logic [2**HIGH_W-1:0] high_above_q;
+  logic [2**HIGH_W-1:0] high_at_q;
+  logic [2**LOW_W-1:0] low_from_q;
+  logic [OBUF_DEPTH-1:0] from_head;
+  logic [OBUF_DEPTH-1:0] below_tail_q;
 
   // Marks, flush and debt
   logic mark_pending_d, mark_pending_q;
@@ -178,6 +186,7 @@ module bby_align_stream
   logic pending_now;
   logic mark_in_block;
   logic mark_in_skip;
+  logic mark_near_q;
   logic flushing_d, flushing_q;
   // The flush state split by the search result, so the payment selects
   // each load a register of their own
@@ -236,11 +245,30 @@ module bby_align_stream
   assign skip = skip_i;
   assign written = write ? PTR_W'(block_count_i) : '0;
 
+  // Entries at or above an index
+  function automatic logic [OBUF_DEPTH-1:0] entries_from(logic [ADDR_W-1:0] index);
+    for (int e = 0; e < OBUF_DEPTH; e++) begin
+      entries_from[e] = ADDR_W'(e) >= index;
+    end
+  endfunction
+
+  // The entries at or above the head come from the head's high and low bits
+  // decoded into flops of their own. A full decode behind the head's next
+  // value lengthened the strobe decision, and a plain copy of the head would
+  // be joined with it by synthesis.
+  always_comb begin
+    for (int e = 0; e < OBUF_DEPTH; e++) begin
+      from_head[e] = high_above_q[e>>LOW_W] || (high_at_q[e>>LOW_W] && low_from_q[e%(2**LOW_W)]);
+    end
+  end
+
   // First mark from the head. The result is used one cycle later, when the
   // head may only have moved to the end of the searched entries or stayed,
   // and the entries behind it have not changed.
   bby_align_search u_search (
       .mark_i       (entry_mark_q),
+      .from_head_i  (from_head),
+      .below_tail_i (below_tail_q),
       .head_i       (head_q),
       .tail_i       (tail_q),
       .written_i    (written),
@@ -260,8 +288,10 @@ module bby_align_stream
       distance_now = (K_W + 1)'(shadow.delay_drop);
     end
     mark_in_block = write && pending_now && (distance_now < (K_W + 1)'(block_count_i));
-    // A skip never comes with a block, so its mark is the pending one
-    mark_in_skip = skip && mark_pending_q && (mark_distance_q < (K_W + 1)'(skip_interp_i));
+    // A skip never comes with a block, so its mark is the pending one. The
+    // distance was compared with the skip's L a cycle ahead, because the
+    // compare in front of the payment selects missed the radio clock.
+    mark_in_skip = skip && mark_pending_q && mark_near_q;
 
     mark_pending_d = pending_now;
     mark_distance_d = distance_now;
@@ -617,6 +647,11 @@ module bby_align_stream
       found_pay_q     <= '0;
       mark_pay_q      <= '0;
       search_end_q    <= '0;
+      high_above_q    <= ~(2 ** HIGH_W)'(1);
+      high_at_q       <= (2 ** HIGH_W)'(1);
+      low_from_q      <= '1;
+      below_tail_q    <= '0;
+      mark_near_q     <= 1'b1;
       debt_q          <= '0;
       gap_q           <= '0;
       head_zeros_q    <= '0;
@@ -646,6 +681,8 @@ module bby_align_stream
       found_pay_q     <= found_pay_d;
       mark_pay_q      <= upcoming_interp_i - ratio_t'(mark_distance_d);
       search_end_q    <= tail_q;
+      below_tail_q    <= ~entries_from(tail_d[ADDR_W-1:0]);
+      mark_near_q     <= mark_distance_d < (K_W + 1)'(upcoming_interp_i);
       debt_q          <= debt_d;
       gap_q           <= gap_d;
       head_zeros_q    <= head_zeros_d;
@@ -657,6 +694,13 @@ module bby_align_stream
       sent_mark_q     <= sent_mark_d;
       head_mark_q     <= head_mark_d;
       head_gap_q      <= head_gap_d;
+      for (int j = 0; j < 2 ** HIGH_W; j++) begin
+        high_above_q[j] <= HIGH_W'(j) > head_d[ADDR_W-1:LOW_W];
+        high_at_q[j]    <= HIGH_W'(j) == head_d[ADDR_W-1:LOW_W];
+      end
+      for (int k = 0; k < 2 ** LOW_W; k++) begin
+        low_from_q[k] <= LOW_W'(k) >= head_d[LOW_W-1:0];
+      end
     end
   end
 
@@ -739,6 +783,11 @@ module bby_align_stream
       (!found_q || (found_pay_q == found_fill_q + PTR_W'(skip_interp_i)))
       && (!mark_pending_q || (mark_pay_q == skip_interp_i - ratio_t'(mark_distance_q))),
       "align_stream: prepared skip payment out of step")
+
+  `BBY_ASSERT_MESSAGE(a_search_copies,
+      (from_head == entries_from(head_index)) && (below_tail_q == ~entries_from(tail_q[ADDR_W-1:0]))
+      && (mark_near_q == (mark_distance_q < (K_W + 1)'(skip_interp_i))),
+      "align_stream: decoded range or skip compare differs from its source")
 
   `BBY_ASSERT_MESSAGE(a_payment_bound,
       (skip_payable < PAY_W'(1 << (PAY_W - 1))) && (PAY_W'(write_avail) < PAY_W'(1 << (PAY_W - 1))),
