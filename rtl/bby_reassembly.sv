@@ -1,11 +1,12 @@
 // Fragment reassembly between the parsers and the window
 //
-// Descriptors of both ports are taken one at a time into a single
-// read-modify-write stage over a 16-slot table in flops, found by stream and
-// sequence number. Whole messages only move the stream's newest sequence
-// number and pass on at a fixed latency. Fragments are recorded in a RAM by
-// slot and subsequence and joined to their neighbours as they arrive, so a
-// completed entry leaves as one descriptor once its last joins are written.
+// Descriptors of both ports are taken one at a time. A lookup stage compares
+// stream and sequence number with all 16 slots of a table in flops, and the
+// next stage applies the rules and writes the table. Whole messages only move
+// the stream's newest sequence number and pass on at a fixed latency.
+// Fragments are recorded in a RAM by slot and subsequence and joined to their
+// neighbours as they arrive, so a completed entry leaves as one descriptor
+// once its last joins are written.
 `include "bby_assert.svh"
 
 module bby_reassembly
@@ -54,7 +55,6 @@ module bby_reassembly
   localparam int unsigned INTAKE_BOUND = 8;
 
   typedef logic [MAX_FRAGMENTS-1:0] mask_t;
-
 
   localparam int unsigned RECORD_W = 2 * CELL_W + FRAG_CELLS_W + LINK_BYTES_W;
   // A message in progress
@@ -105,30 +105,42 @@ module bby_reassembly
   logic s1_valid_q;
   frag_desc_t s1_q;
   logic [PORT_W-1:0] s1_port_q;
-  mask_t s1_bit_q;
-  mask_t s1_above_q;
-  logic s2_complete_q;
-  logic s3_complete_q;
+  logic s2_valid_q;
+  frag_desc_t s2_q;
   logic [PORT_W-1:0] s2_port_q;
+  logic s3_complete_q;
+  logic s4_complete_q;
   logic [PORT_W-1:0] s3_port_q;
+  logic [PORT_W-1:0] s4_port_q;
 
-  // Intake. Fragments are taken at least two cycles apart because each one
-  // reads and then writes both record copies, so a fragment never finds
-  // another fragment in stage 1 when it asks for room.
+  // Intake. A fragment is taken only after a cycle in which nothing was
+  // taken, so its lookup never runs beside another decision and always sees
+  // the table as every earlier descriptor left it.
   logic turn_q;
   logic gap_q;
+  logic pending_fragment;
+  logic [LEVEL_W:0] owed_limit;
+  logic [NUM_PORTS-1:0][LEVEL_W:0] done_ahead;
   logic [NUM_PORTS-1:0] allowed;
   logic [NUM_PORTS-1:0] candidate;
   logic [NUM_PORTS-1:0] grant;
   frag_desc_t taken;
 
+  // A fragment in the decision stage has not yet shown up in any count, so
+  // it is taken to owe two joins, a returned chain and a message.
+  assign pending_fragment = s2_valid_q && s2_q.fragment;
+  assign owed_limit = pending_fragment ? (LEVEL_W + 1)'(JOIN_DEPTH - 4) : (LEVEL_W + 1)'(JOIN_DEPTH - 2);
+
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
+      done_ahead[p] = (LEVEL_W + 1)'(done_level[p]) +
+          (LEVEL_W + 1)'(pending_fragment && s2_port_q == PORT_W'(p)) +
+          (LEVEL_W + 1)'(s3_complete_q && s3_port_q == PORT_W'(p)) +
+          (LEVEL_W + 1)'(s4_complete_q && s4_port_q == PORT_W'(p));
       if (frag_i[p].fragment) begin
-        allowed[p] = !gap_q && owed_q <= JOIN_COUNT_W'(JOIN_DEPTH - 2) &&
-            alone_level < LEVEL_W'(ALONE_DEPTH) &&
-            done_level[p] + LEVEL_W'(s2_complete_q && s2_port_q == PORT_W'(p)) +
-            LEVEL_W'(s3_complete_q && s3_port_q == PORT_W'(p)) < LEVEL_W'(OUT_DEPTH);
+        allowed[p] = !gap_q && owed_q <= JOIN_COUNT_W'(owed_limit) &&
+            (LEVEL_W + 1)'(alone_level) + (LEVEL_W + 1)'(pending_fragment) <
+            (LEVEL_W + 1)'(ALONE_DEPTH) && done_ahead[p] < (LEVEL_W + 1)'(OUT_DEPTH);
       end else begin
         allowed[p] = whole_level[p] +
             LEVEL_W'(s1_valid_q && !s1_q.fragment && s1_port_q == PORT_W'(p)) <
@@ -152,55 +164,40 @@ module bby_reassembly
       s1_valid_q <= 1'b0;
       s1_q <= '0;
       s1_port_q <= '0;
-      s1_bit_q <= '0;
-      s1_above_q <= '0;
     end else begin
       if (|grant) begin
         turn_q <= grant[0];
       end
-      gap_q <= |grant && taken.fragment;
+      gap_q <= |grant;
       s1_valid_q <= |grant;
       if (|grant) begin
         s1_q <= taken;
         s1_port_q <= grant[1];
-        s1_bit_q <= mask_t'(1) << taken.subseq;
-        s1_above_q <= ~((mask_t'(2) << taken.subseq) - mask_t'(1));
       end
     end
   end
 
-  // Stage 1: the table
-  stream_t op_stream;
-  seq_t op_seq;
-  logic [SUBSEQ_W-1:0] op_subseq;
-  mask_t op_bit;
-  mask_t op_above;
-  logic running;
-  seq_t ahead;
-  seq_t behind;
-  logic newer;
-  logic stale;
+  // Stage 1: lookup
+  stream_t look_stream;
+  seq_t look_seq;
+  seq_t look_behind;
+  logic look_stale;
 
-  assign op_stream = s1_q.msg.stream;
-  assign op_seq = s1_q.msg.seq;
-  assign op_subseq = s1_q.subseq;
-  assign op_bit = s1_bit_q;
-  assign op_above = s1_above_q;
-  assign running = stream_active_i[op_stream];
-  assign ahead = op_seq - newest_q[op_stream];
-  assign behind = newest_q[op_stream] - op_seq;
-  assign newer = running && (!newest_valid_q[op_stream] || (ahead != '0 && !ahead[SEQ_W-1]));
-  assign stale = newest_valid_q[op_stream] && behind >= SEQ_W'(REASM_STALE_DISTANCE) &&
-      behind <= SEQ_W'(2 * REASM_STALE_DISTANCE);
+  assign look_stream = s1_q.msg.stream;
+  assign look_seq = s1_q.msg.seq;
+  assign look_behind = newest_q[look_stream] - look_seq;
+  assign look_stale = newest_valid_q[look_stream] && look_behind >= SEQ_W'(REASM_STALE_DISTANCE) &&
+      look_behind <= SEQ_W'(2 * REASM_STALE_DISTANCE);
 
   // Match, a free slot and the oldest slot that can be dropped
   logic [SLOTS-1:0] hit;
   slot_t hit_slot;
   logic [REASM_ENTRY_W-1:0] hit_index;
+  logic [SLOTS-1:0] free;
   logic free_any;
   logic [REASM_ENTRY_W-1:0] free_index;
-  logic free_half;
   logic [SLOTS-1:0] can_evict;
+  logic [SLOTS-1:0] victim;
   logic victim_any;
   logic [REASM_ENTRY_W-1:0] victim_index;
 
@@ -208,7 +205,7 @@ module bby_reassembly
     hit_slot  = '0;
     hit_index = '0;
     for (int i = 0; i < SLOTS; i++) begin
-      hit[i] = live_q[i] && slot_q[i].stream == op_stream && slot_q[i].seq == op_seq;
+      hit[i] = live_q[i] && slot_q[i].stream == look_stream && slot_q[i].seq == look_seq;
       if (hit[i]) begin
         hit_slot  = slot_t'(hit_slot | slot_q[i]);
         hit_index = hit_index | REASM_ENTRY_W'(i);
@@ -217,14 +214,15 @@ module bby_reassembly
   end
 
   always_comb begin
-    free_any   = 1'b0;
+    free = '0;
+    free_any = 1'b0;
     free_index = '0;
-    free_half  = 1'b0;
     for (int i = SLOTS - 1; i >= 0; i--) begin
       if (!live_q[i] && (block_idle[2*i] || block_idle[2*i+1])) begin
-        free_any   = 1'b1;
+        free = '0;
+        free[i] = 1'b1;
+        free_any = 1'b1;
         free_index = REASM_ENTRY_W'(i);
-        free_half  = !block_idle[2*i];
       end
     end
   end
@@ -243,50 +241,142 @@ module bby_reassembly
     for (int i = 0; i < SLOTS; i++) begin
       can_evict[i] = live_q[i] && block_idle[2*i+int'(!slot_q[i].half)];
     end
-    victim_any   = 1'b0;
+    victim = '0;
+    victim_any = 1'b0;
     victim_index = '0;
     for (int i = 0; i < SLOTS; i++) begin
       if (can_evict[i] && (can_evict & older_column(REASM_ENTRY_W'(i))) == '0) begin
-        victim_any   = 1'b1;
+        victim = '0;
+        victim[i] = 1'b1;
+        victim_any = 1'b1;
         victim_index = REASM_ENTRY_W'(i);
       end
     end
   end
 
+  // Lookup results
+  mask_t s2_bit_q;
+  mask_t s2_above_q;
+  logic s2_stale_q;
+  logic s2_running_q;
+  logic [SLOTS-1:0] s2_hit_q;
+  logic [REASM_ENTRY_W-1:0] s2_hit_index_q;
+  slot_t s2_slot_q;
+  logic s2_free_any_q;
+  logic [SLOTS-1:0] s2_free_q;
+  logic [REASM_ENTRY_W-1:0] s2_free_index_q;
+  logic s2_free_half_q;
+  logic s2_victim_any_q;
+  logic [SLOTS-1:0] s2_victim_q;
+  logic [REASM_ENTRY_W-1:0] s2_victim_index_q;
+  logic s2_victim_half_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s2_valid_q <= 1'b0;
+      s2_q <= '0;
+      s2_port_q <= '0;
+      s2_bit_q <= '0;
+      s2_above_q <= '0;
+      s2_stale_q <= 1'b0;
+      s2_running_q <= 1'b0;
+      s2_hit_q <= '0;
+      s2_hit_index_q <= '0;
+      s2_slot_q <= '0;
+      s2_free_any_q <= 1'b0;
+      s2_free_q <= '0;
+      s2_free_index_q <= '0;
+      s2_free_half_q <= 1'b0;
+      s2_victim_any_q <= 1'b0;
+      s2_victim_q <= '0;
+      s2_victim_index_q <= '0;
+      s2_victim_half_q <= 1'b0;
+    end else begin
+      s2_valid_q <= s1_valid_q;
+      if (s1_valid_q) begin
+        s2_q <= s1_q;
+        s2_port_q <= s1_port_q;
+        for (int k = 0; k < MAX_FRAGMENTS; k++) begin
+          s2_bit_q[k]   <= SUBSEQ_W'(k) == s1_q.subseq;
+          s2_above_q[k] <= SUBSEQ_W'(k) > s1_q.subseq;
+        end
+        s2_stale_q <= look_stale;
+        s2_running_q <= stream_active_i[look_stream];
+        s2_hit_q <= hit;
+        s2_hit_index_q <= hit_index;
+        s2_slot_q <= hit_slot;
+        s2_free_any_q <= free_any;
+        s2_free_q <= free;
+        s2_free_index_q <= free_index;
+        s2_free_half_q <= !block_idle[2*free_index];
+        s2_victim_any_q <= victim_any;
+        s2_victim_q <= victim;
+        s2_victim_index_q <= victim_index;
+        s2_victim_half_q <= !slot_q[victim_index].half;
+      end
+    end
+  end
+
+  // Stage 2: decision
+  stream_t op_stream;
+  seq_t op_seq;
+  logic [SUBSEQ_W-1:0] op_subseq;
+  logic running;
+  seq_t ahead;
+  logic newer;
+  logic hit_live;
+  logic victim_live;
+
+  assign op_stream = s2_q.msg.stream;
+  assign op_seq = s2_q.msg.seq;
+  assign op_subseq = s2_q.subseq;
+  assign running = s2_running_q;
+  assign ahead = op_seq - newest_q[op_stream];
+  assign newer = running && (!newest_valid_q[op_stream] || (ahead != '0 && !ahead[SEQ_W-1]));
+
+  // A stop or a timeout may have dropped the matched slot or the victim
+  // after the lookup. A matched slot that is gone counts as no match, and a
+  // victim that is gone is a free slot with its other block idle.
+  assign hit_live = (s2_hit_q & live_q) != '0;
+  assign victim_live = (s2_victim_q & live_q) != '0;
+
   // Outcome
   op_e op;
   logic duplicate;
   logic malformed;
+  logic [SLOTS-1:0] new_slot;
   logic [REASM_ENTRY_W-1:0] new_index;
   logic new_half;
   logic evict;
 
-  assign duplicate = |hit && (hit_slot.mask & op_bit) != '0;
-  assign malformed = |hit && ((s1_q.last && hit_slot.last_known) ||
-      (s1_q.last && (hit_slot.mask & op_above) != '0) ||
-      (hit_slot.last_known && hit_slot.last < op_subseq));
+  assign duplicate = hit_live && (s2_slot_q.mask & s2_bit_q) != '0;
+  assign malformed = hit_live && ((s2_q.last && s2_slot_q.last_known) ||
+      (s2_q.last && (s2_slot_q.mask & s2_above_q) != '0) ||
+      (s2_slot_q.last_known && s2_slot_q.last < op_subseq));
 
   always_comb begin
     op = OP_NONE;
-    new_index = free_index;
-    new_half = free_half;
+    new_slot = s2_free_q;
+    new_index = s2_free_index_q;
+    new_half = s2_free_half_q;
     evict = 1'b0;
-    if (s1_valid_q) begin
-      if (!s1_q.fragment) begin
+    if (s2_valid_q) begin
+      if (!s2_q.fragment) begin
         op = OP_WHOLE;
-      end else if (!running || stale || duplicate) begin
+      end else if (!running || s2_stale_q || duplicate) begin
         op = OP_ALONE;
       end else if (malformed) begin
         op = OP_MALFORMED;
-      end else if (|hit) begin
+      end else if (hit_live) begin
         op = OP_ADD;
-      end else if (free_any) begin
+      end else if (s2_free_any_q) begin
         op = OP_CREATE;
-      end else if (victim_any) begin
+      end else if (s2_victim_any_q) begin
         op = OP_CREATE;
-        new_index = victim_index;
-        new_half = !slot_q[victim_index].half;
-        evict = 1'b1;
+        new_slot = s2_victim_q;
+        new_index = s2_victim_index_q;
+        new_half = s2_victim_half_q;
+        evict = victim_live;
       end else begin
         op = OP_ALONE;
       end
@@ -300,28 +390,28 @@ module bby_reassembly
   logic  read_high;
 
   always_comb begin
-    added = hit_slot;
-    added.mask = hit_slot.mask | op_bit;
-    added.held = hit_slot.held + 1'b1;
-    added.bytes = hit_slot.bytes + MSG_BYTES_W'(s1_q.bytes);
-    added.cells = hit_slot.cells + s1_q.msg.body.chain.length;
-    if (s1_q.last) begin
+    added = s2_slot_q;
+    added.mask = s2_slot_q.mask | s2_bit_q;
+    added.held = s2_slot_q.held + 1'b1;
+    added.bytes = s2_slot_q.bytes + MSG_BYTES_W'(s2_q.bytes);
+    added.cells = s2_slot_q.cells + s2_q.msg.body.chain.length;
+    if (s2_q.last) begin
       added.last_known = 1'b1;
       added.last = op_subseq;
-      added.last_tail = s1_q.msg.body.chain.tail;
+      added.last_tail = s2_q.msg.body.chain.tail;
     end
     if (op_subseq == '0) begin
-      added.first_head = s1_q.msg.body.chain.head;
-      added.frame = s1_q.msg.body.frame;
-      added.index = s1_q.msg.body.index;
-      added.count = s1_q.msg.body.count;
-      added.packing = s1_q.msg.body.packing;
+      added.first_head = s2_q.msg.body.chain.head;
+      added.frame = s2_q.msg.body.frame;
+      added.index = s2_q.msg.body.index;
+      added.count = s2_q.msg.body.count;
+      added.packing = s2_q.msg.body.packing;
     end
   end
 
-  assign complete  = added.last_known && added.held == HELD_W'(added.last) + 1'b1;
-  assign read_low  = (hit_slot.mask & (op_bit >> 1)) != '0;
-  assign read_high = (hit_slot.mask & (op_bit << 1)) != '0;
+  assign complete  = added.last_known && s2_slot_q.held == HELD_W'(added.last);
+  assign read_low  = (s2_slot_q.mask & (s2_bit_q >> 1)) != '0;
+  assign read_high = (s2_slot_q.mask & (s2_bit_q << 1)) != '0;
 
   slot_t created;
 
@@ -330,19 +420,19 @@ module bby_reassembly
     created.stream = op_stream;
     created.seq = op_seq;
     created.half = new_half;
-    created.mask = op_bit;
+    created.mask = s2_bit_q;
     created.held = HELD_W'(1);
-    created.last_known = s1_q.last;
+    created.last_known = s2_q.last;
     created.last = op_subseq;
-    created.first_head = s1_q.msg.body.chain.head;
-    created.last_tail = s1_q.msg.body.chain.tail;
-    created.bytes = MSG_BYTES_W'(s1_q.bytes);
-    created.cells = s1_q.msg.body.chain.length;
-    created.frame = s1_q.msg.body.frame;
-    created.index = s1_q.msg.body.index;
-    created.count = s1_q.msg.body.count;
-    created.packing = s1_q.msg.body.packing;
-    created.arrival = s1_q.msg.arrival;
+    created.first_head = s2_q.msg.body.chain.head;
+    created.last_tail = s2_q.msg.body.chain.tail;
+    created.bytes = MSG_BYTES_W'(s2_q.bytes);
+    created.cells = s2_q.msg.body.chain.length;
+    created.frame = s2_q.msg.body.frame;
+    created.index = s2_q.msg.body.index;
+    created.count = s2_q.msg.body.count;
+    created.packing = s2_q.msg.body.packing;
+    created.arrival = s2_q.msg.arrival;
   end
 
   // Timeout scan
@@ -373,38 +463,43 @@ module bby_reassembly
   );
 
   // Drops and updates
+  logic [SLOTS-1:0] add_slot;
+  logic [SLOTS-1:0] create_slot;
   logic [SLOTS-1:0] drop;
-  logic [SLOTS-1:0] touched;
   logic [SLOTS-1:0] drop_half;
   mask_t [SLOTS-1:0] drop_mask;
   stream_t [SLOTS-1:0] drop_stream;
-  logic claim;
   logic check;
 
-  always_comb begin
-    touched = '0;
-    if (op == OP_ADD || op == OP_MALFORMED) begin
-      touched[hit_index] = 1'b1;
-    end
-    if (creating) begin
-      touched[new_index] = 1'b1;
-    end
-  end
+  assign add_slot = op == OP_ADD ? s2_hit_q : '0;
+  assign create_slot = creating ? new_slot : '0;
+  assign check = op == OP_ADD && complete;
 
+  // The stream's run state is sampled at the lookup, because the stop input
+  // arrives late. A slot that this decision writes is therefore kept past a
+  // stop until the next cycle, and past its timeout until the next scan
+  // round, as is a slot that the lookup has just matched.
   always_comb begin
     for (int i = 0; i < SLOTS; i++) begin
       seq_t distance;
       distance = op_seq - slot_q[i].seq;
       drop[i]  = 1'b0;
       if (live_q[i]) begin
-        if (!stream_active_i[slot_q[i].stream]) begin
+        if (!stream_active_i[slot_q[i].stream] && !add_slot[i] && !create_slot[i]) begin
           drop[i] = 1'b1;
         end
-        if (s1_valid_q && newer && slot_q[i].stream == op_stream &&
-            distance >= SEQ_W'(REASM_STALE_DISTANCE) && !(creating && new_index == REASM_ENTRY_W'(i))) begin
+        if (s2_valid_q && newer && slot_q[i].stream == op_stream &&
+            distance >= SEQ_W'(REASM_STALE_DISTANCE) && !create_slot[i]) begin
           drop[i] = 1'b1;
         end
-        if (expired && expired_index == REASM_ENTRY_W'(i) && !touched[i]) begin
+        if (expired && expired_index == REASM_ENTRY_W'(i) && !add_slot[i] && !create_slot[i] &&
+            !(s1_valid_q && hit[i])) begin
+          drop[i] = 1'b1;
+        end
+        if (op == OP_MALFORMED && s2_hit_q[i]) begin
+          drop[i] = 1'b1;
+        end
+        if (evict && s2_victim_q[i]) begin
           drop[i] = 1'b1;
         end
       end
@@ -412,16 +507,7 @@ module bby_reassembly
       drop_mask[i]   = slot_q[i].mask;
       drop_stream[i] = slot_q[i].stream;
     end
-    if (op == OP_MALFORMED) begin
-      drop[hit_index] = 1'b1;
-    end
-    if (evict) begin
-      drop[victim_index] = 1'b1;
-    end
   end
-
-  assign claim = creating;
-  assign check = op == OP_ADD && complete;
 
   always_comb begin
     slot_d = slot_q;
@@ -430,25 +516,30 @@ module bby_reassembly
     newest_valid_d = newest_valid_q;
     newest_d = newest_q;
 
-    if (s1_valid_q && newer) begin
+    if (s2_valid_q && newer) begin
       newest_valid_d[op_stream] = 1'b1;
       newest_d[op_stream] = op_seq;
     end
     newest_valid_d = newest_valid_d & stream_active_i;
 
-    if (op == OP_ADD) begin
-      slot_d[hit_index] = added;
-      if (complete) begin
-        live_d[hit_index] = 1'b0;
+    for (int i = 0; i < SLOTS; i++) begin
+      if (add_slot[i]) begin
+        slot_d[i] = added;
+        if (complete) begin
+          live_d[i] = 1'b0;
+        end
       end
-    end
-
-    if (creating) begin
-      slot_d[new_index] = created;
-      live_d[new_index] = 1'b1;
+      if (create_slot[i]) begin
+        slot_d[i] = created;
+        live_d[i] = 1'b1;
+      end
       for (int j = 0; j < SLOTS; j++) begin
-        older_d[new_index][j] = 1'b0;
-        older_d[j][new_index] = j != int'(new_index);
+        if (create_slot[i]) begin
+          older_d[i][j] = 1'b0;
+        end
+        if (create_slot[j]) begin
+          older_d[i][j] = i != j;
+        end
       end
     end
   end
@@ -469,88 +560,91 @@ module bby_reassembly
     end
   end
 
-  // Completion check, two cycles behind the table
-  msg_desc_t s2_desc_q;
-  logic [MSG_BYTES_W-1:0] s2_bytes_q;
-  logic s2_alone_q;
-  stream_t s2_stream_q;
-  logic [BLOCK_W-1:0] s2_block_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      s2_complete_q <= 1'b0;
-      s2_alone_q <= 1'b0;
-      s2_desc_q <= '0;
-      s2_bytes_q <= '0;
-      s2_stream_q <= '0;
-      s2_block_q <= '0;
-      s2_port_q <= '0;
-    end else begin
-      s2_complete_q <= check;
-      s2_alone_q <= op == OP_ALONE;
-      s2_stream_q <= op_stream;
-      s2_port_q <= s1_port_q;
-      if (check) begin
-        s2_block_q <= {hit_index, hit_slot.half};
-        s2_desc_q.stream <= op_stream;
-        s2_desc_q.seq <= op_seq;
-        s2_desc_q.arrival <= s1_q.msg.arrival;
-        s2_desc_q.body.frame <= added.frame;
-        s2_desc_q.body.index <= added.index;
-        s2_desc_q.body.count <= added.count;
-        s2_desc_q.body.packing <= added.packing;
-        s2_desc_q.body.chain.head <= added.first_head;
-        s2_desc_q.body.chain.tail <= added.last_tail;
-        s2_desc_q.body.chain.length <= added.cells;
-        s2_bytes_q <= added.bytes;
-      end
-    end
-  end
-
-  logic [LENGTH_W-1:0] s2_total;
-  logic [LENGTH_W-1:0] s2_expected;
-  logic [LENGTH_W-1:0] count_wide;
-
-  // Both sides are scaled by 12 so that no divide is needed
-  assign count_wide = LENGTH_W'(s2_desc_q.body.count);
-  assign s2_total   = (LENGTH_W'(s2_bytes_q) << 3) + (LENGTH_W'(s2_bytes_q) << 2);
-
-  always_comb begin
-    case (s2_desc_q.body.packing)
-      PACK_BFP9: s2_expected = (count_wide << 4) + (count_wide << 3) + (count_wide << 2);
-      PACK_BFP12: s2_expected = (count_wide << 5) + (count_wide << 2) + count_wide;
-      default: s2_expected = (count_wide << 5) + (count_wide << 4);
-    endcase
-  end
-
+  // Stage 3: the completed message
   msg_desc_t s3_desc_q;
+  logic [MSG_BYTES_W-1:0] s3_bytes_q;
+  logic [LENGTH_W-1:0] s3_five_count_q;
   logic s3_alone_q;
   stream_t s3_stream_q;
   logic [BLOCK_W-1:0] s3_block_q;
-  logic s3_length_ok_q;
-  logic s3_pass;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       s3_complete_q <= 1'b0;
       s3_alone_q <= 1'b0;
       s3_desc_q <= '0;
+      s3_bytes_q <= '0;
+      s3_five_count_q <= '0;
       s3_stream_q <= '0;
       s3_block_q <= '0;
       s3_port_q <= '0;
-      s3_length_ok_q <= 1'b0;
     end else begin
-      s3_complete_q <= s2_complete_q;
-      s3_alone_q <= s2_alone_q;
-      s3_desc_q <= s2_desc_q;
-      s3_stream_q <= s2_stream_q;
-      s3_block_q <= s2_block_q;
+      s3_complete_q <= check;
+      s3_alone_q <= op == OP_ALONE;
+      s3_stream_q <= op_stream;
       s3_port_q <= s2_port_q;
-      s3_length_ok_q <= s2_total == s2_expected;
+      if (check) begin
+        s3_block_q <= {s2_hit_index_q, s2_slot_q.half};
+        s3_desc_q.stream <= op_stream;
+        s3_desc_q.seq <= op_seq;
+        s3_desc_q.arrival <= s2_q.msg.arrival;
+        s3_desc_q.body.frame <= added.frame;
+        s3_desc_q.body.index <= added.index;
+        s3_desc_q.body.count <= added.count;
+        s3_desc_q.body.packing <= added.packing;
+        s3_desc_q.body.chain.head <= added.first_head;
+        s3_desc_q.body.chain.tail <= added.last_tail;
+        s3_desc_q.body.chain.length <= added.cells;
+        s3_bytes_q <= added.bytes;
+        s3_five_count_q <= (LENGTH_W'(added.count) << 2) + LENGTH_W'(added.count);
+      end
     end
   end
 
-  assign s3_pass = s3_complete_q && s3_length_ok_q;
+  // Stage 4: length check. Both sides are scaled by 12 so that no divide is
+  // needed, and the products get a stage of their own ahead of the compare.
+  // Five times the count comes from the stage before, so that every product
+  // is a single add.
+  logic [LENGTH_W-1:0] count_wide;
+  logic [LENGTH_W-1:0] s4_total_q;
+  logic [LENGTH_W-1:0] s4_expected_q;
+  msg_desc_t s4_desc_q;
+  logic s4_alone_q;
+  stream_t s4_stream_q;
+  logic [BLOCK_W-1:0] s4_block_q;
+  logic s4_length_ok;
+  logic s4_pass;
+
+  assign count_wide = LENGTH_W'(s3_desc_q.body.count);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s4_complete_q <= 1'b0;
+      s4_alone_q <= 1'b0;
+      s4_desc_q <= '0;
+      s4_stream_q <= '0;
+      s4_block_q <= '0;
+      s4_port_q <= '0;
+      s4_total_q <= '0;
+      s4_expected_q <= '0;
+    end else begin
+      s4_complete_q <= s3_complete_q;
+      s4_alone_q <= s3_alone_q;
+      s4_desc_q <= s3_desc_q;
+      s4_stream_q <= s3_stream_q;
+      s4_block_q <= s3_block_q;
+      s4_port_q <= s3_port_q;
+      s4_total_q <= (LENGTH_W'(s3_bytes_q) << 3) + (LENGTH_W'(s3_bytes_q) << 2);
+      case (s3_desc_q.body.packing)
+        PACK_BFP9: s4_expected_q <= (count_wide << 5) - (count_wide << 2);
+        PACK_BFP12: s4_expected_q <= (count_wide << 5) + s3_five_count_q;
+        default: s4_expected_q <= (count_wide << 5) + (count_wide << 4);
+      endcase
+    end
+  end
+
+  assign s4_length_ok = s4_total_q == s4_expected_q;
+  assign s4_pass = s4_complete_q && s4_length_ok;
 
   // Records and joins
   logic [1:0] free_read;
@@ -565,10 +659,10 @@ module bby_reassembly
       .rst_ni(rst_ni),
       .write_valid_i(op == OP_ADD || creating),
       .row_i({
-        (creating ? new_index : hit_index), (creating ? new_half : hit_slot.half), op_subseq
+        (creating ? new_index : s2_hit_index_q), (creating ? new_half : s2_slot_q.half), op_subseq
       }),
-      .chain_i(s1_q.msg.body.chain),
-      .bytes_low_i(s1_q.bytes[5:0]),
+      .chain_i(s2_q.msg.body.chain),
+      .bytes_low_i(s2_q.bytes[5:0]),
       .low_i(op == OP_ADD && read_low),
       .high_i(op == OP_ADD && read_high),
       .free_read_i(free_read),
@@ -597,7 +691,7 @@ module bby_reassembly
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .push_i      (alone_push),
-      .push_data_i (s1_q.msg.body.chain),
+      .push_data_i (s2_q.msg.body.chain),
       .pop_i       (alone_pop),
       .head_o      (alone_head),
       .empty_o     (alone_empty),
@@ -616,24 +710,24 @@ module bby_reassembly
   logic free_event_valid;
   stream_t free_event_stream;
 
-  assign op_event = s3_alone_q || s3_pass;
+  assign op_event = s4_alone_q || s4_pass;
 
   bby_reassembly_free u_free (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
-      .claim_valid_i  (claim),
+      .claim_valid_i  (creating),
       .claim_block_i  ({new_index, new_half}),
       .drop_i         (drop),
       .drop_half_i    (drop_half),
       .drop_mask_i    (drop_mask),
       .drop_stream_i  (drop_stream),
       .check_valid_i  (check),
-      .check_block_i  ({hit_index, hit_slot.half}),
+      .check_block_i  ({s2_hit_index_q, s2_slot_q.half}),
       .check_mask_i   (added.mask),
       .check_stream_i (op_stream),
-      .checked_valid_i(s3_complete_q),
-      .checked_block_i(s3_block_q),
-      .checked_pass_i (s3_length_ok_q),
+      .checked_valid_i(s4_complete_q),
+      .checked_block_i(s4_block_q),
+      .checked_pass_i (s4_length_ok),
       .idle_o         (block_idle),
       .busy_o         (free_busy),
       .join_owed_i    (owed_q),
@@ -681,8 +775,8 @@ module bby_reassembly
     end else begin
       event_valid_o <= op_event || free_event_valid;
       if (op_event) begin
-        event_stream_o <= s3_stream_q;
-        event_o <= s3_pass ? REASM_DONE : REASM_FRAGMENT_DROP;
+        event_stream_o <= s4_stream_q;
+        event_o <= s4_pass ? REASM_DONE : REASM_FRAGMENT_DROP;
       end else if (free_event_valid) begin
         event_stream_o <= free_event_stream;
         event_o <= REASM_ENTRY_DROP;
@@ -699,10 +793,10 @@ module bby_reassembly
     bby_reassembly_output u_output (
         .clk_i        (clk_i),
         .rst_ni       (rst_ni),
-        .whole_push_i (op == OP_WHOLE && s1_port_q == PORT_W'(p)),
+        .whole_push_i (s1_valid_q && !s1_q.fragment && s1_port_q == PORT_W'(p)),
         .whole_i      (s1_q.msg),
-        .done_push_i  (s3_pass && s3_port_q == PORT_W'(p)),
-        .done_i       (s3_desc_q),
+        .done_push_i  (s4_pass && s4_port_q == PORT_W'(p)),
+        .done_i       (s4_desc_q),
         .done_wait_i  (owed_q - JOIN_COUNT_W'(join_pop)),
         .join_accept_i(join_pop),
         .whole_level_o(whole_level[p]),
@@ -723,6 +817,9 @@ module bby_reassembly
       end
     end
     if (s1_valid_q) begin
+      busy_o[look_stream] = 1'b1;
+    end
+    if (s2_valid_q) begin
       busy_o[op_stream] = 1'b1;
     end
   end
@@ -761,7 +858,9 @@ module bby_reassembly
 
   `BBY_ASSERT(a_one_hit, $onehot0(hit))
 
-  `BBY_ASSERT(a_fragments_apart, s1_valid_q && s1_q.fragment |-> !(|grant && taken.fragment))
+  `BBY_ASSERT(a_fragment_after_gap, s1_valid_q |-> !(|grant && taken.fragment))
+
+  `BBY_ASSERT(a_lookup_alone, s1_valid_q && s1_q.fragment |-> !s2_valid_q)
 
   `BBY_ASSERT(a_ret_held, ret_valid_o && !ret_ready_i |=> ret_valid_o && $stable(ret_chain_o))
 

@@ -4,7 +4,8 @@
 // them, so a dropped entry keeps its records while its slot takes the next
 // message. A dropped block waits here with its mask until the engine takes it,
 // counts the entry drop, waits for the joins already owed and then reads its
-// records one by one and returns each fragment's chain.
+// records one by one and returns each fragment's chain. Claims, drops and
+// checks from the table are registered before they reach the block states.
 `include "bby_assert.svh"
 
 module bby_reassembly_free
@@ -91,8 +92,47 @@ module bby_reassembly_free
   logic [MAX_FRAGMENTS-1:0] walk_q, walk_d;
   logic [JOIN_COUNT_W-1:0] wait_q, wait_d;
 
-  // Lowest freeing block
-  logic [BLOCKS-1:0] freeing;
+  // Table requests, a cycle late
+  logic claim_q;
+  logic [BLOCK_W-1:0] claim_block_q;
+  logic [SLOTS-1:0] drop_q;
+  logic [SLOTS-1:0] drop_half_q;
+  logic [SLOTS-1:0][MAX_FRAGMENTS-1:0] drop_mask_q;
+  stream_t [SLOTS-1:0] drop_stream_q;
+  logic check_q;
+  logic [BLOCK_W-1:0] check_block_q;
+  logic [MAX_FRAGMENTS-1:0] check_mask_q;
+  stream_t check_stream_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      claim_q <= 1'b0;
+      claim_block_q <= '0;
+      drop_q <= '0;
+      drop_half_q <= '0;
+      drop_mask_q <= '0;
+      drop_stream_q <= '0;
+      check_q <= 1'b0;
+      check_block_q <= '0;
+      check_mask_q <= '0;
+      check_stream_q <= '0;
+    end else begin
+      claim_q <= claim_valid_i;
+      claim_block_q <= claim_block_i;
+      drop_q <= drop_i;
+      drop_half_q <= drop_half_i;
+      drop_mask_q <= drop_mask_i;
+      drop_stream_q <= drop_stream_i;
+      check_q <= check_valid_i;
+      check_block_q <= check_block_i;
+      check_mask_q <= check_mask_i;
+      check_stream_q <= check_stream_i;
+    end
+  end
+
+  // Lowest freeing block, a cycle ahead of the engine
+  logic pick_any_q;
+  logic [BLOCK_W-1:0] pick_q;
   logic pick_any;
   logic [BLOCK_W-1:0] pick;
 
@@ -100,11 +140,20 @@ module bby_reassembly_free
     pick_any = 1'b0;
     pick = '0;
     for (int b = BLOCKS - 1; b >= 0; b--) begin
-      freeing[b] = state_q[b] == BLOCK_FREEING;
-      if (freeing[b] && !(engine_q != ENGINE_IDLE && current_q == BLOCK_W'(b))) begin
+      if (state_q[b] == BLOCK_FREEING && !(engine_q != ENGINE_IDLE && current_q == BLOCK_W'(b))) begin
         pick_any = 1'b1;
         pick = BLOCK_W'(b);
       end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pick_any_q <= 1'b0;
+      pick_q <= '0;
+    end else begin
+      pick_any_q <= pick_any;
+      pick_q <= pick;
     end
   end
 
@@ -210,7 +259,7 @@ module bby_reassembly_free
     walk_d = walk_q;
     wait_d = wait_q;
     event_valid_o = 1'b0;
-    event_stream_o = stream_q[pick];
+    event_stream_o = stream_q[pick_q];
 
     if (join_accept_i && wait_q != '0) begin
       wait_d = wait_q - 1'b1;
@@ -218,10 +267,10 @@ module bby_reassembly_free
 
     case (engine_q)
       ENGINE_IDLE: begin
-        if (pick_any && !event_busy_i) begin
+        if (pick_any_q && !event_busy_i) begin
           engine_d = ENGINE_WAIT;
-          current_d = pick;
-          walk_d = mask_q[pick];
+          current_d = pick_q;
+          walk_d = mask_q[pick_q];
           wait_d = join_owed_i - JOIN_COUNT_W'(join_accept_i);
           event_valid_o = 1'b1;
         end
@@ -270,21 +319,21 @@ module bby_reassembly_free
     stream_d = stream_q;
 
     for (int s = 0; s < SLOTS; s++) begin
-      if (drop_i[s]) begin
-        state_d[block_of(REASM_ENTRY_W'(s), drop_half_i[s])]  = BLOCK_FREEING;
-        mask_d[block_of(REASM_ENTRY_W'(s), drop_half_i[s])]   = drop_mask_i[s];
-        stream_d[block_of(REASM_ENTRY_W'(s), drop_half_i[s])] = drop_stream_i[s];
+      if (drop_q[s]) begin
+        state_d[block_of(REASM_ENTRY_W'(s), drop_half_q[s])]  = BLOCK_FREEING;
+        mask_d[block_of(REASM_ENTRY_W'(s), drop_half_q[s])]   = drop_mask_q[s];
+        stream_d[block_of(REASM_ENTRY_W'(s), drop_half_q[s])] = drop_stream_q[s];
       end
     end
 
-    if (claim_valid_i) begin
-      state_d[claim_block_i] = BLOCK_OWNED;
+    if (claim_q) begin
+      state_d[claim_block_q] = BLOCK_OWNED;
     end
 
-    if (check_valid_i) begin
-      state_d[check_block_i]  = BLOCK_CHECK;
-      mask_d[check_block_i]   = check_mask_i;
-      stream_d[check_block_i] = check_stream_i;
+    if (check_q) begin
+      state_d[check_block_q]  = BLOCK_CHECK;
+      mask_d[check_block_q]   = check_mask_q;
+      stream_d[check_block_q] = check_stream_q;
     end
 
     if (checked_valid_i) begin
@@ -308,13 +357,23 @@ module bby_reassembly_free
     end
   end
 
+  // A claim still in its register already counts, so that the next lookup
+  // never finds the block idle.
   always_comb begin
     busy_o = '0;
     for (int b = 0; b < BLOCKS; b++) begin
-      idle_o[b] = state_q[b] == BLOCK_IDLE;
+      idle_o[b] = state_q[b] == BLOCK_IDLE && !(claim_q && claim_block_q == BLOCK_W'(b));
       if (state_q[b] == BLOCK_CHECK || state_q[b] == BLOCK_FREEING) begin
         busy_o[stream_q[b]] = 1'b1;
       end
+    end
+    for (int s = 0; s < SLOTS; s++) begin
+      if (drop_q[s]) begin
+        busy_o[drop_stream_q[s]] = 1'b1;
+      end
+    end
+    if (check_q) begin
+      busy_o[check_stream_q] = 1'b1;
     end
   end
 
@@ -325,8 +384,8 @@ module bby_reassembly_free
   always_comb begin
     dropped_not_owned = '0;
     for (int s = 0; s < SLOTS; s++) begin
-      if (drop_i[s] && state_q[block_of(REASM_ENTRY_W'(s), drop_half_i[s])] != BLOCK_OWNED) begin
-        dropped_not_owned[block_of(REASM_ENTRY_W'(s), drop_half_i[s])] = 1'b1;
+      if (drop_q[s] && state_q[block_of(REASM_ENTRY_W'(s), drop_half_q[s])] != BLOCK_OWNED) begin
+        dropped_not_owned[block_of(REASM_ENTRY_W'(s), drop_half_q[s])] = 1'b1;
       end
     end
   end
@@ -334,9 +393,11 @@ module bby_reassembly_free
 
   `BBY_ASSERT(a_drop_owned_block, dropped_not_owned == '0)
 
-  `BBY_ASSERT(a_claim_idle_block, claim_valid_i |-> state_q[claim_block_i] == BLOCK_IDLE)
+  `BBY_ASSERT(a_claim_idle_block, claim_valid_i |-> idle_o[claim_block_i])
 
-  `BBY_ASSERT(a_check_owned_block, check_valid_i |-> state_q[check_block_i] == BLOCK_OWNED)
+  `BBY_ASSERT(a_claim_idle_state, claim_q |-> state_q[claim_block_q] == BLOCK_IDLE)
+
+  `BBY_ASSERT(a_check_owned_block, check_q |-> state_q[check_block_q] == BLOCK_OWNED)
 
   `BBY_ASSERT(a_checked_block, checked_valid_i |-> state_q[checked_block_i] == BLOCK_CHECK)
 

@@ -1,8 +1,9 @@
 // Timeout scan of the reassembly table, one slot a cycle
 //
-// The age of a slot is taken in its own stage because the 40-bit subtract
-// fills a cycle. A slot created while its age is in flight is skipped until
-// the next round, 16 cycles later.
+// The age of a slot is taken in its own stage, as two subtracts split at the
+// width of the timeout, so that no 40-bit carry chain fills the cycle. A slot
+// created while its age is in flight is skipped until the next round, 16
+// cycles later.
 `include "bby_assert.svh"
 
 module bby_reassembly_scan
@@ -27,7 +28,13 @@ module bby_reassembly_scan
   time_t first_now_q;
   logic age_valid_q;
   logic [REASM_ENTRY_W-1:0] age_index_q;
-  time_t age_q;
+  logic [REASM_TIMEOUT_W-1:0] age_low_q;
+  logic borrow_q;
+  logic [TIME_W-REASM_TIMEOUT_W-1:0] age_high_q;
+  logic [REASM_TIMEOUT_W:0] low_difference;
+
+  assign low_difference = {1'b0, first_now_q[REASM_TIMEOUT_W-1:0]} -
+      {1'b0, first_arrival_q[REASM_TIMEOUT_W-1:0]};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -38,7 +45,9 @@ module bby_reassembly_scan
       first_now_q <= '0;
       age_valid_q <= 1'b0;
       age_index_q <= '0;
-      age_q <= '0;
+      age_low_q <= '0;
+      borrow_q <= 1'b0;
+      age_high_q <= '0;
     end else begin
       index_q <= index_q + 1'b1;
       first_valid_q <= live_i[index_q] && !(create_valid_i && create_index_i == index_q);
@@ -47,12 +56,15 @@ module bby_reassembly_scan
       first_now_q <= time_now_i;
       age_valid_q <= first_valid_q && !(create_valid_i && create_index_i == first_index_q);
       age_index_q <= first_index_q;
-      age_q <= first_now_q - first_arrival_q;
+      age_low_q <= low_difference[REASM_TIMEOUT_W-1:0];
+      borrow_q <= low_difference[REASM_TIMEOUT_W];
+      age_high_q <= first_now_q[TIME_W-1:REASM_TIMEOUT_W] - first_arrival_q[TIME_W-1:REASM_TIMEOUT_W];
     end
   end
 
-  assign expired_o = age_valid_q && (age_q[TIME_W-1:REASM_TIMEOUT_W] != '0 ||
-      age_q[REASM_TIMEOUT_W-1:0] > timeout_i);
+  // The upper part of the age is age_high_q minus the borrow
+  assign expired_o = age_valid_q && (age_high_q != (TIME_W - REASM_TIMEOUT_W)'(borrow_q) ||
+      age_low_q > timeout_i);
   assign expired_index_o = age_index_q;
 
   // Assertions

@@ -54,6 +54,7 @@ class Bench:
         self.active = [1] * 8
         self.joins = 0
         self.returns = 0
+        self.taken = []
 
     def check(self, ok, text):
         if not ok:
@@ -263,6 +264,7 @@ class Bench:
                         frag = driven[port]
                         key = (port, frag["stream"], frag["seq"], frag["arrival"])
                         self.accepted_at[key] = self.cycle
+                        self.taken.append((self.cycle, port, frag["fragment"], frag["stream"]))
                         self.model.expire(frag["arrival"], slack=64)
                         self.model.take(port, frag)
                         driven[port] = None
@@ -547,6 +549,38 @@ async def stop_with_entries(dut):
     await bench.finish(flush=True)
     assert bench.events[(3, REASM_FRAGMENT_DROP)] == 1
     assert bench.events[(4, REASM_DONE)] == 1
+
+
+@cocotb.test()
+async def whole_beside_fragment(dut):
+    """A whole message that moves the newest and a fragment of the same stream, offered together on both ports."""
+    bench = Bench(dut)
+    await bench.start()
+    distances = [1, 30, 63, 64, 65, 127, 128, 129, 192]
+    seqs = [0] * 8
+    start = 20
+    for trial in range(36):
+        stream = trial % 8
+        seq = seqs[stream]
+        ahead = distances[trial % len(distances)]
+        frags = bench.message(stream, seq, pieces=3, count=12 * random.randrange(1, 10))
+        whole_port = trial // 8 % 2
+        # The port taken last loses the next tie, so this picks which of the pair goes first
+        bench.offer(whole_port if trial % 2 else 1 - whole_port, frags[0], at=start)
+        bench.offer(whole_port, bench.whole(stream, (seq + ahead) % 256), at=start + 20)
+        bench.offer(1 - whole_port, frags[1], at=start + 20)
+        bench.offer(1 - whole_port, frags[2], at=start + 40)
+        seqs[stream] = (seq + ahead + 1) % 256
+        start += 60
+    await bench.finish()
+    pairs = Counter()
+    for (cycle, _, fragment, stream), (later, _, later_fragment, later_stream) in zip(bench.taken, bench.taken[1:]):
+        if stream == later_stream and fragment != later_fragment:
+            pairs[(later - cycle, later_fragment)] += 1
+    assert pairs[(1, 0)] > 0, f"no whole message right behind a fragment: {dict(pairs)}"
+    assert pairs[(2, 1)] > 0, f"no fragment right behind a whole message: {dict(pairs)}"
+    assert set(bench.whole_latency) == {WHOLE_LATENCY}, f"latencies {dict(bench.whole_latency)}"
+    assert counts(bench, REASM_FRAGMENT_DROP) > 0 and counts(bench, REASM_ENTRY_DROP) > 0
 
 
 @cocotb.test()
