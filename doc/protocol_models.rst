@@ -1,11 +1,11 @@
 Protocol models
 ===============
 
-Two Murphi models check the message protocol between the packet-side units
-and the reorder pipeline before and beside the RTL. Both are explored
-exhaustively by rumur. ``make -C model`` builds and runs them, and
-``make -C model counterexamples`` runs three deliberately broken variants that
-must fail, which shows that the checks can fire. Each counterexample we hit
+Three Murphi models check the message protocol between the packet-side units,
+the reorder pipeline and the reassembly table before and beside the RTL. All
+are explored exhaustively by rumur. ``make -C model`` builds and runs them,
+and ``make -C model counterexamples`` runs five deliberately broken variants
+that must fail, which shows that the checks can fire. Each counterexample we hit
 while writing the models is listed at the end with the unit test that now
 covers it.
 
@@ -138,10 +138,86 @@ Checks:
 * An insert or a decide that waits more than 12 cycles is an error, which
   stands in for deadlock because the clock rule is always enabled.
 
+Reassembly model
+----------------
+
+``model/bby_reassembly.m`` is the reassembly table at the smallest size at
+which requests collide. Fragments of either stream and sequence number arrive
+on either port at any time, and one read-modify-write stage takes one
+operation at a time: a fragment, an unfragmented message, a timeout, a stop,
+the completion of an entry or the return of one chain. Each rule is one such
+operation, so two requests that meet in one cycle are two rules in either
+order. Join writes are requests that the cell manager takes in some later
+step, in any order, and so is the chain waiting in the one-deep return
+channel.
+
+A fragment is added to its entry as in the specification, and a join is asked
+for as soon as both neighbours of a pair are held, so fragments arriving in
+any order owe at most two joins at completion. A complete entry leaves once
+its joins have landed. A dropped entry returns its chains one per step,
+lowest subsequence first, once none of its joins is pending, and its place is
+free after the last one. Every entry in progress of a stream is dropped in the
+step in which the newest sequence number moves past it, and all of them in
+the step in which the table sees the stream's stop.
+
+.. list-table:: Sizes
+   :header-rows: 1
+
+   * - Item
+     - Model
+     - Design
+   * - Streams, ports
+     - 2, 2
+     - 8, 2
+   * - Sequence numbers
+     - 0 and 1 on stream 0, 0 on stream 1, counted modulo 4
+     - 0 to 255
+   * - Stale distance
+     - 1 to 2 behind
+     - 64 to 128 behind
+   * - Fragments per message
+     - 3, the last with E
+     - up to 32
+   * - Entries
+     - 2
+     - 16
+   * - Return channel
+     - 1 chain
+     - one return port of the cell manager
+
+Checks:
+
+* No two entries in progress or complete hold the same stream and sequence
+  number. The lookup itself also fails if it finds two.
+* A join lands only on two fragments that the table still holds in the same
+  entry, and no pair is joined twice.
+* No chain is returned while a join of it is pending, and no entry is freed
+  with a join pending.
+* A complete entry leaves with no join pending and with exactly one landed
+  join per fragment boundary.
+* No entry in progress lies stale behind the newest sequence number of its
+  stream, and a stopped stream has no entry and no newest number.
+* A complete entry holds every subsequence up to its last and passed the
+  length check, an entry in the table holds at least one chain and a free one
+  holds nothing.
+* No state is stuck (``--deadlock-detection stuck``).
+
+Because a chain is named by its place in the table, every chain leaves the
+table exactly once by construction, either in the message or through the
+return channel.
+
+The model leaves out cell numbers and free lists, byte counts, time, the
+counter events, the REASSEMBLY bit, the packet reset and the descriptor
+channel to the window, which takes a completed message in the step it leaves.
+Unfragmented messages only move the newest sequence number. The length check
+and the second E are switched off by ``MALFORMED: false``, because the drop
+they cause falls in the same step as a completion and they nearly triple the
+run time.
+
 Results
 -------
 
-Both models were run on 8 threads of a machine shared with other jobs, so
+The models were run on 8 threads of a machine shared with other jobs, so
 the processor time is the better guide. Two free cores need about half of it.
 
 .. list-table::
@@ -164,6 +240,18 @@ the processor time is the better guide. Two free cores need about half of it.
      - 23,543,625
      - 158 to 194 s
      - about 6 min
+     - No error
+   * - ``bby_reassembly.m``
+     - 3,556,210
+     - 33,398,945
+     - 101 to 122 s
+     - about 3.5 min
+     - No error
+   * - ``bby_reassembly.m`` with ``MALFORMED: true``
+     - 9,442,030
+     - 93,982,215
+     - 319 s on 3 threads
+     - about 10 min
      - No error
 
 Counterexamples
@@ -198,6 +286,17 @@ Counterexamples
      - A splice onto a list of one cell sets the prefetched next to the
        spliced head directly
      - Cell manager tests (the free lists are not part of these units)
+   * - Reassembly table without ``JOIN_WAIT``
+     - A dropped entry returns a chain whose join to its neighbour is still
+       on its way to the link RAM, which would write the link of a free cell
+     - A dropped entry returns nothing until every join it asked for has
+       landed
+     - ``test_eviction_after_join`` in ``test_reassembly_load``
+   * - Reassembly table without ``DESC_WAIT``
+     - A complete entry leaves with a join pending, so unpack could follow a
+       stale link
+     - A message leaves the table only after its joins have landed
+     - ``test_interleaved_completion`` in ``test_reassembly_load``
    * - Pipeline with a wait limit of 6 cycles
      - A decide waits 7 cycles behind a decide and an insert of its own
        stream
@@ -243,3 +342,36 @@ specification.
   also a cell on list 0. A list that a pop empties keeps no head or tail in
   the model. Either way the first splice onto an empty list must set head and
   tail and write no link, or it would link the chain into a live list.
+
+For the reassembly model:
+
+* An evicted entry's place is still being freed, so the fragment that
+  evicted it waits on its port and is taken again from the lookup once a place
+  is free. While an evicted place is being freed, a fragment of another new
+  message waits too instead of evicting a second entry. A fragment of the same
+  new message on the other port waits and then joins the entry the first one
+  created, so one message never takes two entries (*interface*, the
+  specification says the new entry takes the evicted one's place but not
+  when, and the wait counts against the parser's queues).
+* A fragment of an entry that is complete but still waiting for its joins is
+  dropped alone as a duplicate, even above the last subsequence. Such an entry
+  is never evicted, timed out, dropped as stale or by a stop, since it has
+  left the table as far as the rules go (*interface*).
+* The table drops a stopping stream's entries in progress in the cycle it sees
+  the stop, and the stop finishes once no entry, waiting fragment or
+  descriptor of the stream is left. A complete entry of the stream still
+  leaves as a message, which the window classes disabled.
+* A timeout is an operation on any entry in progress at any time. The stage
+  checks the entry as it stands when the timeout passes it, so a timeout
+  never hits an entry that completed or a place that was reused in between.
+* Join writes land in any order. The cell manager takes them in order, which
+  is one of the cases.
+* Chains are named by their entry and subsequence rather than by cell. With
+  five cell numbers, even under symmetry reduction, the search did not finish
+  in five minutes. A liveness property that the table can always drain was
+  dropped for the same reason, so only stuck states are found.
+* Stream 1 uses one sequence number, which is enough to fill the table
+  against stream 0 and to stop one stream while the other holds an entry.
+  An earlier revision of the model with two sequence numbers on both streams
+  (without the landed-join count) found no error in 8,453,562 states and
+  441 s on 4 threads, which is too long for ``make -C model``.

@@ -2,11 +2,13 @@
 BUILD ?= ../build/model
 THREADS ?= 0
 RUMUR_FLAGS = --deadlock-detection stuck --threads $(THREADS)
-MODELS = bby_messages bby_pipeline
+MODELS = bby_messages bby_pipeline bby_reassembly
 
 # Variants that must fail: the message model with a guard that the path can
-# reach, the pipeline without its per-stream lock or without the link bypass
-VARIANTS = messages_guard1 pipeline_nolock pipeline_nobypass
+# reach, the pipeline without its per-stream lock or without the link bypass,
+# and the reassembly table returning chains or sending a message ahead of its
+# joins
+VARIANTS = messages_guard1 pipeline_nolock pipeline_nobypass reassembly_nowait reassembly_nodescwait
 
 .PHONY: all counterexamples clean
 all: $(MODELS:%=$(BUILD)/%.pass)
@@ -32,6 +34,12 @@ $(BUILD)/pipeline_nolock.m: bby_pipeline.m | $(BUILD)
 
 $(BUILD)/pipeline_nobypass.m: bby_pipeline.m | $(BUILD)
 	sed 's/^  BYPASS: true;/  BYPASS: false;/' $< > $@
+
+$(BUILD)/reassembly_nowait.m: bby_reassembly.m | $(BUILD)
+	sed 's/^  JOIN_WAIT: true;/  JOIN_WAIT: false;/' $< > $@
+
+$(BUILD)/reassembly_nodescwait.m: bby_reassembly.m | $(BUILD)
+	sed 's/^  DESC_WAIT: true;/  DESC_WAIT: false;/' $< > $@
 
 $(BUILD)/%.c: $(BUILD)/%.m
 	rumur $(RUMUR_FLAGS) $< --output $@
