@@ -39,7 +39,9 @@ deasserts ``tready`` outside reset. It checks the headers as they go by,
 shifts the sample bytes so that they start at byte 0 of a cell and writes
 every 64-byte cell whole. The cell for the next part of the payload is taken
 from the cell manager's prefetch queue before the current cell is written, so
-each write carries its own link. A frame that ends in a drop returns the cells
+each write carries its own link. Bytes of a cell past the end of the payload are
+written as zeros, so a partly filled cell and its check bits are defined even
+in the first frame after reset. A frame that ends in a drop returns the cells
 it took as one chain, and an accepted one sends a descriptor to the window.
 The header verdict trails the header fields by two cycles, and the token
 pipeline has one stage more than it strictly needs, so the first word of an
@@ -263,17 +265,21 @@ Fragment reassembly
 ``bby_reassembly`` sits between the two parsers and the window. The parsers
 send it a descriptor for every accepted frame, whole message or fragment, and
 it sends the window the same message descriptors as before. Descriptors of
-both ports are taken one at a time into a single read-modify-write stage over
-a table of 16 slots in flops, so two fragments of one new message that end
-on both ports in one cycle find each other and take one slot. A whole message
-only moves its stream's newest sequence number and leaves two cycles after it
-was taken. A fragment is looked up by stream and sequence number in a compare
-of all slots, and the rule table of the specification is decided in that
-stage from the slot's mask, its last subsequence and the newest sequence
-number of the stream. Fragments are taken at least two cycles apart, whole
-messages in any cycle, and either port's descriptor is taken within two
-cycles in every test, against the eight cycles the parser's two-entry queue
-allows.
+both ports are taken one at a time into a table of 16 slots in flops, in two
+stages. The lookup stage compares stream and sequence number with every slot
+and registers the matching slot, a free slot and the earliest slot that can
+be dropped. The decision stage applies the rules of the specification and
+writes the table. A fragment is taken only after a cycle in which nothing was
+taken, so its lookup always sees the table as every earlier descriptor left
+it, and two fragments of one new message that end on both ports in one cycle
+still take one slot. A whole message is taken in any cycle, only moves its
+stream's newest sequence number and leaves two cycles after it was taken. A
+stop or a timeout can drop the matched slot or the victim between the two
+stages. A matched slot that is gone then counts as no match, and a victim
+that is gone is used as a free slot. The timeout spares a slot that the
+lookup has just matched until the next scan round. Either port's descriptor
+is taken within two cycles in every unit test, against the eight cycles that
+the parser's two-entry queue allows.
 
 Each fragment keeps a record (head cell, tail cell, cells, bytes in the tail
 cell) in a RAM indexed by slot, block and subsequence. A new fragment needs
@@ -301,7 +307,8 @@ one slot a cycle with the 40-bit age subtract in a stage of its own, so an
 entry is dropped within about 20 packet cycles of its timeout.
 
 The length check at completion compares 12 x bytes with 48, 28 or 37 x count
-for 16-bit, BFP9 and BFP12 packing, which needs no divide.
+for 16-bit, BFP9 and BFP12 packing, which needs no divide. The products are
+registered in a stage of their own ahead of the compare.
 
 The cell manager gives every link entry a byte count of 7 bits beside the
 next pointer, in the spare columns of the link macros. Port link writes and
@@ -606,10 +613,14 @@ head entry's gap and its compare sat in front of the output register and
 missed the radio clock by 4.6 ps in full-size synthesis. The buffer writes
 take their lane from a one-hot register of their own, and the sample read
 its index from a negated copy of the head, which keeps the wide decoders off
-the pointers. Stream control and the cadence are in
+the pointers. The flush search takes the entries at or above the head from
+the head's high and low bits, decoded into flops of their own, and those
+below the tail from a decoded copy of the tail, and the mark distance is
+compared with the next skip's L a cycle ahead. Both paths moved past the
+radio clock when the design grew with reassembly. Stream control and the cadence are in
 ``bby_align_cadence``, the flush search in ``bby_align_search`` and the
-switch state in ``bby_align_switch``. Most of a stream's flops (1,280) are
-in its 32-entry buffer.
+switch state in ``bby_align_switch``. Most of a stream's flops (1,280 of
+about 1,330) are in its 32-entry buffer.
 
 At the first strobe of a frame whose mark is not at the head, the mark found
 by the search of the previous cycle is sent if it still lies between head and
