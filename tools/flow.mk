@@ -27,7 +27,7 @@ synth:
 	SYNTH_OPTIONS="$(SYNTH_OPTIONS)" bash $(TOOLS_DIR)/synth.sh $(FLOW_BUILD)/synth $(RTL_F) $(TOP) $(SPLIT_UNITS)
 
 # Layout unit by unit from the full-size netlist, two at a time, longest first
-PNR_UNITS ?= bby_src bby_csr bby_align bby_cdc bby_unpack bby_cellmgr bby_rx_parse \
+PNR_UNITS ?= bby_src bby_csr bby_align bby_cdc bby_unpack bby_cellmgr bby_reassembly bby_rx_parse \
   bby_playout bby_reorder bby_window bby_timebase
 PNR_NETLIST := $(FLOW_BUILD)/synth/$(TOP).v
 PNR_SOURCES := $(addprefix $(dir $(RTL_F)),$(filter-out +%,$(shell sed -e 's/\#.*//' $(RTL_F)))) \
