@@ -42,6 +42,8 @@ module bby_unpack
   localparam int unsigned STEP_DEPTH = 4;
   localparam int unsigned STEP_COUNT_W = $clog2(STEP_DEPTH + 1);
   localparam int unsigned RETURN_DEPTH = 2;
+  localparam int unsigned FLIGHT_W = 2;
+  localparam int unsigned ROOM_W = FREE_W + 1;
 
   // Command queues
   run_cmd_t [NUM_STREAMS-1:0] head_cmd;
@@ -66,6 +68,7 @@ module bby_unpack
 
   // Stream context
   logic   [NUM_STREAMS-1:0] busy_q;
+  logic   [NUM_STREAMS-1:0] in_flight;
   logic   [NUM_STREAMS-1:0] started_q;
   logic   [NUM_STREAMS-1:0] sent_q;
   count_t [NUM_STREAMS-1:0] left_q;
@@ -73,7 +76,7 @@ module bby_unpack
   logic   [NUM_STREAMS-1:0] clear;
   logic   [NUM_STREAMS-1:0] residual_empty;
 
-  assign clear = drop_i & ~busy_q;
+  assign clear = drop_i & ~in_flight;
 
   // Step queue, read requests and read data
   step_t step_push_entry;
@@ -98,10 +101,11 @@ module bby_unpack
 
   // Scheduler
   //
-  // A stream is picked only when its FIFO can take every word the step might
-  // write, so FIFO writes never wait. Busy holds from the pick until the step's
-  // last word is on the write port, so the next pick of the stream already
-  // sees that word in fifo_free_i.
+  // A stream is busy from its pick until its step is built, one cycle after
+  // its cell is in, and can then be picked again while the step's chunks are
+  // still on their way. The words those chunks will write are owed, and a
+  // stream is picked only when its FIFO can take the owed words and every
+  // word the new step might write, so FIFO writes never wait.
   //
   // The pick is registered, and the step is queued and its read issued in
   // the next cycle. The picked stream is busy by then, so its queue head and
@@ -118,11 +122,14 @@ module bby_unpack
 
   assign steps_full = step_full || (pick_valid_q && step_count == STEP_COUNT_W'(STEP_DEPTH - 1));
 
+  logic [NUM_STREAMS-1:0][FREE_W-1:0] owed_q;
+
   always_comb begin
     logic fifo_room;
     logic read_ready;
     for (int s = 0; s < NUM_STREAMS; s++) begin
-      fifo_room = fifo_free_i[s] >= step_words(head_kind[s], head_packing[s]);
+      fifo_room = ROOM_W'(fifo_free_i[s]) >=
+          ROOM_W'(owed_q[s]) + ROOM_W'(step_words(head_kind[s], head_packing[s]));
       read_ready = head_kind[s] == RUN_ZERO || (read_room && !pick_valid_q);
       pick_request[s] = queue_filled[s] && !busy_q[s] && !drop_i[s] && fifo_room && read_ready;
     end
@@ -182,7 +189,7 @@ module bby_unpack
   // cell's byte count, which keeps the plan off the take. Each stream's plan
   // is registered every cycle from its own head and context, so the push only
   // selects one. A stream's head and context do not change in the cycle of its
-  // pick, and it stays busy from then until the step's last word, so the plan
+  // pick, and it stays busy from then until the step is built, so the plan
   // holds from the pick to the take.
   offset_t [NUM_STREAMS-1:0] carry_lengths;
   logic [NUM_STREAMS-1:0] at_tail;
@@ -255,12 +262,13 @@ module bby_unpack
   logic chunk_exponent_poison;
   logic [WINDOW_W-1:0] window;
   logic [WINDOW_BYTES-1:0] window_poison;
-  logic engine_step_end;
+  logic engine_step_built;
   stream_t engine_stream;
   logic engine_read;
   logic engine_empty;
   logic message_end;
   count_t new_left;
+  logic [STEP_SAMPLES_W-1:0] step_samples_built;
   cell_t next_cell;
   offset_t carry_shift;
   offset_t new_carry_length;
@@ -299,12 +307,13 @@ module bby_unpack
       .chunk_exponent_poison_o(chunk_exponent_poison),
       .window_o               (window),
       .window_poison_o        (window_poison),
-      .step_end_o             (engine_step_end),
+      .step_built_o           (engine_step_built),
       .step_stream_o          (engine_stream),
       .step_read_o            (engine_read),
       .step_empty_o           (engine_empty),
       .message_end_o          (message_end),
       .new_left_o             (new_left),
+      .step_samples_o         (step_samples_built),
       .next_cell_o            (next_cell),
       .carry_shift_o          (carry_shift),
       .carry_length_o         (new_carry_length)
@@ -363,6 +372,7 @@ module bby_unpack
   // Merge with the residual into FIFO words
   logic step_done;
   stream_t step_done_stream;
+  logic word_formed;
 
   bby_unpack_merge u_merge (
       .clk_i             (clk_i),
@@ -383,6 +393,7 @@ module bby_unpack
       .drop_i            (drop_i),
       .clear_i           (clear),
       .residual_empty_o  (residual_empty),
+      .word_formed_o     (word_formed),
       .fifo_wr_valid_o   (fifo_wr_valid_o),
       .fifo_wr_stream_o  (fifo_wr_stream_o),
       .fifo_wr_word_o    (fifo_wr_word_o),
@@ -402,7 +413,7 @@ module bby_unpack
 
   always_comb begin
     for (int s = 0; s < NUM_STREAMS; s++) begin
-      drop_request[s] = drop_i[s] && !busy_q[s] && queue_filled[s];
+      drop_request[s] = drop_i[s] && !in_flight[s] && queue_filled[s];
     end
     drop_fire   = 1'b0;
     drop_stream = '0;
@@ -447,7 +458,7 @@ module bby_unpack
   // Queue and context updates
   always_comb begin
     queue_pop = '0;
-    if (engine_step_end && message_end) begin
+    if (engine_step_built && message_end) begin
       queue_pop[engine_stream] = 1'b1;
     end
     if (drop_fire) begin
@@ -466,17 +477,11 @@ module bby_unpack
       if (pick_fire) begin
         busy_q[pick_stream] <= 1'b1;
       end
-      if (step_done) begin
-        busy_q[step_done_stream] <= 1'b0;
-      end
-
-      // A step that only fills the carry writes no word, so it frees its
-      // stream as it ends instead of through the merge
-      if (engine_step_end && engine_empty) begin
+      if (engine_step_built) begin
         busy_q[engine_stream] <= 1'b0;
       end
 
-      if (engine_step_end) begin
+      if (engine_step_built) begin
         started_q[engine_stream] <= !message_end;
         sent_q[engine_stream]    <= !message_end && (sent_q[engine_stream] || !engine_empty);
         left_q[engine_stream]    <= new_left;
@@ -509,7 +514,7 @@ module bby_unpack
       .read_poison_o  (take_carry_poison),
       .read_length_o  (take_carry_stored),
       .lengths_o      (carry_lengths),
-      .write_i        (engine_step_end),
+      .write_i        (engine_step_built),
       .write_stream_i (engine_stream),
       .window_i       (window),
       .window_poison_i(window_poison),
@@ -518,9 +523,52 @@ module bby_unpack
       .clear_i        (clear)
   );
 
+  // Steps in flight and words owed
+  //
+  // A step is in flight from its pick until its last chunk leaves the merge,
+  // or until it is built if it sends no chunk. A stop waits for none in
+  // flight. The merge packs a step of n samples behind a residual of r into
+  // (r + n) / 4 words, so the words owed and the residual are followed here
+  // from each built step, and the words the merge forms, written or dropped,
+  // pay them off.
+  logic [NUM_STREAMS-1:0][FLIGHT_W-1:0] flight_q;
+  logic [NUM_STREAMS-1:0][LANE_W-1:0] residual_q;
+  logic [LANE_W+STEP_SAMPLES_W-1:0] built_total;
+  logic [FREE_W-1:0] built_words;
+
+  assign built_total = (LANE_W + STEP_SAMPLES_W)'(residual_q[engine_stream]) +
+      (LANE_W + STEP_SAMPLES_W)'(step_samples_built);
+  assign built_words = FREE_W'(built_total >> LANE_W);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flight_q   <= '0;
+      owed_q     <= '0;
+      residual_q <= '0;
+    end else begin
+      for (int s = 0; s < NUM_STREAMS; s++) begin
+        flight_q[s] <= flight_q[s]
+            + FLIGHT_W'(pick_fire && pick_stream == stream_t'(s))
+            - FLIGHT_W'(step_done && step_done_stream == stream_t'(s))
+            - FLIGHT_W'(engine_step_built && engine_empty && engine_stream == stream_t'(s));
+        owed_q[s] <= owed_q[s]
+            + (engine_step_built && engine_stream == stream_t'(s) ? built_words : '0)
+            - FREE_W'(word_formed && fifo_wr_stream_o == stream_t'(s));
+        if (engine_step_built && engine_stream == stream_t'(s)) begin
+          residual_q[s] <= built_total[LANE_W-1:0];
+        end
+        if (clear[s]) begin
+          owed_q[s]     <= '0;
+          residual_q[s] <= '0;
+        end
+      end
+    end
+  end
+
   always_comb begin
     for (int s = 0; s < NUM_STREAMS; s++) begin
-      idle_o[s] = !queue_filled[s] && !busy_q[s] && !started_q[s] && residual_empty[s] &&
+      in_flight[s] = flight_q[s] != '0;
+      idle_o[s] = !queue_filled[s] && !in_flight[s] && !started_q[s] && residual_empty[s] &&
           return_empty;
     end
   end
@@ -577,6 +625,12 @@ module bby_unpack
   // verilator lint_on BLKSEQ
 
   for (genvar s = 0; s < NUM_STREAMS; s++) begin : g_assert
+    `BBY_ASSERT(a_flight_bound, flight_q[s] != '1 && (!busy_q[s] || in_flight[s]))
+    // The residual and the words owed agree with the merge once it is quiet
+    `BBY_ASSERT(a_owed_settled,
+        !in_flight[s] |-> owed_q[s] == '0 && (residual_q[s] == '0) == residual_empty[s])
+    `BBY_ASSERT(a_owed_paid,
+        word_formed && fifo_wr_stream_o == stream_t'(s) |-> owed_q[s] != '0)
     `BBY_ASSERT(a_queue_room, cmd_valid_i && cmd_stream_i == stream_t'(s) |-> cmd_room_o[s])
     `BBY_ASSERT(a_idle_holds_nothing, idle_o[s] |-> chains_held[s] == 0)
     `BBY_ASSERT(a_fifo_room,
@@ -611,6 +665,8 @@ module bby_unpack
   `BBY_COVER(c_switch_lane1, fifo_wr_valid_o && fifo_wr_word_o.switch_flag[1])
   `BBY_COVER(c_switch_lane2, fifo_wr_valid_o && fifo_wr_word_o.switch_flag[2])
   `BBY_COVER(c_switch_lane3, fifo_wr_valid_o && fifo_wr_word_o.switch_flag[3])
+  `BBY_COVER(c_pick_while_owed, pick_fire && owed_q[pick_stream] != '0)
+  `BBY_COVER(c_two_steps_in_flight, flight_q[pick_stream] == FLIGHT_W'(2))
   `BBY_COVER(c_switch_zero_run, step_pop && take_cmd.kind == RUN_ZERO && take_cmd.switch_flag)
   // verilog_format: on
 

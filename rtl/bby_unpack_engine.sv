@@ -13,46 +13,47 @@ module bby_unpack_engine
   import bby_pkg::*;
   import bby_unpack_pkg::*;
 (
-    input  logic                               clk_i,
-    input  logic                               rst_ni,
-    input  logic                               step_valid_i,
-    input  step_t                              step_i,
-    input  run_kind_e                          step_kind_i,
-    input  packing_e                           step_packing_i,
-    input  logic                               step_sof_i,
-    input  logic                               step_switch_i,
-    input  chain_t                             step_chain_i,
-    input  logic           [CARRY_BYTES*8-1:0] step_carry_i,
-    input  logic           [  CARRY_BYTES-1:0] step_carry_poison_i,
-    output logic                               take_o,
-    input  logic                               data_valid_i,
-    input  cell_read_rsp_t                     data_i,
-    output logic                               data_pop_o,
-    input  logic                               return_full_i,
-    output logic                               return_o,
-    output chain_t                             return_chain_o,
-    output logic                               chunk_valid_o,
-    output stream_t                            chunk_stream_o,
-    output logic           [CHUNK_COUNT_W-1:0] chunk_count_o,
-    output logic                               chunk_zero_o,
-    output logic                               chunk_sof_o,
-    output logic                               chunk_switch_o,
-    output logic                               chunk_last_o,
-    output packing_e                           chunk_packing_o,
-    output offset_t                            chunk_offset_o,
-    output logic           [   EXPONENT_W-1:0] chunk_exponent_o,
-    output logic                               chunk_exponent_poison_o,
-    output logic           [     WINDOW_W-1:0] window_o,
-    output logic           [ WINDOW_BYTES-1:0] window_poison_o,
-    output logic                               step_end_o,
-    output stream_t                            step_stream_o,
-    output logic                               step_read_o,
-    output logic                               step_empty_o,
-    output logic                               message_end_o,
-    output count_t                             new_left_o,
-    output cell_t                              next_cell_o,
-    output offset_t                            carry_shift_o,
-    output offset_t                            carry_length_o
+    input  logic                                clk_i,
+    input  logic                                rst_ni,
+    input  logic                                step_valid_i,
+    input  step_t                               step_i,
+    input  run_kind_e                           step_kind_i,
+    input  packing_e                            step_packing_i,
+    input  logic                                step_sof_i,
+    input  logic                                step_switch_i,
+    input  chain_t                              step_chain_i,
+    input  logic           [ CARRY_BYTES*8-1:0] step_carry_i,
+    input  logic           [   CARRY_BYTES-1:0] step_carry_poison_i,
+    output logic                                take_o,
+    input  logic                                data_valid_i,
+    input  cell_read_rsp_t                      data_i,
+    output logic                                data_pop_o,
+    input  logic                                return_full_i,
+    output logic                                return_o,
+    output chain_t                              return_chain_o,
+    output logic                                chunk_valid_o,
+    output stream_t                             chunk_stream_o,
+    output logic           [ CHUNK_COUNT_W-1:0] chunk_count_o,
+    output logic                                chunk_zero_o,
+    output logic                                chunk_sof_o,
+    output logic                                chunk_switch_o,
+    output logic                                chunk_last_o,
+    output packing_e                            chunk_packing_o,
+    output offset_t                             chunk_offset_o,
+    output logic           [    EXPONENT_W-1:0] chunk_exponent_o,
+    output logic                                chunk_exponent_poison_o,
+    output logic           [      WINDOW_W-1:0] window_o,
+    output logic           [  WINDOW_BYTES-1:0] window_poison_o,
+    output logic                                step_built_o,
+    output stream_t                             step_stream_o,
+    output logic                                step_read_o,
+    output logic                                step_empty_o,
+    output logic                                message_end_o,
+    output count_t                              new_left_o,
+    output logic           [STEP_SAMPLES_W-1:0] step_samples_o,
+    output cell_t                               next_cell_o,
+    output offset_t                             carry_shift_o,
+    output offset_t                             carry_length_o
 );
 
   localparam int unsigned CARRY_W = CARRY_BYTES * 8;
@@ -218,6 +219,18 @@ module bby_unpack_engine
   offset_t chunk_bytes;
   offset_t engine_group_bytes;
 
+  // The step's size, carry and next cell are all registered at the build, so
+  // the context takes them one cycle later from these registers alone
+  logic built_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      built_q <= 1'b0;
+    end else begin
+      built_q <= build;
+    end
+  end
+
   // The last-chunk flag is kept in a register beside the count, because it
   // enables the take and with it the wide snapshot
   logic last_chunk_q;
@@ -324,13 +337,14 @@ module bby_unpack_engine
   assign window_o                = window_q;
   assign window_poison_o         = window_poison_q;
 
-  // Step end, context and carry
-  assign step_end_o              = run_advance && last_chunk;
+  // Step result, for the context and carry
+  assign step_built_o            = built_q;
   assign step_stream_o           = engine_stream_q;
   assign step_read_o             = engine_read_q;
   assign step_empty_o            = step_empty_q;
   assign message_end_o           = message_end_q;
   assign new_left_o              = engine_plan_q.left - count_t'(step_samples_q);
+  assign step_samples_o          = step_samples_q;
   assign next_cell_o             = next_cell_q;
   assign carry_shift_o           = carry_shift_q;
   assign carry_length_o          = new_carry_length_q;
@@ -338,6 +352,9 @@ module bby_unpack_engine
   assign return_chain_o          = engine_chain_q;
 
   // verilog_format: off
+  // Nothing of the step is replaced until the cycle after its result is out
+  `BBY_ASSERT(a_built_in_run, built_q |-> engine_state_q == ENGINE_RUN)
+
   `BBY_ASSERT(a_last_chunk, last_chunk_q == (run_left_q <= STEP_SAMPLES_W'(LANES)))
 
   // Every link count but the last cell's is 1 to 64

@@ -24,6 +24,7 @@ module bby_unpack_merge
     input  logic         [NUM_STREAMS-1:0] drop_i,
     input  logic         [NUM_STREAMS-1:0] clear_i,
     output logic         [NUM_STREAMS-1:0] residual_empty_o,
+    output logic                           word_formed_o,
     output logic                           fifo_wr_valid_o,
     output stream_t                        fifo_wr_stream_o,
     output sample_word_t                   fifo_wr_word_o,
@@ -312,6 +313,7 @@ module bby_unpack_merge
   end
 
   // FIFO write
+  logic word_formed_q;
   logic fifo_wr_valid_q;
   stream_t fifo_wr_stream_q;
   sample_word_t fifo_wr_word_q;
@@ -322,6 +324,7 @@ module bby_unpack_merge
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      word_formed_q      <= 1'b0;
       fifo_wr_valid_q    <= 1'b0;
       fifo_wr_stream_q   <= '0;
       fifo_wr_word_q     <= '0;
@@ -330,6 +333,7 @@ module bby_unpack_merge
       step_done_q        <= 1'b0;
       step_done_stream_q <= '0;
     end else begin
+      word_formed_q   <= write;
       fifo_wr_valid_q <= write && !drop_i[chunk_stream_i];
       zeroed_valid_q  <= write && !drop_i[chunk_stream_i] && word_poison != '0;
       step_done_q     <= chunk_valid_i && chunk_last_i;
@@ -342,6 +346,7 @@ module bby_unpack_merge
     end
   end
 
+  assign word_formed_o      = word_formed_q;
   assign fifo_wr_valid_o    = fifo_wr_valid_q;
   assign fifo_wr_stream_o   = fifo_wr_stream_q;
   assign fifo_wr_word_o     = fifo_wr_word_q;

@@ -120,6 +120,7 @@ class Bench:
         self.underflow = [0] * NUM_STREAMS
         self.starve_check = False
         self.switch_words = [[] for _ in range(NUM_STREAMS)]
+        self.read_log = []
 
     def check(self, condition, message):
         assert condition, f"cycle {self.cycle}: {message}"
@@ -329,6 +330,7 @@ class Bench:
         self.check(found is not None, f"read of cell {cell} out of chain order")
         command = found[1]
         command.read += 1
+        self.read_log.append((self.cycle, found[0]))
         latency = self.rng.randrange(*self.read_latency)
         due = max(self.cycle + latency, self.reads[-1][0] + 1 if self.reads else 0)
         self.reads.append((due, cell))
@@ -372,9 +374,10 @@ class Bench:
         self.last_progress = self.cycle
 
 
-async def start(dut, seed):
+async def start(dut, seed, clock=True):
     bench = Bench(dut, seed)
-    cocotb.start_soon(Clock(dut.clk_i, 1666, unit="ps").start())
+    if clock:
+        cocotb.start_soon(Clock(dut.clk_i, 1666, unit="ps").start())
     dut.rst_ni.value = 0
     for name in ("cmd_valid_i", "cmd_stream_i", "cmd_i", "drop_i", "rd_req_ready_i",
                  "rd_rsp_valid_i", "rd_rsp_i", "ret_ready_i"):
@@ -928,3 +931,74 @@ async def short_cells_random(dut):
     await stop_rounds(dut, bench, 4, poison_rate=0.05)
     await run_until_done(bench, 80000)
     check_finished(bench)
+
+
+def rate_messages(bench, stream, packing, cell_bytes, total):
+    """Messages of `total` sample bytes or less, every cell holding cell_bytes."""
+    group = 4 if packing == PACK_16BIT else (28 if packing == PACK_BFP9 else 37)
+    count = (total // group) * (1 if packing == PACK_16BIT else GROUP_SAMPLES)
+    length = message_bytes(packing, count)
+    sizes = [cell_bytes] * (length // cell_bytes)
+    if length % cell_bytes:
+        sizes.append(length % cell_bytes)
+    bench.data_command(stream, packing, count, fragments=sizes)
+    return count
+
+
+async def measure_rate(dut, bench, streams, packing, cell_bytes, messages=3):
+    """Steady reads of busy streams with every read answered at the bound and FIFOs drained at
+    once. Returns cells and samples per cycle of one stream, the least of the streams."""
+    bench.read_latency = (READ_LATENCY_MAX, READ_LATENCY_MAX + 1)
+    bench.read_ready_rate = 1.0
+    bench.ret_ready_rate = 1.0
+    bytes_per_sample = {PACK_16BIT: 4, PACK_BFP9: 28 / 12, PACK_BFP12: 37 / 12}[packing]
+    for stream in streams:
+        for _ in range(messages):
+            rate_messages(bench, stream, packing, cell_bytes, 1920)
+    for _ in range(60000):
+        await FallingEdge(dut.clk_i)
+        bench.step()
+        if not bench.outstanding() and not bench.reads:
+            break
+    for _ in range(100):
+        await FallingEdge(dut.clk_i)
+        bench.step()
+    check_finished(bench)
+    periods = []
+    for stream in streams:
+        cycles = [cycle for cycle, owner in bench.read_log if owner == stream]
+        # Skip the first and last message so the pipeline is full
+        steady = cycles[len(cycles) // messages:-(len(cycles) // messages)]
+        periods.append((steady[-1] - steady[0]) / (len(steady) - 1))
+    period = max(periods)
+    return period, 1 / period, cell_bytes / bytes_per_sample / period
+
+
+# Cell period of a busy stream at the read bound: the pick, its registered
+# issue, the read, the response buffer and the build, then one cycle to free
+# the stream. The four read buffer entries each serve one read per period less
+# one cycle, and the streams share them round robin.
+READ_BUFFER = 4
+STREAM_PERIOD = READ_LATENCY_MAX + 5
+
+
+def period_bound(streams):
+    return max(STREAM_PERIOD, (STREAM_PERIOD - 1) * streams / READ_BUFFER)
+
+
+@cocotb.test()
+async def cell_rate(dut):
+    """Cells per cycle of one, two and eight busy streams for cells of 12 to 64 bytes."""
+    first = True
+    cases = [(streams, cell_bytes) for streams in (1, 2) for cell_bytes in (12, 16, 20, 24, 32, 64)]
+    cases += [(8, 12), (8, 64)]
+    for streams, cell_bytes in cases:
+        bench = await start(dut, 23, clock=first)
+        first = False
+        period, cells, samples = await measure_rate(dut, bench, list(range(streams)), PACK_16BIT,
+                                                    cell_bytes)
+        dut._log.info("%d streams, %2d-byte cells: period %.2f cycles, %.4f cells and %.4f "
+                      "samples per cycle", streams, cell_bytes, period, cells, samples)
+        bench.check(period <= period_bound(streams),
+                    f"{streams} streams, {cell_bytes}-byte cells: period {period:.2f}, "
+                    f"bound {period_bound(streams):.2f}")
