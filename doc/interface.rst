@@ -417,6 +417,61 @@ The path from the last beat of a message, or of the fragment that completes
 it, to its slot in the sequence window stays within the guard G of Playout,
 which is unchanged.
 
+Short fragments
+~~~~~~~~~~~~~~~
+
+Unpack reads the cells of one stream one after another, so a stream whose
+messages arrive in short fragments gets fewer samples from each read. While
+n streams are running, each stream gets a cell at least every
+T = max(23, 5.5 x n) packet cycles, which is 23 cycles for up to four streams
+and 44 for eight. The stream's FIFO to the radio side covers a shortfall of
+48 samples. Over any run of k consecutive cells that a stream plays, the
+samples completed in them must be at least r x T x k - 48, where r is the
+stream's input rate in samples per packet cycle (0.2048, 0.1024 and 0.0512 at
+122.88, 61.44 and 30.72 Msps with the nominal 600 MHz packet clock).
+Unfragmented messages always meet this, and so do fragments cut at the MTU.
+A stream that breaks it can run its FIFO dry, and the aligner then sends
+last-guard zeros, counts them and keeps every later sample on its cycle.
+
+.. list-table:: Least average sample bytes per cell of a long message
+   :header-rows: 1
+
+   * - Rate
+     - Streams running
+     - 16-bit
+     - BFP9
+     - BFP12
+   * - 122.88 Msps
+     - up to 4
+     - 19
+     - 11
+     - 15
+   * - 122.88 Msps
+     - 8
+     - 37
+     - 22
+     - 28
+   * - 61.44 Msps
+     - up to 4
+     - 10
+     - 6
+     - 8
+   * - 61.44 Msps
+     - 8
+     - 19
+     - 11
+     - 14
+   * - 30.72 Msps
+     - up to 4
+     - 5
+     - 3
+     - 4
+   * - 30.72 Msps
+     - 8
+     - 10
+     - 6
+     - 7
+
 Time base
 ---------
 
@@ -796,8 +851,9 @@ last sample, zeroes nothing.
 The decoder adds two packet cycles to every cell read, and a read is
 answered within 18 packet cycles of unpack's request. Unpack needs at most
 1.64 samples per packet cycle for eight streams and decodes four per packet
-cycle, so the added latency costs no throughput and no position is decided
-later than the bounds under Decision time allow.
+cycle, so with cells of 64 bytes the added latency costs no throughput and no
+position is decided later than the bounds under Decision time allow. Short
+cells of reassembled messages are limited as given under Short fragments.
 
 A stop can cut reads short. A cell that unpack has asked for before the stop
 reaches it is still read and decoded, and its words advance CORRECTED and
