@@ -236,9 +236,18 @@ zeroed samples in each word it writes (``ecc_zeroed_count_o``). A word of a
 stream being stopped is neither written nor counted.
 
 The read buffer holds four responses and every request reserves its entry.
-With the 18-cycle read bound a read and its step take about 21 cycles, so
-four reads in flight carry 64 samples of 16-bit payload per 21 cycles,
-almost twice the 1.64 samples per cycle that eight streams need.
+With the 18-cycle read bound a read and its step take about 22 cycles, so
+four reads in flight carry 64 samples of 16-bit payload per 22 cycles,
+almost twice the 1.64 samples per cycle that eight streams need. A stream's
+next cell is only known from the link of the cell before it, so one stream
+reads one cell at a time. We free the stream for its next pick one cycle
+after its cell arrives, while the step's chunks are still being written,
+and hold the words it still owes against its FIFO room, so a stream gets a
+cell every 23 cycles. With eight streams reading, the four buffer entries
+give each stream a cell every 44 cycles. That is plenty for 64-byte cells,
+but a reassembled message in short fragments gets only their bytes from
+each read, and the specification states the least bytes per cell a stream
+needs (measured by ``test_bby_unpack.cell_rate``).
 
 ``bby_csr`` serves the APB4 registers with a fixed access of five cycles.
 Each 48-bit counter adds to its lower half and passes the carry to the upper
