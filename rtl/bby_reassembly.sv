@@ -52,7 +52,6 @@ module bby_reassembly
   localparam int unsigned OUT_DEPTH = 4;
   localparam int unsigned LEVEL_W = 3;
   localparam int unsigned LENGTH_W = MSG_BYTES_W + 4;
-  localparam int unsigned INTAKE_BOUND = 8;
 
   typedef logic [MAX_FRAGMENTS-1:0] mask_t;
 
@@ -87,11 +86,11 @@ module bby_reassembly
   } op_e;
 
   // Table state
-  slot_t [SLOTS-1:0] slot_q, slot_d;
-  logic [SLOTS-1:0] live_q, live_d;
-  logic [SLOTS-1:0][SLOTS-1:0] older_q, older_d;
-  logic [NUM_STREAMS-1:0] newest_valid_q, newest_valid_d;
-  seq_t [NUM_STREAMS-1:0] newest_q, newest_d;
+  slot_t [SLOTS-1:0] slot_q;
+  logic [SLOTS-1:0] live_q;
+  logic [SLOTS-1:0][SLOTS-1:0] older_q;
+  logic [NUM_STREAMS-1:0] newest_valid_q;
+  seq_t [NUM_STREAMS-1:0] newest_q;
   logic [BLOCKS-1:0] block_idle;
 
   // Shared counts
@@ -101,7 +100,7 @@ module bby_reassembly
   logic [NUM_PORTS-1:0][LEVEL_W-1:0] whole_level;
   logic [NUM_PORTS-1:0][LEVEL_W-1:0] done_level;
 
-  // Later stages, declared here for the intake
+  // Stages, declared here for the intake
   logic s1_valid_q;
   frag_desc_t s1_q;
   logic [PORT_W-1:0] s1_port_q;
@@ -113,152 +112,49 @@ module bby_reassembly
   logic [PORT_W-1:0] s3_port_q;
   logic [PORT_W-1:0] s4_port_q;
 
-  // Intake. A fragment is taken only after a cycle in which nothing was
-  // taken, so its lookup never runs beside another decision and always sees
-  // the table as every earlier descriptor left it.
-  logic turn_q;
-  logic gap_q;
-  logic pending_fragment;
-  logic [LEVEL_W:0] owed_limit;
-  logic [NUM_PORTS-1:0][LEVEL_W:0] done_ahead;
-  logic [NUM_PORTS-1:0] allowed;
-  logic [NUM_PORTS-1:0] candidate;
-  logic [NUM_PORTS-1:0] grant;
-  frag_desc_t taken;
-
-  // A fragment in the decision stage has not yet shown up in any count, so
-  // it is taken to owe two joins, a returned chain and a message.
-  assign pending_fragment = s2_valid_q && s2_q.fragment;
-  assign owed_limit = pending_fragment ? (LEVEL_W + 1)'(JOIN_DEPTH - 4) : (LEVEL_W + 1)'(JOIN_DEPTH - 2);
-
-  always_comb begin
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      done_ahead[p] = (LEVEL_W + 1)'(done_level[p]) +
-          (LEVEL_W + 1)'(pending_fragment && s2_port_q == PORT_W'(p)) +
-          (LEVEL_W + 1)'(s3_complete_q && s3_port_q == PORT_W'(p)) +
-          (LEVEL_W + 1)'(s4_complete_q && s4_port_q == PORT_W'(p));
-      if (frag_i[p].fragment) begin
-        allowed[p] = !gap_q && owed_q <= JOIN_COUNT_W'(owed_limit) &&
-            (LEVEL_W + 1)'(alone_level) + (LEVEL_W + 1)'(pending_fragment) <
-            (LEVEL_W + 1)'(ALONE_DEPTH) && done_ahead[p] < (LEVEL_W + 1)'(OUT_DEPTH);
-      end else begin
-        allowed[p] = whole_level[p] +
-            LEVEL_W'(s1_valid_q && !s1_q.fragment && s1_port_q == PORT_W'(p)) <
-            LEVEL_W'(OUT_DEPTH);
-      end
-    end
-    candidate = frag_valid_i & allowed;
-    grant = candidate;
-    if (&candidate) begin
-      grant = turn_q ? 2'b10 : 2'b01;
-    end
-  end
-
-  assign frag_ready_o = grant;
-  assign taken = grant[1] ? frag_i[1] : frag_i[0];
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      turn_q <= 1'b0;
-      gap_q <= 1'b0;
-      s1_valid_q <= 1'b0;
-      s1_q <= '0;
-      s1_port_q <= '0;
-    end else begin
-      if (|grant) begin
-        turn_q <= grant[0];
-      end
-      gap_q <= |grant;
-      s1_valid_q <= |grant;
-      if (|grant) begin
-        s1_q <= taken;
-        s1_port_q <= grant[1];
-      end
-    end
-  end
+  // Intake
+  bby_reassembly_intake #(
+      .JOIN_DEPTH  (JOIN_DEPTH),
+      .ALONE_DEPTH (ALONE_DEPTH),
+      .OUT_DEPTH   (OUT_DEPTH),
+      .LEVEL_W     (LEVEL_W),
+      .JOIN_COUNT_W(JOIN_COUNT_W)
+  ) u_intake (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .frag_valid_i      (frag_valid_i),
+      .frag_i            (frag_i),
+      .frag_ready_o      (frag_ready_o),
+      .owed_i            (owed_q),
+      .alone_level_i     (alone_level),
+      .whole_level_i     (whole_level),
+      .done_level_i      (done_level),
+      .pending_fragment_i(s2_valid_q && s2_q.fragment),
+      .pending_port_i    (s2_port_q),
+      .complete_i        ({s4_complete_q, s3_complete_q}),
+      .complete_port_i   ({s4_port_q, s3_port_q}),
+      .valid_o           (s1_valid_q),
+      .desc_o            (s1_q),
+      .port_o            (s1_port_q)
+  );
 
   // Stage 1: lookup
-  stream_t look_stream;
-  seq_t look_seq;
-  seq_t look_behind;
-  logic look_stale;
-
-  assign look_stream = s1_q.msg.stream;
-  assign look_seq = s1_q.msg.seq;
-  assign look_behind = newest_q[look_stream] - look_seq;
-  assign look_stale = newest_valid_q[look_stream] && look_behind >= SEQ_W'(REASM_STALE_DISTANCE) &&
-      look_behind <= SEQ_W'(2 * REASM_STALE_DISTANCE);
-
-  // Match, a free slot and the oldest slot that can be dropped
   logic [SLOTS-1:0] hit;
-  slot_t hit_slot;
-  logic [REASM_ENTRY_W-1:0] hit_index;
-  logic [SLOTS-1:0] free;
-  logic free_any;
-  logic [REASM_ENTRY_W-1:0] free_index;
-  logic [SLOTS-1:0] can_evict;
-  logic [SLOTS-1:0] victim;
-  logic victim_any;
-  logic [REASM_ENTRY_W-1:0] victim_index;
-
-  always_comb begin
-    hit_slot  = '0;
-    hit_index = '0;
-    for (int i = 0; i < SLOTS; i++) begin
-      hit[i] = live_q[i] && slot_q[i].stream == look_stream && slot_q[i].seq == look_seq;
-      if (hit[i]) begin
-        hit_slot  = slot_t'(hit_slot | slot_q[i]);
-        hit_index = hit_index | REASM_ENTRY_W'(i);
-      end
-    end
-  end
-
-  always_comb begin
-    free = '0;
-    free_any = 1'b0;
-    free_index = '0;
-    for (int i = SLOTS - 1; i >= 0; i--) begin
-      if (!live_q[i] && (block_idle[2*i] || block_idle[2*i+1])) begin
-        free = '0;
-        free[i] = 1'b1;
-        free_any = 1'b1;
-        free_index = REASM_ENTRY_W'(i);
-      end
-    end
-  end
-
-  function automatic logic [SLOTS-1:0] older_column(logic [REASM_ENTRY_W-1:0] i);
-    logic [SLOTS-1:0] column;
-    for (int j = 0; j < SLOTS; j++) begin
-      column[j] = older_q[j][i];
-    end
-    return column;
-  endfunction
-
-  // A live slot can be evicted only while its other block is idle, because
-  // the new message needs that block at once.
-  always_comb begin
-    for (int i = 0; i < SLOTS; i++) begin
-      can_evict[i] = live_q[i] && block_idle[2*i+int'(!slot_q[i].half)];
-    end
-    victim = '0;
-    victim_any = 1'b0;
-    victim_index = '0;
-    for (int i = 0; i < SLOTS; i++) begin
-      if (can_evict[i] && (can_evict & older_column(REASM_ENTRY_W'(i))) == '0) begin
-        victim = '0;
-        victim[i] = 1'b1;
-        victim_any = 1'b1;
-        victim_index = REASM_ENTRY_W'(i);
-      end
-    end
-  end
-
-  // Lookup results
+  stream_t [SLOTS-1:0] slot_stream;
+  seq_t [SLOTS-1:0] slot_seq;
+  logic [SLOTS-1:0] slot_half;
   mask_t s2_bit_q;
   mask_t s2_above_q;
   logic s2_stale_q;
   logic s2_running_q;
+  logic s2_newer_q;
+  logic s2_duplicate_q;
+  logic s2_malformed_q;
+  logic s2_complete_q;
+  mask_t [SLOTS-1:0] slot_mask;
+  logic [SLOTS-1:0] slot_last_known;
+  logic [SLOTS-1:0][SUBSEQ_W-1:0] slot_last;
+  logic [SLOTS-1:0][HELD_W-1:0] slot_held;
   logic [SLOTS-1:0] s2_hit_q;
   logic [REASM_ENTRY_W-1:0] s2_hit_index_q;
   slot_t s2_slot_q;
@@ -271,58 +167,70 @@ module bby_reassembly
   logic [REASM_ENTRY_W-1:0] s2_victim_index_q;
   logic s2_victim_half_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      s2_valid_q <= 1'b0;
-      s2_q <= '0;
-      s2_port_q <= '0;
-      s2_bit_q <= '0;
-      s2_above_q <= '0;
-      s2_stale_q <= 1'b0;
-      s2_running_q <= 1'b0;
-      s2_hit_q <= '0;
-      s2_hit_index_q <= '0;
-      s2_slot_q <= '0;
-      s2_free_any_q <= 1'b0;
-      s2_free_q <= '0;
-      s2_free_index_q <= '0;
-      s2_free_half_q <= 1'b0;
-      s2_victim_any_q <= 1'b0;
-      s2_victim_q <= '0;
-      s2_victim_index_q <= '0;
-      s2_victim_half_q <= 1'b0;
-    end else begin
-      s2_valid_q <= s1_valid_q;
-      if (s1_valid_q) begin
-        s2_q <= s1_q;
-        s2_port_q <= s1_port_q;
-        for (int k = 0; k < MAX_FRAGMENTS; k++) begin
-          s2_bit_q[k]   <= SUBSEQ_W'(k) == s1_q.subseq;
-          s2_above_q[k] <= SUBSEQ_W'(k) > s1_q.subseq;
-        end
-        s2_stale_q <= look_stale;
-        s2_running_q <= stream_active_i[look_stream];
-        s2_hit_q <= hit;
-        s2_hit_index_q <= hit_index;
-        s2_slot_q <= hit_slot;
-        s2_free_any_q <= free_any;
-        s2_free_q <= free;
-        s2_free_index_q <= free_index;
-        s2_free_half_q <= !block_idle[2*free_index];
-        s2_victim_any_q <= victim_any;
-        s2_victim_q <= victim;
-        s2_victim_index_q <= victim_index;
-        s2_victim_half_q <= !slot_q[victim_index].half;
-      end
+  always_comb begin
+    for (int i = 0; i < SLOTS; i++) begin
+      slot_stream[i] = slot_q[i].stream;
+      slot_seq[i] = slot_q[i].seq;
+      slot_half[i] = slot_q[i].half;
+      slot_mask[i] = slot_q[i].mask;
+      slot_last_known[i] = slot_q[i].last_known;
+      slot_last[i] = slot_q[i].last;
+      slot_held[i] = slot_q[i].held;
     end
   end
+
+  bby_reassembly_lookup #(
+      .SLOT_BITS($bits(slot_t))
+  ) u_lookup (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .stream_active_i  (stream_active_i),
+      .valid_i          (s1_valid_q),
+      .desc_i           (s1_q),
+      .port_i           (s1_port_q),
+      .live_i           (live_q),
+      .slot_i           (slot_q),
+      .slot_stream_i    (slot_stream),
+      .slot_seq_i       (slot_seq),
+      .slot_half_i      (slot_half),
+      .slot_mask_i      (slot_mask),
+      .slot_last_known_i(slot_last_known),
+      .slot_last_i      (slot_last),
+      .slot_held_i      (slot_held),
+      .older_i          (older_q),
+      .block_idle_i     (block_idle),
+      .newest_valid_i   (newest_valid_q),
+      .newest_i         (newest_q),
+      .look_hit_o       (hit),
+      .valid_o          (s2_valid_q),
+      .desc_o           (s2_q),
+      .port_o           (s2_port_q),
+      .bit_o            (s2_bit_q),
+      .above_o          (s2_above_q),
+      .stale_o          (s2_stale_q),
+      .running_o        (s2_running_q),
+      .newer_o          (s2_newer_q),
+      .duplicate_o      (s2_duplicate_q),
+      .malformed_o      (s2_malformed_q),
+      .complete_o       (s2_complete_q),
+      .hit_o            (s2_hit_q),
+      .hit_index_o      (s2_hit_index_q),
+      .slot_o           (s2_slot_q),
+      .free_any_o       (s2_free_any_q),
+      .free_o           (s2_free_q),
+      .free_index_o     (s2_free_index_q),
+      .free_half_o      (s2_free_half_q),
+      .victim_any_o     (s2_victim_any_q),
+      .victim_o         (s2_victim_q),
+      .victim_index_o   (s2_victim_index_q),
+      .victim_half_o    (s2_victim_half_q)
+  );
 
   // Stage 2: decision
   stream_t op_stream;
   seq_t op_seq;
   logic [SUBSEQ_W-1:0] op_subseq;
   logic running;
-  seq_t ahead;
   logic newer;
   logic hit_live;
   logic victim_live;
@@ -331,8 +239,7 @@ module bby_reassembly
   assign op_seq = s2_q.msg.seq;
   assign op_subseq = s2_q.subseq;
   assign running = s2_running_q;
-  assign ahead = op_seq - newest_q[op_stream];
-  assign newer = running && (!newest_valid_q[op_stream] || (ahead != '0 && !ahead[SEQ_W-1]));
+  assign newer = s2_newer_q;
 
   // A stop or a timeout may have dropped the matched slot or the victim
   // after the lookup. A matched slot that is gone counts as no match, and a
@@ -349,10 +256,8 @@ module bby_reassembly
   logic new_half;
   logic evict;
 
-  assign duplicate = hit_live && (s2_slot_q.mask & s2_bit_q) != '0;
-  assign malformed = hit_live && ((s2_q.last && s2_slot_q.last_known) ||
-      (s2_q.last && (s2_slot_q.mask & s2_above_q) != '0) ||
-      (s2_slot_q.last_known && s2_slot_q.last < op_subseq));
+  assign duplicate = hit_live && s2_duplicate_q;
+  assign malformed = hit_live && s2_malformed_q;
 
   always_comb begin
     op = OP_NONE;
@@ -409,7 +314,7 @@ module bby_reassembly
     end
   end
 
-  assign complete  = added.last_known && s2_slot_q.held == HELD_W'(added.last);
+  assign complete  = s2_complete_q;
   assign read_low  = (s2_slot_q.mask & (s2_bit_q >> 1)) != '0;
   assign read_high = (s2_slot_q.mask & (s2_bit_q << 1)) != '0;
 
@@ -466,6 +371,8 @@ module bby_reassembly
   logic [SLOTS-1:0] add_slot;
   logic [SLOTS-1:0] create_slot;
   logic [SLOTS-1:0] drop;
+  logic [SLOTS-1:0] drop_stale;
+  logic [SLOTS-1:0] drop_expired;
   logic [SLOTS-1:0] drop_half;
   mask_t [SLOTS-1:0] drop_mask;
   stream_t [SLOTS-1:0] drop_stream;
@@ -475,90 +382,45 @@ module bby_reassembly
   assign create_slot = creating ? new_slot : '0;
   assign check = op == OP_ADD && complete;
 
-  // The stream's run state is sampled at the lookup, because the stop input
-  // arrives late. A slot that this decision writes is therefore kept past a
-  // stop until the next cycle, and past its timeout until the next scan
-  // round, as is a slot that the lookup has just matched.
   always_comb begin
     for (int i = 0; i < SLOTS; i++) begin
-      seq_t distance;
-      distance = op_seq - slot_q[i].seq;
-      drop[i]  = 1'b0;
-      if (live_q[i]) begin
-        if (!stream_active_i[slot_q[i].stream] && !add_slot[i] && !create_slot[i]) begin
-          drop[i] = 1'b1;
-        end
-        if (s2_valid_q && newer && slot_q[i].stream == op_stream &&
-            distance >= SEQ_W'(REASM_STALE_DISTANCE) && !create_slot[i]) begin
-          drop[i] = 1'b1;
-        end
-        if (expired && expired_index == REASM_ENTRY_W'(i) && !add_slot[i] && !create_slot[i] &&
-            !(s1_valid_q && hit[i])) begin
-          drop[i] = 1'b1;
-        end
-        if (op == OP_MALFORMED && s2_hit_q[i]) begin
-          drop[i] = 1'b1;
-        end
-        if (evict && s2_victim_q[i]) begin
-          drop[i] = 1'b1;
-        end
-      end
       drop_half[i]   = slot_q[i].half;
       drop_mask[i]   = slot_q[i].mask;
       drop_stream[i] = slot_q[i].stream;
     end
   end
 
-  always_comb begin
-    slot_d = slot_q;
-    live_d = live_q & ~drop;
-    older_d = older_q;
-    newest_valid_d = newest_valid_q;
-    newest_d = newest_q;
-
-    if (s2_valid_q && newer) begin
-      newest_valid_d[op_stream] = 1'b1;
-      newest_d[op_stream] = op_seq;
-    end
-    newest_valid_d = newest_valid_d & stream_active_i;
-
-    for (int i = 0; i < SLOTS; i++) begin
-      if (add_slot[i]) begin
-        slot_d[i] = added;
-        if (complete) begin
-          live_d[i] = 1'b0;
-        end
-      end
-      if (create_slot[i]) begin
-        slot_d[i] = created;
-        live_d[i] = 1'b1;
-      end
-      for (int j = 0; j < SLOTS; j++) begin
-        if (create_slot[i]) begin
-          older_d[i][j] = 1'b0;
-        end
-        if (create_slot[j]) begin
-          older_d[i][j] = i != j;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      live_q <= '0;
-      slot_q <= '0;
-      older_q <= '0;
-      newest_valid_q <= '0;
-      newest_q <= '0;
-    end else begin
-      live_q <= live_d;
-      slot_q <= slot_d;
-      older_q <= older_d;
-      newest_valid_q <= newest_valid_d;
-      newest_q <= newest_d;
-    end
-  end
+  bby_reassembly_table #(
+      .SLOT_BITS($bits(slot_t))
+  ) u_table (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .stream_active_i (stream_active_i),
+      .decision_valid_i(s2_valid_q),
+      .newer_i         (newer),
+      .stream_i        (op_stream),
+      .seq_i           (op_seq),
+      .add_i           (add_slot),
+      .create_i        (create_slot),
+      .complete_i      (complete),
+      .added_i         (added),
+      .created_i       (created),
+      .malformed_i     (op == OP_MALFORMED ? s2_hit_q : '0),
+      .evict_i         (evict ? s2_victim_q : '0),
+      .expired_i       (expired),
+      .expired_index_i (expired_index),
+      .spare_i         (s1_valid_q ? hit : '0),
+      .slot_stream_i   (slot_stream),
+      .slot_seq_i      (slot_seq),
+      .slot_o          (slot_q),
+      .live_o          (live_q),
+      .older_o         (older_q),
+      .newest_valid_o  (newest_valid_q),
+      .newest_o        (newest_q),
+      .drop_o          (drop),
+      .drop_stale_o    (drop_stale),
+      .drop_expired_o  (drop_expired)
+  );
 
   // Stage 3: the completed message
   msg_desc_t s3_desc_q;
@@ -817,7 +679,7 @@ module bby_reassembly
       end
     end
     if (s1_valid_q) begin
-      busy_o[look_stream] = 1'b1;
+      busy_o[s1_q.msg.stream] = 1'b1;
     end
     if (s2_valid_q) begin
       busy_o[op_stream] = 1'b1;
@@ -825,18 +687,6 @@ module bby_reassembly
   end
 
   // Assertions
-  logic [NUM_PORTS-1:0][3:0] intake_wait_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      intake_wait_q <= '0;
-    end else begin
-      for (int p = 0; p < NUM_PORTS; p++) begin
-        intake_wait_q[p] <= (frag_valid_i[p] && !frag_ready_o[p]) ? intake_wait_q[p] + 1'b1 : '0;
-      end
-    end
-  end
-
 `ifndef SYNTHESIS
   logic one_entry_per_message;
 
@@ -856,21 +706,41 @@ module bby_reassembly
   // verilog_format: off
   `BBY_ASSERT(a_one_entry_per_message, one_entry_per_message)
 
-  `BBY_ASSERT(a_one_hit, $onehot0(hit))
-
-  `BBY_ASSERT(a_fragment_after_gap, s1_valid_q |-> !(|grant && taken.fragment))
-
   `BBY_ASSERT(a_lookup_alone, s1_valid_q && s1_q.fragment |-> !s2_valid_q)
 
   `BBY_ASSERT(a_ret_held, ret_valid_o && !ret_ready_i |=> ret_valid_o && $stable(ret_chain_o))
 
   `BBY_ASSERT(a_alone_no_overflow, alone_push |-> alone_level < LEVEL_W'(ALONE_DEPTH))
 
-  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port_checks
-    `BBY_ASSERT(a_frag_held, frag_valid_i[p] && !frag_ready_o[p] |=> frag_valid_i[p] && $stable(frag_i[p]))
+  // Coverage
+  `BBY_COVER(c_eviction, evict)
 
-    `BBY_ASSERT(a_intake_bound, intake_wait_q[p] < 4'(INTAKE_BOUND))
-  end
+  `BBY_COVER(c_stale_entry_drop, |drop_stale)
+
+  `BBY_COVER(c_stale_fragment_drop, op == OP_ALONE && running && s2_stale_q)
+
+  `BBY_COVER(c_timeout_drop, |drop_expired)
+
+  `BBY_COVER(c_duplicate, op == OP_ALONE && running && !s2_stale_q && duplicate)
+
+  `BBY_COVER(c_malformed_second_last, op == OP_MALFORMED && s2_q.last && s2_slot_q.last_known)
+
+  `BBY_COVER(c_malformed_above_last,
+             op == OP_MALFORMED && s2_slot_q.last_known && s2_slot_q.last < op_subseq)
+
+  `BBY_COVER(c_malformed_last_below_held,
+             op == OP_MALFORMED && s2_q.last && (s2_slot_q.mask & s2_above_q) != '0)
+
+  `BBY_COVER(c_malformed_length, s4_complete_q && !s4_length_ok)
+
+  `BBY_COVER(c_completion_owes_two_joins, check && read_low && read_high)
+
+  `BBY_COVER(c_alone_without_place,
+             op == OP_ALONE && running && !s2_stale_q && !duplicate && !hit_live &&
+             !s2_free_any_q && !s2_victim_any_q)
+
+  `BBY_COVER(c_desc_held, |(desc_valid_o & ~desc_ready_i))
+
   // verilog_format: on
 
 endmodule

@@ -2,8 +2,10 @@
 //
 // Whole messages and reassembled messages queue apart, so a reassembled one
 // that waits for its joins never delays the whole messages behind it. A
-// reassembled message leaves once every join owed when it was queued has been
-// written, and whole messages go first unless a shown descriptor is waiting.
+// reassembled message becomes ready once every join owed when it was queued
+// has been written. The descriptor shown to the window sits in a register of
+// its own, loaded with the oldest whole message or else a ready reassembled
+// one, and a whole message goes straight there when nothing is queued.
 `include "bby_assert.svh"
 
 module bby_reassembly_output
@@ -34,11 +36,13 @@ module bby_reassembly_output
   localparam int unsigned WHOLE_INDEX_W = $clog2(WHOLE_DEPTH);
 
   // Whole messages
+  logic whole_push;
   logic whole_pop;
   logic whole_empty;
   msg_desc_t whole_head;
   msg_desc_t [WHOLE_DEPTH-1:0] whole_entry;
   logic [WHOLE_INDEX_W-1:0] whole_read_index;
+  logic [LEVEL_W-1:0] whole_stored;
 
   bby_fifo #(
       .WIDTH($bits(msg_desc_t)),
@@ -46,13 +50,13 @@ module bby_reassembly_output
   ) u_whole_queue (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .push_i      (whole_push_i),
+      .push_i      (whole_push),
       .push_data_i (whole_i),
       .pop_i       (whole_pop),
       .head_o      (whole_head),
       .empty_o     (whole_empty),
       .full_o      (),
-      .level_o     (whole_level_o),
+      .level_o     (whole_stored),
       .entry_o     (whole_entry),
       .read_index_o(whole_read_index)
   );
@@ -64,6 +68,7 @@ module bby_reassembly_output
   logic [DONE_INDEX_W-1:0] done_read_q, done_write_q;
   logic done_pop;
   logic done_ready;
+  logic [LEVEL_W-1:0] done_stored;
 
   assign done_ready = valid_q[done_read_q] && wait_q[done_read_q] == '0;
 
@@ -109,50 +114,64 @@ module bby_reassembly_output
   end
 
   always_comb begin
-    done_level_o = '0;
+    done_stored = '0;
     for (int e = 0; e < DONE_DEPTH; e++) begin
-      done_level_o = done_level_o + LEVEL_W'(valid_q[e]);
+      done_stored = done_stored + LEVEL_W'(valid_q[e]);
     end
   end
 
-  // Output choice, held while the window keeps it waiting
-  logic hold_q;
-  logic hold_done_q;
-  logic show_done;
+  // Shown descriptor. It leaves a flop because the window's checks behind it
+  // fill the cycle.
+  logic shown_valid_q;
+  logic shown_done_q;
+  msg_desc_t shown_q;
+  logic load;
+  logic load_stored;
+  logic load_push;
 
-  always_comb begin
-    if (hold_q) begin
-      show_done = hold_done_q;
-    end else begin
-      show_done = whole_empty;
-    end
-  end
-
-  assign desc_valid_o = show_done ? done_ready : !whole_empty;
-  assign desc_o = show_done ? done_q[done_read_q] : whole_head;
-  assign whole_pop = desc_valid_o && desc_ready_i && !show_done;
-  assign done_pop = desc_valid_o && desc_ready_i && show_done;
+  assign load = !shown_valid_q || desc_ready_i;
+  assign load_stored = load && !whole_empty;
+  assign load_push = load && whole_empty && whole_push_i;
+  assign whole_pop = load_stored;
+  assign whole_push = whole_push_i && !load_push;
+  assign done_pop = load && whole_empty && !whole_push_i && done_ready;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      hold_q <= 1'b0;
-      hold_done_q <= 1'b0;
-    end else begin
-      hold_q <= desc_valid_o && !desc_ready_i;
-      hold_done_q <= show_done;
+      shown_valid_q <= 1'b0;
+      shown_done_q <= 1'b0;
+      shown_q <= '0;
+    end else if (load) begin
+      shown_valid_q <= load_stored || load_push || done_pop;
+      shown_done_q  <= done_pop;
+      if (load_stored) begin
+        shown_q <= whole_head;
+      end else if (load_push) begin
+        shown_q <= whole_i;
+      end else if (done_pop) begin
+        shown_q <= done_q[done_read_q];
+      end
     end
   end
+
+  assign desc_valid_o = shown_valid_q;
+  assign desc_o = shown_q;
+  assign whole_level_o = whole_stored + LEVEL_W'(shown_valid_q && !shown_done_q);
+  assign done_level_o = done_stored + LEVEL_W'(shown_valid_q && shown_done_q);
 
   // Streams with a descriptor here
   always_comb begin
     busy_o = '0;
+    if (shown_valid_q) begin
+      busy_o[shown_q.stream] = 1'b1;
+    end
     for (int e = 0; e < DONE_DEPTH; e++) begin
       if (valid_q[e]) begin
         busy_o[done_q[e].stream] = 1'b1;
       end
     end
     for (int e = 0; e < WHOLE_DEPTH; e++) begin
-      if ({1'b0, WHOLE_INDEX_W'(e) - whole_read_index} < whole_level_o) begin
+      if ({1'b0, WHOLE_INDEX_W'(e) - whole_read_index} < whole_stored) begin
         busy_o[whole_entry[e].stream] = 1'b1;
       end
     end
@@ -160,6 +179,8 @@ module bby_reassembly_output
 
   // Assertions
   `BBY_ASSERT(a_done_no_overflow, done_push_i |-> !valid_q[done_write_q])
+
+  `BBY_ASSERT(a_whole_no_overflow, whole_push |-> whole_stored < LEVEL_W'(WHOLE_DEPTH))
 
   `BBY_ASSERT(a_done_after_joins, done_pop |-> wait_q[done_read_q] == '0)
 

@@ -44,6 +44,9 @@ bby_ram_sp.sv
 bby_reassembly_scan.sv
 bby_reassembly_records.sv
 bby_reassembly_free.sv
+bby_reassembly_intake.sv
+bby_reassembly_lookup.sv
+bby_reassembly_table.sv
 bby_reassembly_output.sv
 bby_reassembly.sv
 bby_reorder.sv

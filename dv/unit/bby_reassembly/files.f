@@ -6,5 +6,8 @@
 ../../../rtl/bby_reassembly_scan.sv
 ../../../rtl/bby_reassembly_records.sv
 ../../../rtl/bby_reassembly_free.sv
+../../../rtl/bby_reassembly_intake.sv
+../../../rtl/bby_reassembly_lookup.sv
+../../../rtl/bby_reassembly_table.sv
 ../../../rtl/bby_reassembly_output.sv
 ../../../rtl/bby_reassembly.sv

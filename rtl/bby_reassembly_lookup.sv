@@ -1,0 +1,241 @@
+// Lookup stage of the reassembly table
+//
+// The descriptor taken at the intake is compared with every slot, and the
+// matching slot, a free slot and the earliest slot that can be evicted are
+// registered for the decision stage. Whether the descriptor moves its
+// stream's newest sequence number is settled here too, with the number that
+// the decision in flight is about to write, so the decision stage only
+// applies a registered flag.
+`include "bby_assert.svh"
+
+module bby_reassembly_lookup
+  import bby_pkg::*;
+#(
+    parameter  int unsigned SLOT_BITS = 1,
+    localparam int unsigned SLOTS     = REASM_ENTRIES
+) (
+    input  logic                                              clk_i,
+    input  logic                                              rst_ni,
+    input  logic       [  NUM_STREAMS-1:0]                    stream_active_i,
+    // Descriptor taken
+    input  logic                                              valid_i,
+    input  frag_desc_t                                        desc_i,
+    input  logic       [       PORT_W-1:0]                    port_i,
+    // Table
+    input  logic       [        SLOTS-1:0]                    live_i,
+    input  logic       [        SLOTS-1:0][    SLOT_BITS-1:0] slot_i,
+    input  stream_t    [        SLOTS-1:0]                    slot_stream_i,
+    input  seq_t       [        SLOTS-1:0]                    slot_seq_i,
+    input  logic       [        SLOTS-1:0]                    slot_half_i,
+    input  logic       [        SLOTS-1:0][MAX_FRAGMENTS-1:0] slot_mask_i,
+    input  logic       [        SLOTS-1:0]                    slot_last_known_i,
+    input  logic       [        SLOTS-1:0][     SUBSEQ_W-1:0] slot_last_i,
+    input  logic       [        SLOTS-1:0][       SUBSEQ_W:0] slot_held_i,
+    input  logic       [        SLOTS-1:0][        SLOTS-1:0] older_i,
+    input  logic       [      2*SLOTS-1:0]                    block_idle_i,
+    input  logic       [  NUM_STREAMS-1:0]                    newest_valid_i,
+    input  seq_t       [  NUM_STREAMS-1:0]                    newest_i,
+    output logic       [        SLOTS-1:0]                    look_hit_o,
+    // Lookup results
+    output logic                                              valid_o,
+    output frag_desc_t                                        desc_o,
+    output logic       [       PORT_W-1:0]                    port_o,
+    output logic       [MAX_FRAGMENTS-1:0]                    bit_o,
+    output logic       [MAX_FRAGMENTS-1:0]                    above_o,
+    output logic                                              stale_o,
+    output logic                                              running_o,
+    output logic                                              newer_o,
+    output logic                                              duplicate_o,
+    output logic                                              malformed_o,
+    output logic                                              complete_o,
+    output logic       [        SLOTS-1:0]                    hit_o,
+    output logic       [REASM_ENTRY_W-1:0]                    hit_index_o,
+    output logic       [    SLOT_BITS-1:0]                    slot_o,
+    output logic                                              free_any_o,
+    output logic       [        SLOTS-1:0]                    free_o,
+    output logic       [REASM_ENTRY_W-1:0]                    free_index_o,
+    output logic                                              free_half_o,
+    output logic                                              victim_any_o,
+    output logic       [        SLOTS-1:0]                    victim_o,
+    output logic       [REASM_ENTRY_W-1:0]                    victim_index_o,
+    output logic                                              victim_half_o
+);
+
+  // Newest sequence number of the stream
+  stream_t look_stream;
+  seq_t look_seq;
+  logic bypass;
+  logic base_valid;
+  seq_t base;
+  seq_t ahead;
+  seq_t behind;
+  logic look_stale;
+  logic look_newer;
+
+  assign look_stream = desc_i.msg.stream;
+  assign look_seq = desc_i.msg.seq;
+  assign bypass = valid_o && newer_o && desc_o.msg.stream == look_stream;
+  assign base_valid = bypass || newest_valid_i[look_stream];
+  assign base = bypass ? desc_o.msg.seq : newest_i[look_stream];
+  assign ahead = look_seq - base;
+  assign behind = base - look_seq;
+  assign look_newer = stream_active_i[look_stream] &&
+      (!base_valid || (ahead != '0 && !ahead[SEQ_W-1]));
+  assign look_stale = base_valid && behind >= SEQ_W'(REASM_STALE_DISTANCE) &&
+      behind <= SEQ_W'(2 * REASM_STALE_DISTANCE);
+
+  // Match
+  logic [SLOT_BITS-1:0] hit_slot;
+  logic [REASM_ENTRY_W-1:0] hit_index;
+  logic [MAX_FRAGMENTS-1:0] hit_mask;
+  logic hit_last_known;
+  logic [SUBSEQ_W-1:0] hit_last;
+  logic [SUBSEQ_W:0] hit_held;
+
+  always_comb begin
+    hit_slot = '0;
+    hit_index = '0;
+    hit_mask = '0;
+    hit_last_known = 1'b0;
+    hit_last = '0;
+    hit_held = '0;
+    for (int i = 0; i < SLOTS; i++) begin
+      look_hit_o[i] = live_i[i] && slot_stream_i[i] == look_stream && slot_seq_i[i] == look_seq;
+      if (look_hit_o[i]) begin
+        hit_slot = hit_slot | slot_i[i];
+        hit_index = hit_index | REASM_ENTRY_W'(i);
+        hit_mask = hit_mask | slot_mask_i[i];
+        hit_last_known = hit_last_known | slot_last_known_i[i];
+        hit_last = hit_last | slot_last_i[i];
+        hit_held = hit_held | slot_held_i[i];
+      end
+    end
+  end
+
+  // Checks against the matched entry. They are made here to keep them out of
+  // the table writes. A fragment's lookup never runs beside a decision, so
+  // the entry cannot change before its decision, and a stop or a timeout
+  // that drops it shows in the live bit there.
+  logic [MAX_FRAGMENTS-1:0] look_bit;
+  logic [MAX_FRAGMENTS-1:0] look_above;
+  logic [SUBSEQ_W-1:0] final_last;
+
+  always_comb begin
+    for (int k = 0; k < MAX_FRAGMENTS; k++) begin
+      look_bit[k]   = SUBSEQ_W'(k) == desc_i.subseq;
+      look_above[k] = SUBSEQ_W'(k) > desc_i.subseq;
+    end
+  end
+
+  assign final_last = desc_i.last ? desc_i.subseq : hit_last;
+
+  // Free slot, the highest one wins
+  logic [SLOTS-1:0] free;
+  logic free_any;
+  logic [REASM_ENTRY_W-1:0] free_index;
+
+  always_comb begin
+    free = '0;
+    free_any = 1'b0;
+    free_index = '0;
+    for (int i = SLOTS - 1; i >= 0; i--) begin
+      if (!live_i[i] && (block_idle_i[2*i] || block_idle_i[2*i+1])) begin
+        free = '0;
+        free[i] = 1'b1;
+        free_any = 1'b1;
+        free_index = REASM_ENTRY_W'(i);
+      end
+    end
+  end
+
+  // Oldest slot that can be evicted. A live slot qualifies only while its
+  // other block is idle, because the new message needs that block at once.
+  logic [SLOTS-1:0] can_evict;
+  logic [SLOTS-1:0] victim;
+  logic victim_any;
+  logic [REASM_ENTRY_W-1:0] victim_index;
+
+  function automatic logic [SLOTS-1:0] older_column(logic [REASM_ENTRY_W-1:0] i);
+    logic [SLOTS-1:0] column;
+    for (int j = 0; j < SLOTS; j++) begin
+      column[j] = older_i[j][i];
+    end
+    return column;
+  endfunction
+
+  always_comb begin
+    for (int i = 0; i < SLOTS; i++) begin
+      can_evict[i] = live_i[i] && block_idle_i[2*i+int'(!slot_half_i[i])];
+    end
+    victim = '0;
+    victim_any = 1'b0;
+    victim_index = '0;
+    for (int i = 0; i < SLOTS; i++) begin
+      if (can_evict[i] && (can_evict & older_column(REASM_ENTRY_W'(i))) == '0) begin
+        victim = '0;
+        victim[i] = 1'b1;
+        victim_any = 1'b1;
+        victim_index = REASM_ENTRY_W'(i);
+      end
+    end
+  end
+
+  // Results
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_o <= 1'b0;
+      desc_o <= '0;
+      port_o <= '0;
+      bit_o <= '0;
+      above_o <= '0;
+      stale_o <= 1'b0;
+      running_o <= 1'b0;
+      newer_o <= 1'b0;
+      duplicate_o <= 1'b0;
+      malformed_o <= 1'b0;
+      complete_o <= 1'b0;
+      hit_o <= '0;
+      hit_index_o <= '0;
+      slot_o <= '0;
+      free_any_o <= 1'b0;
+      free_o <= '0;
+      free_index_o <= '0;
+      free_half_o <= 1'b0;
+      victim_any_o <= 1'b0;
+      victim_o <= '0;
+      victim_index_o <= '0;
+      victim_half_o <= 1'b0;
+    end else begin
+      valid_o <= valid_i;
+      if (valid_i) begin
+        desc_o <= desc_i;
+        port_o <= port_i;
+        bit_o <= look_bit;
+        above_o <= look_above;
+        duplicate_o <= (hit_mask & look_bit) != '0;
+        malformed_o <= (desc_i.last && hit_last_known) ||
+            (desc_i.last && (hit_mask & look_above) != '0) ||
+            (hit_last_known && hit_last < desc_i.subseq);
+        complete_o <= (desc_i.last || hit_last_known) && hit_held == {1'b0, final_last};
+        stale_o <= look_stale;
+        running_o <= stream_active_i[look_stream];
+        newer_o <= look_newer;
+        hit_o <= look_hit_o;
+        hit_index_o <= hit_index;
+        slot_o <= hit_slot;
+        free_any_o <= free_any;
+        free_o <= free;
+        free_index_o <= free_index;
+        free_half_o <= !block_idle_i[2*free_index];
+        victim_any_o <= victim_any;
+        victim_o <= victim;
+        victim_index_o <= victim_index;
+        victim_half_o <= !slot_half_i[victim_index];
+      end
+    end
+  end
+
+  // Assertions
+  `BBY_ASSERT(a_one_hit, $onehot0(look_hit_o))
+
+endmodule
