@@ -300,7 +300,11 @@ for the cell manager in the order they were decided. A completed entry owes
 at most the two joins of its completing fragment, and its descriptor waits in
 the port's output queue until every join owed when it was queued has been
 written. Whole messages queue apart from reassembled ones, so they never wait
-behind a join.
+behind a join. The descriptor shown to the window leaves a register of its
+own, because a multiplexer of queue entries in front of the window's
+configuration lookup missed the packet clock. A whole message goes straight
+into that register when its queue is empty, and a reassembled one spends a
+cycle more.
 
 Each slot owns two blocks of 32 records and fills one of them. A dropped
 entry keeps its block until every chain is back, and the slot takes the next
