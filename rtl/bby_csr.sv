@@ -89,41 +89,14 @@ module bby_csr
     output logic                                                         irq_o
 );
 
-  localparam logic [APB_DATA_W-1:0] BLOCK_ID = 32'h4242_4A14;
-  localparam period_t PERIOD_RESET = period_t'(4_915_200);
-  localparam int unsigned PERIOD_MIN = 1024;
-  localparam int unsigned TIMEOUT_MIN = 1024;
   localparam int unsigned STREAM_COUNTERS = 16;
   localparam int unsigned IRQ_W = 10;
   localparam int unsigned HIGH_WORD_W = COUNTER_W - APB_DATA_W;
-  localparam int unsigned TOD_HIGH_W = TOD_SEC_W - APB_DATA_W;
   localparam int unsigned GLOBAL_INDEX_W = 5;
-  localparam int unsigned WORD_BYTES = APB_DATA_W / 8;
-  localparam int unsigned EAXC_STREAM_LSB = 16;
-  localparam int unsigned EAXC_VALID_BIT = 31;
+  localparam int unsigned GLOBAL_REGS = 18;
   localparam int unsigned SWITCH_OFFSET_W = 2;
   localparam int unsigned SWITCH_REGS = 3;
   localparam int unsigned ARM_HOLD_CYCLES = 5;
-
-  // Global register word index
-  localparam logic [GLOBAL_INDEX_W-1:0] REG_ID = 0;
-  localparam logic [GLOBAL_INDEX_W-1:0] REG_FRAME_PERIOD = 1;
-  localparam logic [GLOBAL_INDEX_W-1:0] REG_FRAME_LOAD = 2;
-  localparam logic [GLOBAL_INDEX_W-1:0] REG_FRAME_NOW = 3;
-  localparam logic [GLOBAL_INDEX_W-1:0] REG_TOD_SEC_LO = 4;
-  localparam logic [GLOBAL_INDEX_W-1:0] REG_TOD_SEC_HI = 5;
-  localparam logic [GLOBAL_INDEX_W-1:0] REG_TOD_NSEC = 6;
-  localparam logic [GLOBAL_INDEX_W-1:0] REG_STATUS = 7;
-  localparam logic [GLOBAL_INDEX_W-1:0] REG_FREE_CELLS = 8;
-  localparam logic [GLOBAL_INDEX_W-1:0] REG_HIGH_WATER = 9;
-  localparam logic [GLOBAL_INDEX_W-1:0] REG_IRQ_STATUS = 10;
-  localparam logic [GLOBAL_INDEX_W-1:0] REG_IRQ_ENABLE = 11;
-  localparam logic [GLOBAL_INDEX_W-1:0] REG_STREAM_STOPPED = 12;
-  localparam logic [GLOBAL_INDEX_W-1:0] REG_ECC_LOG = 13;
-  localparam logic [GLOBAL_INDEX_W-1:0] REG_ECC_INJECT = 14;
-  localparam logic [GLOBAL_INDEX_W-1:0] REG_ECC_STATUS = 15;
-  localparam logic [GLOBAL_INDEX_W-1:0] REG_REASSEMBLY = 16;
-  localparam logic [GLOBAL_INDEX_W-1:0] REG_REASSEMBLY_TIMEOUT = 17;
 
   typedef enum logic [3:0] {
     REGION_NONE,
@@ -152,7 +125,7 @@ module bby_csr
     if (addr[1:0] != 2'b00) begin
       return REGION_NONE;
     end else if (addr[APB_ADDR_W-1:8] == 8'h00) begin
-      return (addr[7:2] <= 6'(REG_REASSEMBLY_TIMEOUT)) ? REGION_GLOBAL : REGION_NONE;
+      return (addr[7:2] < 6'(GLOBAL_REGS)) ? REGION_GLOBAL : REGION_NONE;
     end else if (addr[APB_ADDR_W-1:7] == 9'h002) begin
       return REGION_EAXC;
     end else if (addr[APB_ADDR_W-1:5] == 11'h010) begin
@@ -209,25 +182,18 @@ module bby_csr
   assign counter_high  = addr_q[2];
 
   // Register state
-  period_t period_q;
-  frame_t frame_load_q;
-  eaxc_entry_t [NUM_PORTS-1:0][EAXC_TABLE_ENTRIES-1:0] eaxc_q;
+  period_t period;
   logic [IRQ_W-1:0] irq_status;
+  logic [IRQ_W-1:0] irq_enable;
+  logic irq_status_write;
+  logic irq_enable_write;
   logic [APB_DATA_W-1:0] ecc_log_word;
   logic [APB_DATA_W-1:0] ecc_inject_word;
   logic [APB_DATA_W-1:0] ecc_status_word;
   logic ecc_inject_refuse;
-  logic [IRQ_W-1:0] irq_enable;
-  logic period_request_q;
-  logic load_request_q;
-  logic update_sent_q;
-  logic high_water_clear_q;
-  logic [TOD_HIGH_W-1:0] tod_high_q;
-  logic [TOD_NSEC_W-1:0] tod_nsec_q;
-  logic tod_high_valid_q;
-  logic update_active;
-  logic reassembly_q;
-  logic [REASM_TIMEOUT_W-1:0] reassembly_timeout_q;
+  logic ecc_log_write;
+  logic ecc_inject_write;
+  logic ecc_status_write;
 
   // Stream control
   stream_cfg_t [NUM_STREAMS-1:0] stream_cfg;
@@ -235,7 +201,6 @@ module bby_csr
   logic [NUM_STREAMS-1:0] stream_stop;
   logic [NUM_STREAMS-1:0] stream_stop_event;
   logic [NUM_STREAMS-1:0] not_stopped;
-  logic [NUM_STREAMS-1:0] stopped;
   logic [COEF_SETS-1:0] set_in_use;
   logic [NUM_STREAMS-1:0] enable_ok;
   logic [COEF_SETS-1:0][TAP_W-1:0] coef_taps;
@@ -262,10 +227,6 @@ module bby_csr
   logic switch_arm_refuse;
   logic switch_late_refuse;
   logic [APB_DATA_W-1:0] switch_word;
-
-  assign stopped = ~not_stopped;
-  assign update_active = period_request_q || load_request_q || update_sent_q
-      || timebase_update_busy_i;
 
   bby_csr_streams u_streams (
       .clk_i           (clk_i),
@@ -301,7 +262,7 @@ module bby_csr
       .rst_ni      (rst_ni),
       .stream_cfg_i(stream_cfg),
       .tap_count_i (coef_taps),
-      .period_i    (period_q),
+      .period_i    (period),
       .frame_now_i (epoch_i.frame),
       .running_i   (not_stopped),
       .pending_i   (switch_cfg),
@@ -389,101 +350,83 @@ module bby_csr
   end
 
   // Decode and first read selection
-  logic [TOD_HIGH_W-1:0] tod_high_word;
-  logic [TOD_NSEC_W-1:0] tod_nsec_word;
   logic [APB_DATA_W-1:0] global_word;
-  logic [APB_DATA_W-1:0] global_word_q;
-  eaxc_entry_t eaxc_pick_q;
+  logic global_refuse;
+  logic global_read;
+  logic [APB_DATA_W-1:0] eaxc_word;
 
-  assign tod_high_word = tod_high_valid_q ? tod_high_q : tod_sec_i[TOD_SEC_W-1:APB_DATA_W];
-  assign tod_nsec_word = tod_high_valid_q ? tod_nsec_q : tod_nsec_i;
+  assign global_read = (state_q == APB_DECODE) && !write_q
+      && (addr_q[APB_ADDR_W-1:7] == '0) && (addr_q[1:0] == 2'b00);
 
-  always_comb begin
-    case (global_index)
-      REG_ID:                 global_word = BLOCK_ID;
-      REG_FRAME_PERIOD:       global_word = APB_DATA_W'(period_q);
-      REG_FRAME_LOAD:         global_word = APB_DATA_W'(frame_load_q);
-      REG_FRAME_NOW:          global_word = APB_DATA_W'(epoch_i.frame);
-      REG_TOD_SEC_LO:         global_word = tod_sec_i[APB_DATA_W-1:0];
-      REG_TOD_SEC_HI:         global_word = APB_DATA_W'(tod_high_word);
-      REG_TOD_NSEC:           global_word = APB_DATA_W'(tod_nsec_word);
-      REG_STATUS:             global_word = APB_DATA_W'({update_active, busy});
-      REG_FREE_CELLS:         global_word = APB_DATA_W'(free_count_i);
-      REG_HIGH_WATER:         global_word = APB_DATA_W'(high_water_i);
-      REG_IRQ_STATUS:         global_word = APB_DATA_W'(irq_status);
-      REG_IRQ_ENABLE:         global_word = APB_DATA_W'(irq_enable);
-      REG_STREAM_STOPPED:     global_word = APB_DATA_W'(stopped);
-      REG_ECC_LOG:            global_word = ecc_log_word;
-      REG_ECC_INJECT:         global_word = ecc_inject_word;
-      REG_ECC_STATUS:         global_word = ecc_status_word;
-      REG_REASSEMBLY:         global_word = APB_DATA_W'(reassembly_q);
-      REG_REASSEMBLY_TIMEOUT: global_word = APB_DATA_W'(reassembly_timeout_q);
-      default:                global_word = '0;
-    endcase
-  end
+  bby_csr_global #(
+      .ADDR_INDEX_W(GLOBAL_INDEX_W),
+      .REGS        (GLOBAL_REGS),
+      .IRQ_W       (IRQ_W)
+  ) u_global (
+      .clk_i                 (clk_i),
+      .rst_ni                (rst_ni),
+      .index_i               (global_index),
+      .data_i                (wdata_q[PERIOD_W-1:0]),
+      .capture_i             (state_q == APB_DECODE),
+      .read_i                (global_read),
+      .write_i               (commit && (region_q == REGION_GLOBAL)),
+      .refuse_o              (global_refuse),
+      .read_word_o           (global_word),
+      .running_i             (not_stopped),
+      .busy_i                (busy),
+      .frame_now_i           (epoch_i.frame),
+      .tod_sec_i             (tod_sec_i),
+      .tod_nsec_i            (tod_nsec_i),
+      .free_count_i          (free_count_i),
+      .high_water_i          (high_water_i),
+      .irq_status_i          (irq_status),
+      .irq_enable_i          (irq_enable),
+      .ecc_log_word_i        (ecc_log_word),
+      .ecc_inject_word_i     (ecc_inject_word),
+      .ecc_status_word_i     (ecc_status_word),
+      .ecc_inject_refuse_i   (ecc_inject_refuse),
+      .irq_status_write_o    (irq_status_write),
+      .irq_enable_write_o    (irq_enable_write),
+      .ecc_log_write_o       (ecc_log_write),
+      .ecc_inject_write_o    (ecc_inject_write),
+      .ecc_status_write_o    (ecc_status_write),
+      .high_water_clear_o    (high_water_clear_o),
+      .period_o              (period),
+      .period_update_o       (period_update_o),
+      .frame_load_o          (frame_load_value_o),
+      .frame_load_update_o   (frame_load_update_o),
+      .timebase_update_busy_i(timebase_update_busy_i),
+      .reassembly_o          (reassembly_o),
+      .reassembly_timeout_o  (reassembly_timeout_o)
+  );
+
+  bby_csr_eaxc u_eaxc (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .port_i     (eaxc_port),
+      .index_i    (eaxc_index),
+      .data_i     (wdata_q),
+      .capture_i  (state_q == APB_DECODE),
+      .write_i    (commit && (region_q == REGION_EAXC)),
+      .read_word_o(eaxc_word),
+      .table_o    (eaxc_table_o)
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      region_q      <= REGION_NONE;
-      global_word_q <= '0;
-      eaxc_pick_q   <= '0;
+      region_q <= REGION_NONE;
     end else if (state_q == APB_DECODE) begin
-      region_q      <= decode_region(addr_q);
-      global_word_q <= global_word;
-      eaxc_pick_q   <= eaxc_q[eaxc_port][eaxc_index];
-    end
-  end
-
-  // ToD latch, taken in the cycle that samples the low word
-  logic tod_low_read;
-
-  assign tod_low_read = (state_q == APB_DECODE) && !write_q
-      && (addr_q == APB_ADDR_W'(WORD_BYTES * REG_TOD_SEC_LO));
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      tod_high_q       <= '0;
-      tod_nsec_q       <= '0;
-      tod_high_valid_q <= 1'b0;
-    end else if (tod_low_read) begin
-      tod_high_q       <= tod_sec_i[TOD_SEC_W-1:APB_DATA_W];
-      tod_nsec_q       <= tod_nsec_i;
-      tod_high_valid_q <= 1'b1;
+      region_q <= decode_region(addr_q);
     end
   end
 
   // Check and second read selection
   logic refuse;
-  logic [APB_DATA_W-1:0] eaxc_word;
   logic [APB_DATA_W-1:0] region_word_q;
 
   always_comb begin
-    eaxc_word                            = '0;
-    eaxc_word[EAXC_W-1:0]                = eaxc_pick_q.eaxc;
-    eaxc_word[EAXC_STREAM_LSB+:STREAM_W] = eaxc_pick_q.stream;
-    eaxc_word[EAXC_VALID_BIT]            = eaxc_pick_q.valid;
-  end
-
-  always_comb begin
     case (region_q)
-      REGION_GLOBAL: begin
-        case (global_index)
-          REG_FRAME_PERIOD: begin
-            refuse = (|not_stopped) || update_active
-                || (wdata_q[PERIOD_W-1:0] < PERIOD_W'(PERIOD_MIN));
-          end
-          REG_FRAME_LOAD: refuse = (|not_stopped) || update_active;
-          REG_ECC_INJECT: refuse = ecc_inject_refuse;
-          REG_REASSEMBLY: refuse = |not_stopped;
-          REG_REASSEMBLY_TIMEOUT: begin
-            refuse = wdata_q[REASM_TIMEOUT_W-1:0] < REASM_TIMEOUT_W'(TIMEOUT_MIN);
-          end
-          REG_HIGH_WATER, REG_IRQ_STATUS, REG_IRQ_ENABLE, REG_ECC_LOG, REG_ECC_STATUS: begin
-            refuse = 1'b0;
-          end
-          default: refuse = 1'b1;
-        endcase
-      end
+      REGION_GLOBAL:            refuse = global_refuse;
       REGION_EAXC:              refuse = 1'b0;
       REGION_TAPS, REGION_COEF: refuse = set_in_use[coef_set];
       REGION_STREAM:            refuse = stream_refuse;
@@ -501,7 +444,7 @@ module bby_csr
       if (region_q == REGION_EAXC) begin
         region_word_q <= eaxc_word;
       end else begin
-        region_word_q <= global_word_q;
+        region_word_q <= global_word;
       end
     end else if ((state_q == APB_HOLD) && (hold_q == '0)) begin
       error_q <= error_q || switch_arm_refuse;
@@ -512,7 +455,6 @@ module bby_csr
   // commit, so an enable is checked against BUSY once more here. Whatever a
   // switch makes armed or not is also judged here, from the commit cycle.
   logic late_error;
-  logic write_global;
   logic read_counter_low;
   logic counter_region;
   logic [APB_DATA_W-1:0] counter_low_word;
@@ -525,7 +467,6 @@ module bby_csr
       || ((region_q == REGION_SWITCH) && switch_late_refuse)
       || (((region_q == REGION_TAPS) || (region_q == REGION_COEF)) && set_armed[coef_set]));
   assign commit = (state_q == APB_RESPOND) && write_q && !error_q && !late_error;
-  assign write_global = commit && (region_q == REGION_GLOBAL);
   assign counter_region = (region_q == REGION_STREAM_COUNT) || (region_q == REGION_PORT_COUNT)
       || (region_q == REGION_GLOBAL_COUNT);
   assign read_counter_low = (state_q == APB_RESPOND) && !write_q && !error_q && counter_region
@@ -560,70 +501,6 @@ module bby_csr
     end
   end
 
-  // Global registers
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      period_q     <= PERIOD_RESET;
-      frame_load_q <= '0;
-    end else if (write_global) begin
-      if (global_index == REG_FRAME_PERIOD) begin
-        period_q <= wdata_q[PERIOD_W-1:0];
-      end
-      if (global_index == REG_FRAME_LOAD) begin
-        frame_load_q <= wdata_q[FRAME_W-1:0];
-      end
-    end
-  end
-
-  // Reassembly
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      reassembly_q         <= 1'b0;
-      reassembly_timeout_q <= REASM_TIMEOUT_W'(REASM_TIMEOUT_RESET);
-    end else if (write_global) begin
-      if (global_index == REG_REASSEMBLY) begin
-        reassembly_q <= wdata_q[0];
-      end
-      if (global_index == REG_REASSEMBLY_TIMEOUT) begin
-        reassembly_timeout_q <= wdata_q[REASM_TIMEOUT_W-1:0];
-      end
-    end
-  end
-
-  // Time base updates, each held until the crossing has taken it
-  logic period_write;
-  logic load_write;
-
-  assign period_write = write_global && (global_index == REG_FRAME_PERIOD);
-  assign load_write = write_global && (global_index == REG_FRAME_LOAD);
-  assign period_update_o = period_request_q && !timebase_update_busy_i;
-  assign frame_load_update_o = load_request_q && !period_request_q && !timebase_update_busy_i;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      period_request_q <= 1'b0;
-      load_request_q   <= 1'b0;
-      update_sent_q    <= 1'b0;
-    end else begin
-      period_request_q <= period_write || (period_request_q && !period_update_o);
-      load_request_q   <= load_write || (load_request_q && !frame_load_update_o);
-      update_sent_q    <= period_update_o || frame_load_update_o;
-    end
-  end
-
-  // eAxC tables
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      eaxc_q <= '0;
-    end else if (commit && (region_q == REGION_EAXC)) begin
-      eaxc_q[eaxc_port][eaxc_index] <= '{
-          valid: wdata_q[EAXC_VALID_BIT],
-          eaxc: wdata_q[EAXC_W-1:0],
-          stream: wdata_q[EAXC_STREAM_LSB+:STREAM_W]
-      };
-    end
-  end
-
   // Interrupts
   bby_csr_irq #(
       .IRQ_W(IRQ_W)
@@ -640,8 +517,8 @@ module bby_csr
       .corrected_i       (|ecc_corrected_i),
       .switch_done_i     (|switch_take),
       .reassembly_drop_i (reasm_event_valid_i && (reasm_event_i == REASM_ENTRY_DROP)),
-      .status_write_i    (write_global && (global_index == REG_IRQ_STATUS)),
-      .enable_write_i    (write_global && (global_index == REG_IRQ_ENABLE)),
+      .status_write_i    (irq_status_write),
+      .enable_write_i    (irq_enable_write),
       .data_i            (wdata_q[IRQ_W-1:0]),
       .status_o          (irq_status),
       .enable_o          (irq_enable),
@@ -654,9 +531,9 @@ module bby_csr
       .rst_ni         (rst_ni),
       .setup_i        ((state_q == APB_IDLE) && psel_i),
       .data_i         (wdata_q),
-      .log_write_i    (write_global && (global_index == REG_ECC_LOG)),
-      .inject_write_i (write_global && (global_index == REG_ECC_INJECT)),
-      .status_write_i (write_global && (global_index == REG_ECC_STATUS)),
+      .log_write_i    (ecc_log_write),
+      .inject_write_i (ecc_inject_write),
+      .status_write_i (ecc_status_write),
       .inject_refuse_o(ecc_inject_refuse),
       .log_word_o     (ecc_log_word),
       .inject_word_o  (ecc_inject_word),
@@ -668,15 +545,6 @@ module bby_csr
       .done_i         (inject_done_i),
       .missed_i       (inject_missed_i)
   );
-
-  // High-water restart
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      high_water_clear_q <= 1'b0;
-    end else begin
-      high_water_clear_q <= write_global && (global_index == REG_HIGH_WATER);
-    end
-  end
 
   // Coefficient sets
   bby_csr_coef u_coef (
@@ -736,20 +604,15 @@ module bby_csr
     end
   end
 
-  assign prdata_o             = prdata_q;
-  assign pready_o             = pready_q;
-  assign pslverr_o            = pslverr_q;
-  assign stream_cfg_o         = stream_cfg;
-  assign stream_enable_o      = stream_enable;
-  assign switch_armed_o       = switch_armed;
-  assign switch_cfg_o         = switch_cfg;
-  assign switch_taken_o       = switch_take;
-  assign eaxc_table_o         = eaxc_q;
-  assign period_value_o       = period_q;
-  assign frame_load_value_o   = frame_load_q;
-  assign high_water_clear_o   = high_water_clear_q;
-  assign reassembly_o         = reassembly_q;
-  assign reassembly_timeout_o = reassembly_timeout_q;
+  assign prdata_o        = prdata_q;
+  assign pready_o        = pready_q;
+  assign pslverr_o       = pslverr_q;
+  assign stream_cfg_o    = stream_cfg;
+  assign stream_enable_o = stream_enable;
+  assign switch_armed_o  = switch_armed;
+  assign switch_cfg_o    = switch_cfg;
+  assign switch_taken_o  = switch_take;
+  assign period_value_o  = period;
 
   // verilog_format: off
   // APB protocol
@@ -769,7 +632,7 @@ module bby_csr
   `BBY_ASSERT(a_request_known,
       !$isunknown(psel_i) && (psel_i -> !$isunknown({penable_i, pwrite_i, paddr_i})))
 
-  // Counter and ToD latches
+  // Counter latch
 `ifndef SYNTHESIS
   logic read_counter_high;
 
@@ -779,11 +642,6 @@ module bby_csr
   `BBY_ASSERT(a_latch_returned,
       (state_q == APB_RESPOND) && read_counter_high && !error_q
       |=> prdata_o == APB_DATA_W'($past(counter_high_word)))
-  `BBY_ASSERT(a_tod_latch_taken,
-      tod_low_read |=> tod_high_valid_q && tod_high_q == $past(tod_sec_i[TOD_SEC_W-1:APB_DATA_W])
-      && tod_nsec_q == $past(tod_nsec_i))
-  `BBY_ASSERT(a_tod_latch_held,
-      !tod_low_read |=> $stable(tod_high_q) && $stable(tod_nsec_q) && $stable(tod_high_valid_q))
 
   // Enable checks settle between a commit and the next check
 `ifndef SYNTHESIS
@@ -806,17 +664,6 @@ module bby_csr
   // Time base handover, dropped by the crossing while the radio side is in reset
   `BBY_ASSERT(a_update_taken,
       (period_update_o || frame_load_update_o) && !radio_in_reset_i |=> timebase_update_busy_i)
-  // REASSEMBLY only changes while every stream is stopped
-  `BBY_ASSERT(a_reassembly_stopped, !$stable(reassembly_q) |-> $past(not_stopped) == '0)
-  `BBY_ASSERT(a_timeout_minimum,
-      reassembly_timeout_q >= REASM_TIMEOUT_W'(TIMEOUT_MIN))
-
-  `BBY_ASSERT(a_update_value_held, update_active |=> $stable(period_q) && $stable(frame_load_q))
-
-  // A latched high word that the live ToD has moved past
-  `BBY_COVER(c_tod_high_latched,
-      state_q == APB_DECODE && !write_q && addr_q == APB_ADDR_W'(WORD_BYTES * REG_TOD_SEC_HI)
-      && tod_high_valid_q && tod_high_q != tod_sec_i[TOD_SEC_W-1:APB_DATA_W])
 
   // Arms accepted and refused
   `BBY_COVER(c_arm_accepted, commit && region_q == REGION_SWITCH && switch_arm_access)

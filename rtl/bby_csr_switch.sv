@@ -93,6 +93,23 @@ module bby_csr_switch
   logic [NUM_STREAMS-1:0] taken_event_q;
   logic [NUM_STREAMS-1:0] started_q;
 
+  // The time base is registered where it enters, because it comes from flops
+  // of the crossing with a wide fan-out and the time subtractor right behind
+  // the port missed the packet clock in one build. The arm checks, the start
+  // flag included, all see the same copy one cycle late.
+  time_t time_now_q;
+  epoch_t epoch_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      time_now_q <= '0;
+      epoch_q    <= '0;
+    end else begin
+      time_now_q <= time_now_i;
+      epoch_q    <= epoch_i;
+    end
+  end
+
   // Take, cancel and arm of each stream
   logic [NUM_STREAMS-1:0] take;
   logic [NUM_STREAMS-1:0] cancel;
@@ -137,7 +154,7 @@ module bby_csr_switch
         end
         taken_event_q[s] <= radio_event_i[s].switch_taken;
         started_q[s] <= enable_i[s]
-            && (started_q[s] || (epoch_i.frame == stream_cfg_i[s].arm_frame));
+            && (started_q[s] || (epoch_q.frame == stream_cfg_i[s].arm_frame));
       end
     end
   end
@@ -262,13 +279,13 @@ module bby_csr_switch
       early_q        <= '0;
       period_q       <= '0;
     end else begin
-      distance_q <= switch_frame_q - epoch_i.frame;
-      arm_distance_q <= arm_frame_q - epoch_i.frame;
-      started_now_q <= started_q[stream_i] || (epoch_i.frame == arm_frame_q);
-      elapsed_q <= time_now_i - epoch_i.epoch;
+      distance_q <= switch_frame_q - epoch_q.frame;
+      arm_distance_q <= arm_frame_q - epoch_q.frame;
+      started_now_q <= started_q[stream_i] || (epoch_q.frame == arm_frame_q);
+      elapsed_q <= time_now_q - epoch_q.epoch;
       advance_q <= pick_cfg.timing_advance;
       early_q <= pick_cfg.early_limit;
-      period_q <= epoch_i.period;
+      period_q <= epoch_q.period;
     end
   end
 

@@ -35,6 +35,8 @@ bby_csr_enable_check.sv
 bby_csr_irq.sv
 bby_csr_streams.sv
 bby_csr_switch.sv
+bby_csr_global.sv
+bby_csr_eaxc.sv
 bby_playout_decide.sv
 bby_playout_gate.sv
 bby_playout_rate.sv

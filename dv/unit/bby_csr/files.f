@@ -8,5 +8,7 @@
 ../../../rtl/bby_csr_coef.sv
 ../../../rtl/bby_csr_streams.sv
 ../../../rtl/bby_csr_switch.sv
+../../../rtl/bby_csr_global.sv
+../../../rtl/bby_csr_eaxc.sv
 ../../../rtl/bby_csr_ecc.sv
 ../../../rtl/bby_csr.sv
