@@ -374,6 +374,11 @@ of the completing fragment, and from there it is classed and played like an
 unfragmented message that arrived at that time. Otherwise the entry is
 dropped with all its fragments (malformed).
 
+A complete entry leaves the table at once, and its descriptor waits for its
+last joins outside it (a few cycles). A copy of one of its fragments that
+arrives after that starts a new entry, which the stale rule or the timeout
+drops later.
+
 An entry is also dropped with all its fragments
 
 * when its sequence number falls 64 or more behind the newest of its stream,

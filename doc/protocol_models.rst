@@ -214,6 +214,15 @@ and the second E are switched off by ``MALFORMED: false``, because the drop
 they cause falls in the same step as a completion and they nearly triple the
 run time.
 
+Two choices of the design are simpler in the model. The design gives each
+place two blocks of records, so a place takes a new message while it still
+frees a dropped one, where the model frees the place first. And the design
+takes a complete entry out of the table at once and lets its descriptor wait
+for the joins outside, where the model keeps the entry until they land, so a
+late copy of one of its fragments is a duplicate in the model and starts a
+new entry in the design. Neither changes who owns a chain, which is what the
+model checks.
+
 Results
 -------
 
