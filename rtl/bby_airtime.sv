@@ -47,10 +47,15 @@ module bby_airtime
 
   logic [AIRTIME_LATENCY-1:0] valid_q;
 
-  // Stage 1: frame distance, sample offset, operands
+  // Stage 1: frame distance and operands
+  //
+  // The rate often comes late, from the caller's choice of a frame's rate, so
+  // it is only registered here and the sample index is shifted in stage 2,
+  // where the index row enters the tree beside the partial products.
   logic signed [FRAME_W-1:0] delta_full;
   logic signed [FRAME_DELTA_W-1:0] delta_d, delta_q;
-  time_t   index_time_q;
+  index_t  index_q;
+  rate_e   rate_q;
   time_t   epoch_q;
   time_t   offset_q;
   period_t period_q;
@@ -69,21 +74,23 @@ module bby_airtime
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      delta_q      <= '0;
-      index_time_q <= '0;
-      epoch_q      <= '0;
-      offset_q     <= '0;
-      period_q     <= '0;
+      delta_q  <= '0;
+      index_q  <= '0;
+      rate_q   <= RATE_122M88;
+      epoch_q  <= '0;
+      offset_q <= '0;
+      period_q <= '0;
     end else if (valid_i) begin
-      delta_q      <= delta_d;
-      index_time_q <= time_t'(index_i) << rate_shift(rate_i);
-      epoch_q      <= epoch_i.epoch;
-      offset_q     <= time_t'(offset_i);
-      period_q     <= epoch_i.period;
+      delta_q  <= delta_d;
+      index_q  <= index_i;
+      rate_q   <= rate_i;
+      epoch_q  <= epoch_i.epoch;
+      offset_q <= time_t'(offset_i);
+      period_q <= epoch_i.period;
     end
   end
 
-  // Stage 2: partial products and operands compressed to two rows
+  // Stage 2: sample time, partial products and operands compressed to two rows
   //
   // The frame product is formed as shifted copies of the period, one per bit
   // of the frame distance, and the sign bit's row is subtracted as its
@@ -108,7 +115,7 @@ module bby_airtime
         ~(time_t'(period_q) << (FRAME_DELTA_W - 1)) : '0;
     row[FRAME_DELTA_W] = epoch_q;
     row[FRAME_DELTA_W+1] = offset_q;
-    row[FRAME_DELTA_W+2] = index_time_q;
+    row[FRAME_DELTA_W+2] = time_t'(index_q) << rate_shift(rate_q);
   end
 
   for (genvar i = 0; i < FIRST_LEVEL; i++) begin : g_level1

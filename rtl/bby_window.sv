@@ -101,6 +101,22 @@ module bby_window
     end
   end
 
+  // Epoch from the crossing
+  //
+  // We register the epoch on entry, as playout does, because its wires from
+  // the crossing fan out to both units and would otherwise start the rate
+  // choice and the frame distance. The window then takes a new epoch in the
+  // same cycle as playout.
+  epoch_t epoch_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      epoch_q <= '0;
+    end else begin
+      epoch_q <= epoch_i;
+    end
+  end
+
   // Stage 0: descriptor and its stream's configuration
   logic t0_valid_q;
   msg_desc_t t0_desc_q;
@@ -139,7 +155,7 @@ module bby_window
       .switch_cfg_i   (switch_cfg_i),
       .switch_frame_i (switch_frame_i),
       .switch_taken_i (switch_taken_i),
-      .frame_now_i    (epoch_i.frame),
+      .frame_now_i    (epoch_q.frame),
       .pick_i         (accept),
       .pick_stream_i  (accepted.stream),
       .frame_i        (t0_desc_q.body.frame),
@@ -152,7 +168,7 @@ module bby_window
     t0_side.rate        = t0_rate;
     t0_side.early_limit = t0_early_limit_q;
     t0_side.late_limit  = t0_late_limit_q;
-    t0_side.period      = epoch_i.period;
+    t0_side.period      = epoch_q.period;
   end
 
   // Air time of the first sample
@@ -167,7 +183,7 @@ module bby_window
       .index_i   (t0_desc_q.body.index),
       .rate_i    (t0_rate),
       .offset_i  ($signed({2'b00, t0_timing_advance_q})),
-      .epoch_i   (epoch_i),
+      .epoch_i   (epoch_q),
       .valid_o   (air_valid),
       .air_time_o(air_time)
   );
