@@ -158,7 +158,11 @@ cycle. ``bby_airtime`` forms the frame product as one shifted copy of the
 period per bit of the frame distance (the sign bit's copy subtracted),
 reduces these rows together with the epoch, the offset and the sample time in
 a carry-save tree, and adds the two remaining rows in two 20-bit halves over
-two cycles. The window adds each limit to the arrival time and subtracts the
+two cycles. The window, like playout, takes the epoch from a register of its
+own, because the crossing's epoch register fans out to both units and the
+window's rate choice and index shift behind it missed the packet clock once
+reassembly made the design larger. The index is shifted by the rate in the
+second stage, beside the partial products. The window adds each limit to the arrival time and subtracts the
 bound from the air time in halves as well. Classification is bit-exact with a
 plain 40-bit calculation, and an assertion in ``bby_airtime`` compares every
 result with one. An insert leaves the window's queue the cycle after reorder
