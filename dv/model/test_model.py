@@ -2301,3 +2301,86 @@ def test_lost_fragment_zero_fills_its_message():
     # positions 100 to 199 of frame 2 are zero-filled once the gate of 199 has passed, and 200 is not yet
     gate_199 = air(2, 199) - CFG.late + GATE_GUARD
     assert model.stream_counters(0, t=gate_199)[7] == 100
+
+
+# Short fragments
+
+from short_fragments import (PlayedMessage, cell_period, cell_samples, played_messages,  # noqa: E402
+                             short_fragment_faults, worst_run)
+
+
+def test_cell_period():
+    assert [cell_period(n) for n in (1, 4, 5, 8)] == [23, 23, 27.5, 44]
+
+
+def test_cell_samples_follow_last_bytes():
+    assert cell_samples(PACK_16, 8, [1] * 32) == [0, 0, 0, 1] * 8
+    assert cell_samples(PACK_16, 240, [960]) == [16] * 15
+    assert cell_samples(PACK_16, 40, [70, 90]) == [16, 1, 16, 7]
+    # sample 0 of a BFP9 group ends in byte 3 and sample 1 in byte 5
+    assert cell_samples(ecpri.PACK_BFP9, 12, [5, 23]) == [1, 11]
+    assert cell_samples(ecpri.PACK_BFP12, 24, [37, 1, 36]) == [12, 0, 12]
+
+
+def test_worst_run():
+    assert worst_run([5, 5, 5], 4) == (0.0, None, None)
+    assert worst_run([5, 0, 1, 9, 0], 4) == (7.0, 1, 2)
+
+
+def played(stream, seq, index, count, pieces, packing=PACK_16):
+    return PlayedMessage(stream, seq, 2, index, count, packing, pieces)
+
+
+def test_rule_on_one_byte_fragments():
+    # eight samples in 32 one-byte cells fall 29.7 short at 30.72 Msps, and two such messages in a row 59.4
+    single = [played(0, 0, 0, 8, [1] * 32), played(0, 1, 8, 240, [960])]
+    assert short_fragment_faults(single, {0: 16}, 3) == []
+    faults = short_fragment_faults(single, {0: 4}, 3)
+    assert len(faults) == 1 and "stream 0: 32 cells from seq 0 to seq 0 complete 8 samples" in faults[0]
+    double = [played(0, 1, 8, 8, [1] * 32), played(0, 0, 0, 8, [1] * 32)]
+    faults = short_fragment_faults(double, {0: 16}, 3)
+    assert len(faults) == 1 and "64 cells from seq 0 to seq 1" in faults[0]
+    assert short_fragment_faults(double, {0: 16, 1: 4}, 3) == short_fragment_faults(double, {0: 16}, 3)
+
+
+# least average sample bytes per cell of a long message: (cps, streams running): 16-bit, BFP9, BFP12
+LEAST_BYTES = {(4, 4): (19, 11, 15), (4, 8): (37, 22, 28), (8, 4): (10, 6, 8), (8, 8): (19, 11, 14),
+               (16, 4): (5, 3, 4), (16, 8): (10, 6, 7)}
+
+
+@pytest.mark.parametrize("cps,running", sorted(LEAST_BYTES))
+def test_rule_matches_least_bytes_table(cps, running):
+    # the shortfall of one byte less grows by at most 0.012 samples a cell, so the message is long
+    cells = 20000
+    for packing, least in zip((PACK_16, ecpri.PACK_BFP9, ecpri.PACK_BFP12), LEAST_BYTES[cps, running]):
+        for size, meets in ((least, True), (least - 1, False)):
+            unit = 4 if packing == PACK_16 else ecpri.group_bytes(packing)
+            count = cells * size // unit * (1 if packing == PACK_16 else 12)
+            length = ecpri.sample_bytes(packing, count)
+            pieces = [size] * (length // size) + ([length % size] if length % size else [])
+            faults = short_fragment_faults([played(3, 0, 0, count, pieces, packing)], {3: cps}, running)
+            assert (faults == []) == meets, (packing, size, faults)
+
+
+def test_played_messages_follow_the_table():
+    rows = table((0, (True, 0x100, 4)))
+    packing = {4: PACK_16}
+
+    def arrivals(*frames):
+        return [parse_frame(ether(data), False, rows, packing, reassembly=True) for data in frames]
+
+    whole = iq_message(1, 2, 0, 16)
+    split = iq_message(2, 2, 16, 16)
+    parts = split.fragments([10, 20])
+    body = split.sample_bytes()
+    broken = iq_message(3, 2, 32, 16)
+    second_e = [fragment_bytes(broken, 0, False, body[:10]), fragment_bytes(broken, 2, True, body[20:]),
+                fragment_bytes(broken, 1, True, body[10:20])]
+    short = iq_message(4, 2, 48, 16)
+    lost = iq_message(5, 2, 64, 16).fragments([30])[1:]
+    stranger = IqMessage(0x200, 6, 2, 80, 16, PACK_16, decoded(whole))
+    frames = ([whole.ecpri_bytes(), parts[2], parts[0], parts[2], parts[1]] + second_e
+              + short.fragments([30])[:1] + [fragment_bytes(short, 1, True, body[30:63])] + lost
+              + [stranger.ecpri_bytes()])
+    out = played_messages(arrivals(*frames))
+    assert [(m.seq, m.index, m.count, m.pieces) for m in out] == [(1, 0, 16, [64]), (2, 16, 16, [10, 10, 44])]

@@ -1,3 +1,4 @@
+import dataclasses
 import random
 import sys
 
@@ -13,10 +14,12 @@ import cocotb  # noqa: E402
 from cocotb.triggers import Timer  # noqa: E402
 
 import regs  # noqa: E402
-from ecpri import GROUP, PACK_16, PACK_BFP9, PACK_BFP12, RX_ACCEPTED, RX_FRAGMENTED, IqMessage  # noqa: E402
+from ecpri import (GROUP, PACK_16, PACK_BFP9, PACK_BFP12, RX_ACCEPTED, RX_FRAGMENTED, IqMessage,  # noqa: E402
+                   parse_frame)
 from frames import fragment_packet, iq_packet  # noqa: E402
 from playout import CLASS_DELAY, STOP_TIME  # noqa: E402
 from resampler import D_ALIGN  # noqa: E402
+from short_fragments import played_messages, short_fragment_faults  # noqa: E402
 from stimulus import (COUNTER_SLACK, StreamPlan, air, check_port_counters, compare_outputs,  # noqa: E402
                       counter_faults, gate, program_stream, random_samples, read_stream_counters)
 from test_ecc import (JITTER, LEAD, P, TA, TAP, Injector, Shot, _send, at, bound_faults, check_irq,  # noqa: E402
@@ -27,6 +30,10 @@ SPACING = 60
 # a short timeout, still well above the spread of one message's fragments
 TIMEOUT = 4096
 COUNTER_NAMES = ("REASSEMBLED", "FRAGMENTS_DROPPED", "ENTRIES_DROPPED")
+# CFG rate field
+RATE_122 = 0
+RATE_61 = 1
+RATE_30 = 2
 
 
 # Messages and their fragments
@@ -88,6 +95,18 @@ def finish_time(first, plan, message, rng, lead=LEAD):
 
 
 # Checks
+
+def check_short_fragments(plans, schedule):
+    """Fails the test before it runs where its schedule of (send cycle, port, packet, ...) items breaks the rule
+    for short fragments, because such a stream may run its FIFO dry and play last-guard zeros."""
+    table = [(True, plan.eaxc_id, plan.stream) for plan in plans]
+    packings = {plan.stream: plan.cfg.packing for plan in plans}
+    arrivals = [parse_frame(bytes(item[2]), False, table, packings, reassembly=True)
+                for item in sorted(schedule, key=lambda item: item[0])]
+    faults = short_fragment_faults(played_messages(arrivals), {plan.stream: plan.cfg.cps for plan in plans},
+                                   len(plans))
+    assert not faults, "\n".join(faults)
+
 
 async def read_reassembly_counters(env, streams):
     start = env.radio_cycle()
@@ -158,8 +177,13 @@ async def end_checks(env, model, streams, frames, irq_expected=None, other_irq=0
 
 
 def make_plans(streams, arm):
-    return [StreamPlan(stream, plain_config(packing, arm), port, eaxc_id, entry, size)
-            for stream, packing, port, eaxc_id, entry, size in streams]
+    """Plans of (stream, packing, port, eaxc_id, entry, size) rows, each at 122.88 Msps unless a seventh field
+    gives its rate."""
+    plans = []
+    for stream, packing, port, eaxc_id, entry, size, *rate in streams:
+        cfg = dataclasses.replace(plain_config(packing, arm), rate=rate[0] if rate else RATE_122)
+        plans.append(StreamPlan(stream, cfg, port, eaxc_id, entry, size))
+    return plans
 
 
 async def setup(dut, seed, streams, timeout=None):
@@ -198,17 +222,22 @@ async def wait_stopped(env, stream, faults):
 
 # Stimulus of each test, kept apart from the bench so that it can be run through the model alone
 
+# One-byte fragments give a cell about one sample, which only a 30.72 Msps stream can afford, so the short
+# messages go on streams 0 to 2 and the faster streams get the longer cuts.
 PACKING_STREAMS = [
-    (0, PACK_16, 0, 0x0F00, 2, 240),
-    (1, PACK_BFP9, 1, 0x0F01, 4, 120),
-    (2, PACK_BFP12, 0, 0x0F02, 6, 120),
+    (0, PACK_16, 0, 0x0F00, 2, 240, RATE_30),
+    (1, PACK_BFP9, 1, 0x0F01, 4, 120, RATE_30),
+    (2, PACK_BFP12, 0, 0x0F02, 6, 120, RATE_30),
+    (3, PACK_16, 1, 0x0F03, 8, 240, RATE_122),
+    (4, PACK_BFP12, 0, 0x0F04, 10, 156, RATE_61),
 ]
 
 
 def packings_stimulus(plans, first, arm, rng):
     """Two frames per stream. Every fifth message goes whole, messages of 40 bytes or less in one-byte
     fragments, the rest in 2 to 5 fragments cut at random bytes. Stream 2 alternates between the ports."""
-    sizes = {0: [8, 232, 240, 120, 240], 1: [12, 108, 120, 240], 2: [12, 156, 120]}
+    sizes = {0: [8, 232, 240, 120, 240], 1: [12, 108, 120, 240], 2: [12, 156, 120], 3: [240, 232, 120],
+             4: [156, 120, 24]}
     schedule = []
     fragmented = 0
     for plan in plans:
@@ -401,6 +430,7 @@ async def test_fragment_packings(dut):
     counter."""
     env, first, faults, rng, arm, plans = await setup(dut, 71, PACKING_STREAMS)
     schedule, fragmented = packings_stimulus(plans, first, arm, rng)
+    check_short_fragments(plans, schedule)
     cocotb.log.info(f"{fragmented} messages fragmented, {len(schedule)} frames")
     await env.send_at(schedule)
     await played(env, first, arm, 2)
@@ -417,7 +447,9 @@ async def test_fragment_packings(dut):
 async def test_fragment_order(dut):
     """Fragments reversed, shuffled, interleaved with other messages and spread over both ports."""
     env, first, faults, rng, arm, plans = await setup(dut, 73, ORDER_STREAMS)
-    await env.send_at(order_stimulus(plans, first, arm, rng))
+    schedule = order_stimulus(plans, first, arm, rng)
+    check_short_fragments(plans, schedule)
+    await env.send_at(schedule)
     await played(env, first, arm, 2)
     model = env.model()
     faults += await end_checks(env, model, [p.stream for p in plans], 2, irq_expected=0)
@@ -436,6 +468,7 @@ async def test_fragment_loss(dut):
     env, first, faults, rng, arm, plans = await setup(dut, 79, LOSS_STREAMS, timeout=TIMEOUT)
     await env.write(regs.IRQ_ENABLE, regs.IRQ_REASSEMBLY_DROP)
     schedule = loss_stimulus(plans, first, arm, rng)
+    check_short_fragments(plans, schedule)
     await env.send_at(schedule)
     await env.drain()
 
@@ -463,7 +496,9 @@ async def test_fragment_malformed(dut):
     """Lengths that disagree with fragment 0's count, too short and too long, a second E and a fragment above
     the last subsequence. Each entry is dropped whole and its positions are zero-filled."""
     env, first, faults, rng, arm, plans = await setup(dut, 83, MALFORMED_STREAMS)
-    await env.send_at(malformed_stimulus(plans, first, arm, rng))
+    schedule = malformed_stimulus(plans, first, arm, rng)
+    check_short_fragments(plans, schedule)
+    await env.send_at(schedule)
     await played(env, first, arm, 2)
     model = env.model()
     faults += await end_checks(env, model, [p.stream for p in plans], 2, irq_expected=regs.IRQ_REASSEMBLY_DROP)
@@ -480,6 +515,7 @@ async def test_fragment_stop(dut):
     env, first, faults, rng, arm, plans = await setup(dut, 89, STOP_STREAMS)
     stream, other = STOPPED_STREAM, plans[1].stream
     schedule, held = stop_stimulus(plans, first, arm, rng)
+    check_short_fragments(plans, schedule)
     cocotb.start_soon(env.send_at(schedule))
     await env.wait_radio(stop_time(first, arm))
     await env.stop(stream)
@@ -556,6 +592,7 @@ async def test_reassembly_registers(dut):
         finish = finish_time(first, plan, message, rng)
         packets = fragments_of(plan, message, sample_split(rng, message, 3))
         schedule += fragment_schedule(plan, message, packets, finish, ports={0: 0, 1: 1, 2: 0})
+    check_short_fragments([plan], schedule)
     await env.send_at(schedule)
     await env.drain()
 
@@ -603,8 +640,10 @@ async def test_fragment_ecc(dut):
     counted, and a word past the fragment's last byte is counted but zeroes nothing."""
     env, first, faults, rng, arm, plans = await setup(dut, 101, ECC_STREAMS)
     injector = Injector(env, faults)
+    sends = ecc_stimulus(plans, first, arm, rng)
+    check_short_fragments(plans, sends)
     items = []
-    for send, port, packet, shot, where in ecc_stimulus(plans, first, arm, rng):
+    for send, port, packet, shot, where in sends:
         data = bytes(packet)
         if shot is None:
             action = (lambda p, d: lambda: _send(env, p, d))(port, data)

@@ -21,8 +21,8 @@ from playout import CLASS_DELAY, CLASS_ON_TIME, GAIN_UNITY  # noqa: E402
 from resampler import design_taps  # noqa: E402
 from stimulus import air, program_stream, random_samples  # noqa: E402
 from test_ecc import LEAD, P, TAP  # noqa: E402
-from test_reassembly import (SPACING, end_checks, fragment_schedule, fragments_of, make_plans,  # noqa: E402
-                             played, sample_split, setup, sized_messages)
+from test_reassembly import (SPACING, check_short_fragments, end_checks, fragment_schedule,  # noqa: E402
+                             fragments_of, make_plans, played, sample_split, setup, sized_messages)
 from test_top import bring_up, report  # noqa: E402
 
 TABLE_ENTRIES = 16
@@ -120,6 +120,7 @@ async def test_table_full_recovery(dut):
     Every new message while the table is full drops the entry created earliest and takes its place."""
     env, first, faults, rng, arm, plans = await setup(dut, 211, FULL_STREAMS, timeout=FULL_TIMEOUT)
     schedule, sent = table_full_stimulus(plans, first, arm, rng)
+    check_short_fragments(plans, schedule)
     await env.send_at(schedule)
     await played(env, first, arm, 2)
     model = env.model()
@@ -169,7 +170,9 @@ async def test_eviction_after_join(dut):
     """The entry created earliest is evicted just after a fragment that owes it a join. Its chains may go back
     only once the join has landed, and every cell comes back."""
     env, first, faults, rng, arm, plans = await setup(dut, 241, EVICT_STREAMS, timeout=EVICT_TIMEOUT)
-    await env.send_at(eviction_stimulus(plans, first, arm, rng))
+    schedule = eviction_stimulus(plans, first, arm, rng)
+    check_short_fragments(plans, schedule)
+    await env.send_at(schedule)
     await played(env, first, arm, 2)
     model = env.model()
     faults += await end_checks(env, model, [p.stream for p in plans], 2, irq_expected=regs.IRQ_REASSEMBLY_DROP)
@@ -220,6 +223,7 @@ async def test_stale_after_loss(dut):
     schedule, sent = stale_stimulus(plans, first, arm, rng)
     if sent < 513:
         faults.append(f"only {sent} messages sent")
+    check_short_fragments(plans, schedule)
     await env.send_at(schedule)
     await played(env, first, arm, STALE_FRAMES)
     model = env.model()
@@ -238,9 +242,11 @@ async def test_stale_after_loss(dut):
 
 # Sixteen messages whose last fragments come together
 
+# Fragments of 20 sample bytes give each cell 5 samples, above the 4.7 that a 122.88 Msps stream needs with up
+# to four streams running
 INTERLEAVED_STREAMS = [
-    (4, PACK_16, 0, 0x0F74, 6, 96),
-    (5, PACK_16, 1, 0x0F75, 7, 96),
+    (4, PACK_16, 0, 0x0F74, 6, 160),
+    (5, PACK_16, 1, 0x0F75, 7, 160),
 ]
 INTERLEAVED_PER_STREAM = 8
 INTERLEAVED_FRAGMENTS = 32
@@ -249,7 +255,7 @@ FINAL_MARGIN = 400
 
 
 def interleaved_stimulus(plans, first, arm, rng):
-    """The first eight messages of frame arm + 1 of both streams, each in 32 fragments of 12 bytes. Fragments
+    """The first eight messages of frame arm + 1 of both streams, each in 32 fragments of 20 bytes. Fragments
     0 to 30 go round robin over the 16 messages and both ports, and the 16 last fragments are queued together,
     eight on each port, so that the first message of each stream arrives a few hundred cycles above its late
     limit."""
@@ -280,6 +286,7 @@ async def test_interleaved_completion(dut):
     schedule, sent = interleaved_stimulus(plans, first, arm, rng)
     if sent != TABLE_ENTRIES:
         faults.append(f"{sent} messages in progress, the test was built for {TABLE_ENTRIES}")
+    check_short_fragments(plans, schedule)
     await env.send_at(schedule)
     await played(env, first, arm, 2)
     model = env.model()
@@ -326,6 +333,7 @@ async def test_one_cell_line_rate(dut):
                                                            gain=GAIN_UNITY)
     await env.write(regs.HIGH_WATER, 0)
     schedule, sent = line_rate_stimulus(plans, first, arm, rng)
+    check_short_fragments(plans, schedule)
     await env.send_at(schedule)
     await played(env, first, arm, LINE_FRAMES)
     model = env.model()
@@ -395,6 +403,7 @@ async def test_tail_cell_reuse(dut):
     cycle, reuse = plans
     start = env.radio_cycle() + 200
     schedule = cycle_stimulus(cycle, start, rng)
+    check_short_fragments(plans, schedule)
     await env.send_at(schedule)
     await env.drain()
     await env.wait_radio(env.radio_cycle() + CLASS_DELAY)
@@ -405,7 +414,9 @@ async def test_tail_cell_reuse(dut):
     # the single-cell messages start two frames on, and the first ones take the cells freed last
     begin = (env.radio_cycle() + LEAD + 2 * P - first) // P
     frames = range(begin, begin + REUSE_FRAMES)
-    await env.send_at(reuse_stimulus(reuse, first, frames, rng))
+    schedule = reuse_stimulus(reuse, first, frames, rng)
+    check_short_fragments(plans, schedule)
+    await env.send_at(schedule)
     await played(env, first, begin, REUSE_FRAMES)
     model = env.model()
     faults += await end_checks(env, model, [cycle.stream, reuse.stream], begin - arm + REUSE_FRAMES,
@@ -453,6 +464,7 @@ async def test_timeout_outside_window(dut):
     env, first, faults, rng, arm, plans = await setup(dut, 239, TIMEOUT_STREAMS, timeout=SHORT_TIMEOUT)
     plan = plans[0]
     schedule, sent = timeout_stimulus(plans, first, arm, rng)
+    check_short_fragments(plans, schedule)
     await env.send_at(schedule)
     await played(env, first, arm, 2)
     model = env.model()
