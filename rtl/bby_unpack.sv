@@ -406,10 +406,16 @@ module bby_unpack
   assign ecc_zeroed_stream_o = fifo_wr_stream_o;
 
   // Stop: drop the queue of one stream per cycle, returning its chains
+  //
+  // A dropped chain waits in a register of its own and goes to the return
+  // queue in a cycle in which the engine returns none. This keeps the pick of
+  // the dropped stream, which starts from the steps in flight, out of the
+  // return queue's write, where it missed the clock.
   logic [NUM_STREAMS-1:0] drop_request;
   logic drop_fire;
   stream_t drop_stream;
-  logic drop_return;
+  logic drop_valid_q;
+  chain_t drop_chain_q;
 
   always_comb begin
     for (int s = 0; s < NUM_STREAMS; s++) begin
@@ -423,16 +429,28 @@ module bby_unpack
         drop_stream = stream_t'(s);
       end
     end
-    if (head_cmd[drop_stream].kind == RUN_DATA && (return_full || engine_return)) begin
+    if (drop_valid_q) begin
       drop_fire = 1'b0;
     end
   end
 
-  assign drop_return = drop_fire && head_cmd[drop_stream].kind == RUN_DATA;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drop_valid_q <= 1'b0;
+      drop_chain_q <= '0;
+    end else begin
+      if (drop_fire) begin
+        drop_valid_q <= head_kind[drop_stream] == RUN_DATA;
+        drop_chain_q <= head_cmd[drop_stream].chain;
+      end else if (!engine_return && !return_full) begin
+        drop_valid_q <= 1'b0;
+      end
+    end
+  end
 
   // Return queue
-  assign return_push = (engine_return && !return_full) || drop_return;
-  assign return_push_chain = engine_return ? engine_chain : head_cmd[drop_stream].chain;
+  assign return_push = !return_full && (engine_return || drop_valid_q);
+  assign return_push_chain = engine_return ? engine_chain : drop_chain_q;
 
   assign return_pop = !return_empty && ret_ready_i;
 
@@ -569,7 +587,7 @@ module bby_unpack
     for (int s = 0; s < NUM_STREAMS; s++) begin
       in_flight[s] = flight_q[s] != '0;
       idle_o[s] = !queue_filled[s] && !in_flight[s] && !started_q[s] && residual_empty[s] &&
-          return_empty;
+          !drop_valid_q && return_empty;
     end
   end
 
@@ -651,6 +669,9 @@ module bby_unpack
 
   `BBY_ASSERT(a_chain_once, !chain_unknown_q)
 
+  `BBY_ASSERT(a_drop_held,
+      drop_valid_q && (engine_return || return_full) |=> drop_valid_q && $stable(drop_chain_q))
+
   // A switch starts a frame, so its run always carries the frame tag
   `BBY_ASSERT(a_switch_on_frame_start, cmd_valid_i && cmd_i.switch_flag |-> cmd_i.start_of_frame)
 
@@ -667,6 +688,7 @@ module bby_unpack
   `BBY_COVER(c_switch_lane3, fifo_wr_valid_o && fifo_wr_word_o.switch_flag[3])
   `BBY_COVER(c_pick_while_owed, pick_fire && owed_q[pick_stream] != '0)
   `BBY_COVER(c_two_steps_in_flight, flight_q[pick_stream] == FLIGHT_W'(2))
+  `BBY_COVER(c_drop_behind_engine, drop_valid_q && engine_return)
   `BBY_COVER(c_switch_zero_run, step_pop && take_cmd.kind == RUN_ZERO && take_cmd.switch_flag)
   // verilog_format: on
 
