@@ -104,13 +104,12 @@ module bby_reassembly
   logic s1_valid_q;
   frag_desc_t s1_q;
   logic [PORT_W-1:0] s1_port_q;
+  logic [NUM_STREAMS-1:0] s1_stream_q;
   logic s2_valid_q;
   frag_desc_t s2_q;
   logic [PORT_W-1:0] s2_port_q;
-  logic s3_complete_q;
-  logic s4_complete_q;
-  logic [PORT_W-1:0] s3_port_q;
-  logic [PORT_W-1:0] s4_port_q;
+  logic [1:0] checking;
+  logic [1:0][PORT_W-1:0] checking_port;
 
   // Intake
   bby_reassembly_intake #(
@@ -131,11 +130,12 @@ module bby_reassembly
       .done_level_i      (done_level),
       .pending_fragment_i(s2_valid_q && s2_q.fragment),
       .pending_port_i    (s2_port_q),
-      .complete_i        ({s4_complete_q, s3_complete_q}),
-      .complete_port_i   ({s4_port_q, s3_port_q}),
+      .complete_i        (checking),
+      .complete_port_i   (checking_port),
       .valid_o           (s1_valid_q),
       .desc_o            (s1_q),
-      .port_o            (s1_port_q)
+      .port_o            (s1_port_q),
+      .stream_o          (s1_stream_q)
   );
 
   // Stage 1: lookup
@@ -143,6 +143,8 @@ module bby_reassembly
   stream_t [SLOTS-1:0] slot_stream;
   seq_t [SLOTS-1:0] slot_seq;
   logic [SLOTS-1:0] slot_half;
+  logic s2_first_q;
+  logic [LENGTH_W-1:0] s2_five_count_q;
   mask_t s2_bit_q;
   mask_t s2_above_q;
   logic s2_stale_q;
@@ -180,7 +182,8 @@ module bby_reassembly
   end
 
   bby_reassembly_lookup #(
-      .SLOT_BITS($bits(slot_t))
+      .SLOT_BITS($bits(slot_t)),
+      .LENGTH_W (LENGTH_W)
   ) u_lookup (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
@@ -188,6 +191,7 @@ module bby_reassembly
       .valid_i          (s1_valid_q),
       .desc_i           (s1_q),
       .port_i           (s1_port_q),
+      .stream_i         (s1_stream_q),
       .live_i           (live_q),
       .slot_i           (slot_q),
       .slot_stream_i    (slot_stream),
@@ -205,6 +209,8 @@ module bby_reassembly
       .valid_o          (s2_valid_q),
       .desc_o           (s2_q),
       .port_o           (s2_port_q),
+      .first_o          (s2_first_q),
+      .five_count_o     (s2_five_count_q),
       .bit_o            (s2_bit_q),
       .above_o          (s2_above_q),
       .stale_o          (s2_stale_q),
@@ -230,16 +236,12 @@ module bby_reassembly
   stream_t op_stream;
   seq_t op_seq;
   logic [SUBSEQ_W-1:0] op_subseq;
-  logic running;
-  logic newer;
   logic hit_live;
   logic victim_live;
 
   assign op_stream = s2_q.msg.stream;
   assign op_seq = s2_q.msg.seq;
   assign op_subseq = s2_q.subseq;
-  assign running = s2_running_q;
-  assign newer = s2_newer_q;
 
   // A stop or a timeout may have dropped the matched slot or the victim
   // after the lookup. A matched slot that is gone counts as no match, and a
@@ -268,7 +270,7 @@ module bby_reassembly
     if (s2_valid_q) begin
       if (!s2_q.fragment) begin
         op = OP_WHOLE;
-      end else if (!running || s2_stale_q || duplicate) begin
+      end else if (!s2_running_q || s2_stale_q || duplicate) begin
         op = OP_ALONE;
       end else if (malformed) begin
         op = OP_MALFORMED;
@@ -305,7 +307,7 @@ module bby_reassembly
       added.last = op_subseq;
       added.last_tail = s2_q.msg.body.chain.tail;
     end
-    if (op_subseq == '0) begin
+    if (s2_first_q) begin
       added.first_head = s2_q.msg.body.chain.head;
       added.frame = s2_q.msg.body.frame;
       added.index = s2_q.msg.body.index;
@@ -397,7 +399,7 @@ module bby_reassembly
       .rst_ni          (rst_ni),
       .stream_active_i (stream_active_i),
       .decision_valid_i(s2_valid_q),
-      .newer_i         (newer),
+      .newer_i         (s2_newer_q),
       .stream_i        (op_stream),
       .seq_i           (op_seq),
       .add_i           (add_slot),
@@ -422,91 +424,55 @@ module bby_reassembly
       .drop_expired_o  (drop_expired)
   );
 
-  // Stage 3: the completed message
-  msg_desc_t s3_desc_q;
-  logic [MSG_BYTES_W-1:0] s3_bytes_q;
-  logic [LENGTH_W-1:0] s3_five_count_q;
-  logic s3_alone_q;
-  stream_t s3_stream_q;
-  logic [BLOCK_W-1:0] s3_block_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      s3_complete_q <= 1'b0;
-      s3_alone_q <= 1'b0;
-      s3_desc_q <= '0;
-      s3_bytes_q <= '0;
-      s3_five_count_q <= '0;
-      s3_stream_q <= '0;
-      s3_block_q <= '0;
-      s3_port_q <= '0;
-    end else begin
-      s3_complete_q <= check;
-      s3_alone_q <= op == OP_ALONE;
-      s3_stream_q <= op_stream;
-      s3_port_q <= s2_port_q;
-      if (check) begin
-        s3_block_q <= {s2_hit_index_q, s2_slot_q.half};
-        s3_desc_q.stream <= op_stream;
-        s3_desc_q.seq <= op_seq;
-        s3_desc_q.arrival <= s2_q.msg.arrival;
-        s3_desc_q.body.frame <= added.frame;
-        s3_desc_q.body.index <= added.index;
-        s3_desc_q.body.count <= added.count;
-        s3_desc_q.body.packing <= added.packing;
-        s3_desc_q.body.chain.head <= added.first_head;
-        s3_desc_q.body.chain.tail <= added.last_tail;
-        s3_desc_q.body.chain.length <= added.cells;
-        s3_bytes_q <= added.bytes;
-        s3_five_count_q <= (LENGTH_W'(added.count) << 2) + LENGTH_W'(added.count);
-      end
-    end
-  end
-
-  // Stage 4: length check. Both sides are scaled by 12 so that no divide is
-  // needed, and the products get a stage of their own ahead of the compare.
-  // Five times the count comes from the stage before, so that every product
-  // is a single add.
-  logic [LENGTH_W-1:0] count_wide;
-  logic [LENGTH_W-1:0] s4_total_q;
-  logic [LENGTH_W-1:0] s4_expected_q;
-  msg_desc_t s4_desc_q;
-  logic s4_alone_q;
-  stream_t s4_stream_q;
-  logic [BLOCK_W-1:0] s4_block_q;
+  // Stages 3 and 4, the length check. Five times the count is registered by
+  // the lookup for the descriptor and added here from flops for the entry,
+  // so the select on subsequence 0 comes after both adds.
+  logic [LENGTH_W-1:0] five_count;
+  msg_desc_t completed;
+  logic s4_alone;
+  stream_t s4_stream;
+  logic [BLOCK_W-1:0] s4_block;
+  msg_desc_t s4_desc;
   logic s4_length_ok;
   logic s4_pass;
 
-  assign count_wide = LENGTH_W'(s3_desc_q.body.count);
+  assign five_count = s2_first_q ? s2_five_count_q :
+      (LENGTH_W'(s2_slot_q.count) << 2) + LENGTH_W'(s2_slot_q.count);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      s4_complete_q <= 1'b0;
-      s4_alone_q <= 1'b0;
-      s4_desc_q <= '0;
-      s4_stream_q <= '0;
-      s4_block_q <= '0;
-      s4_port_q <= '0;
-      s4_total_q <= '0;
-      s4_expected_q <= '0;
-    end else begin
-      s4_complete_q <= s3_complete_q;
-      s4_alone_q <= s3_alone_q;
-      s4_desc_q <= s3_desc_q;
-      s4_stream_q <= s3_stream_q;
-      s4_block_q <= s3_block_q;
-      s4_port_q <= s3_port_q;
-      s4_total_q <= (LENGTH_W'(s3_bytes_q) << 3) + (LENGTH_W'(s3_bytes_q) << 2);
-      case (s3_desc_q.body.packing)
-        PACK_BFP9: s4_expected_q <= (count_wide << 5) - (count_wide << 2);
-        PACK_BFP12: s4_expected_q <= (count_wide << 5) + s3_five_count_q;
-        default: s4_expected_q <= (count_wide << 5) + (count_wide << 4);
-      endcase
-    end
+  always_comb begin
+    completed.stream = op_stream;
+    completed.seq = op_seq;
+    completed.arrival = s2_q.msg.arrival;
+    completed.body.frame = added.frame;
+    completed.body.index = added.index;
+    completed.body.count = added.count;
+    completed.body.packing = added.packing;
+    completed.body.chain = '{head: added.first_head, tail: added.last_tail, length: added.cells};
   end
 
-  assign s4_length_ok = s4_total_q == s4_expected_q;
-  assign s4_pass = s4_complete_q && s4_length_ok;
+  bby_reassembly_length #(
+      .BLOCK_W (BLOCK_W),
+      .LENGTH_W(LENGTH_W)
+  ) u_length (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .check_i     (check),
+      .alone_i     (op == OP_ALONE),
+      .stream_i    (op_stream),
+      .port_i      (s2_port_q),
+      .block_i     ({s2_hit_index_q, s2_slot_q.half}),
+      .desc_i      (completed),
+      .bytes_i     (added.bytes),
+      .five_count_i(five_count),
+      .complete_o  (checking),
+      .port_o      (checking_port),
+      .alone_o     (s4_alone),
+      .stream_o    (s4_stream),
+      .block_o     (s4_block),
+      .desc_o      (s4_desc),
+      .length_ok_o (s4_length_ok),
+      .pass_o      (s4_pass)
+  );
 
   // Records and joins
   logic [1:0] free_read;
@@ -572,7 +538,7 @@ module bby_reassembly
   logic free_event_valid;
   stream_t free_event_stream;
 
-  assign op_event = s4_alone_q || s4_pass;
+  assign op_event = s4_alone || s4_pass;
 
   bby_reassembly_free u_free (
       .clk_i          (clk_i),
@@ -587,8 +553,8 @@ module bby_reassembly
       .check_block_i  ({s2_hit_index_q, s2_slot_q.half}),
       .check_mask_i   (added.mask),
       .check_stream_i (op_stream),
-      .checked_valid_i(s4_complete_q),
-      .checked_block_i(s4_block_q),
+      .checked_valid_i(checking[1]),
+      .checked_block_i(s4_block),
       .checked_pass_i (s4_length_ok),
       .idle_o         (block_idle),
       .busy_o         (free_busy),
@@ -637,7 +603,7 @@ module bby_reassembly
     end else begin
       event_valid_o <= op_event || free_event_valid;
       if (op_event) begin
-        event_stream_o <= s4_stream_q;
+        event_stream_o <= s4_stream;
         event_o <= s4_pass ? REASM_DONE : REASM_FRAGMENT_DROP;
       end else if (free_event_valid) begin
         event_stream_o <= free_event_stream;
@@ -657,8 +623,8 @@ module bby_reassembly
         .rst_ni       (rst_ni),
         .whole_push_i (s1_valid_q && !s1_q.fragment && s1_port_q == PORT_W'(p)),
         .whole_i      (s1_q.msg),
-        .done_push_i  (s4_pass && s4_port_q == PORT_W'(p)),
-        .done_i       (s4_desc_q),
+        .done_push_i  (s4_pass && checking_port[1] == PORT_W'(p)),
+        .done_i       (s4_desc),
         .done_wait_i  (owed_q - JOIN_COUNT_W'(join_pop)),
         .join_accept_i(join_pop),
         .whole_level_o(whole_level[p]),
@@ -717,11 +683,11 @@ module bby_reassembly
 
   `BBY_COVER(c_stale_entry_drop, |drop_stale)
 
-  `BBY_COVER(c_stale_fragment_drop, op == OP_ALONE && running && s2_stale_q)
+  `BBY_COVER(c_stale_fragment_drop, op == OP_ALONE && s2_running_q && s2_stale_q)
 
   `BBY_COVER(c_timeout_drop, |drop_expired)
 
-  `BBY_COVER(c_duplicate, op == OP_ALONE && running && !s2_stale_q && duplicate)
+  `BBY_COVER(c_duplicate, op == OP_ALONE && s2_running_q && !s2_stale_q && duplicate)
 
   `BBY_COVER(c_malformed_second_last, op == OP_MALFORMED && s2_q.last && s2_slot_q.last_known)
 
@@ -731,12 +697,12 @@ module bby_reassembly
   `BBY_COVER(c_malformed_last_below_held,
              op == OP_MALFORMED && s2_q.last && (s2_slot_q.mask & s2_above_q) != '0)
 
-  `BBY_COVER(c_malformed_length, s4_complete_q && !s4_length_ok)
+  `BBY_COVER(c_malformed_length, checking[1] && !s4_length_ok)
 
   `BBY_COVER(c_completion_owes_two_joins, check && read_low && read_high)
 
   `BBY_COVER(c_alone_without_place,
-             op == OP_ALONE && running && !s2_stale_q && !duplicate && !hit_live &&
+             op == OP_ALONE && s2_running_q && !s2_stale_q && !duplicate && !hit_live &&
              !s2_free_any_q && !s2_victim_any_q)
 
   `BBY_COVER(c_desc_held, |(desc_valid_o & ~desc_ready_i))

@@ -33,7 +33,8 @@ module bby_reassembly_intake
     // Descriptor taken
     output logic                                       valid_o,
     output frag_desc_t                                 desc_o,
-    output logic       [      PORT_W-1:0]              port_o
+    output logic       [      PORT_W-1:0]              port_o,
+    output logic       [ NUM_STREAMS-1:0]              stream_o
 );
 
   localparam int unsigned INTAKE_BOUND = 8;
@@ -79,11 +80,12 @@ module bby_reassembly_intake
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      turn_q  <= 1'b0;
-      gap_q   <= 1'b0;
+      turn_q <= 1'b0;
+      gap_q <= 1'b0;
       valid_o <= 1'b0;
-      desc_o  <= '0;
-      port_o  <= '0;
+      desc_o <= '0;
+      port_o <= '0;
+      stream_o <= '0;
     end else begin
       if (|grant) begin
         turn_q <= grant[0];
@@ -91,8 +93,9 @@ module bby_reassembly_intake
       gap_q   <= |grant;
       valid_o <= |grant;
       if (|grant) begin
-        desc_o <= taken;
-        port_o <= grant[1];
+        desc_o   <= taken;
+        port_o   <= grant[1];
+        stream_o <= NUM_STREAMS'(1) << taken.msg.stream;
       end
     end
   end
@@ -121,5 +124,7 @@ module bby_reassembly_intake
   // verilog_format: on
 
   `BBY_COVER(c_whole_beside_fragment, &frag_valid_i && frag_i[0].fragment != frag_i[1].fragment)
+
+  `BBY_ASSERT(a_stream_decoded, valid_o |-> stream_o == NUM_STREAMS'(1) << desc_o.msg.stream)
 
 endmodule

@@ -12,6 +12,7 @@ module bby_reassembly_lookup
   import bby_pkg::*;
 #(
     parameter  int unsigned SLOT_BITS = 1,
+    parameter  int unsigned LENGTH_W  = 1,
     localparam int unsigned SLOTS     = REASM_ENTRIES
 ) (
     input  logic                                              clk_i,
@@ -21,6 +22,7 @@ module bby_reassembly_lookup
     input  logic                                              valid_i,
     input  frag_desc_t                                        desc_i,
     input  logic       [       PORT_W-1:0]                    port_i,
+    input  logic       [  NUM_STREAMS-1:0]                    stream_i,
     // Table
     input  logic       [        SLOTS-1:0]                    live_i,
     input  logic       [        SLOTS-1:0][    SLOT_BITS-1:0] slot_i,
@@ -40,6 +42,8 @@ module bby_reassembly_lookup
     output logic                                              valid_o,
     output frag_desc_t                                        desc_o,
     output logic       [       PORT_W-1:0]                    port_o,
+    output logic                                              first_o,
+    output logic       [     LENGTH_W-1:0]                    five_count_o,
     output logic       [MAX_FRAGMENTS-1:0]                    bit_o,
     output logic       [MAX_FRAGMENTS-1:0]                    above_o,
     output logic                                              stale_o,
@@ -61,28 +65,45 @@ module bby_reassembly_lookup
     output logic                                              victim_half_o
 );
 
-  // Newest sequence number of the stream
+  // Newest sequence number of the stream. The decision in flight may move
+  // it, so we compare with every stream's entry of the table and with that
+  // decision's number, and pick a result by stream and bypass only at the
+  // end. This keeps the forwarding compare and the stream select off the
+  // subtracts. The stream comes one-hot from the intake's own register,
+  // because the select from the encoded stream went through a large fan-out.
   stream_t look_stream;
   seq_t look_seq;
   logic bypass;
-  logic base_valid;
-  seq_t base;
-  seq_t ahead;
-  seq_t behind;
-  logic look_stale;
-  logic look_newer;
+  logic [NUM_STREAMS-1:0] table_newer;
+  logic [NUM_STREAMS-1:0] table_stale;
+  seq_t bypass_ahead;
+  seq_t bypass_behind;
+  logic bypass_newer;
+  logic bypass_stale;
+
+  function automatic logic is_ahead(seq_t ahead);
+    return ahead != '0 && !ahead[SEQ_W-1];
+  endfunction
+
+  function automatic logic is_stale(seq_t behind);
+    return behind >= SEQ_W'(REASM_STALE_DISTANCE) && behind <= SEQ_W'(2 * REASM_STALE_DISTANCE);
+  endfunction
 
   assign look_stream = desc_i.msg.stream;
   assign look_seq = desc_i.msg.seq;
   assign bypass = valid_o && newer_o && desc_o.msg.stream == look_stream;
-  assign base_valid = bypass || newest_valid_i[look_stream];
-  assign base = bypass ? desc_o.msg.seq : newest_i[look_stream];
-  assign ahead = look_seq - base;
-  assign behind = base - look_seq;
-  assign look_newer = stream_active_i[look_stream] &&
-      (!base_valid || (ahead != '0 && !ahead[SEQ_W-1]));
-  assign look_stale = base_valid && behind >= SEQ_W'(REASM_STALE_DISTANCE) &&
-      behind <= SEQ_W'(2 * REASM_STALE_DISTANCE);
+
+  always_comb begin
+    for (int s = 0; s < NUM_STREAMS; s++) begin
+      table_newer[s] = !newest_valid_i[s] || is_ahead(look_seq - newest_i[s]);
+      table_stale[s] = newest_valid_i[s] && is_stale(newest_i[s] - look_seq);
+    end
+  end
+
+  assign bypass_ahead  = look_seq - desc_o.msg.seq;
+  assign bypass_behind = desc_o.msg.seq - look_seq;
+  assign bypass_newer  = is_ahead(bypass_ahead);
+  assign bypass_stale  = is_stale(bypass_behind);
 
   // Match
   logic [SLOT_BITS-1:0] hit_slot;
@@ -186,6 +207,8 @@ module bby_reassembly_lookup
       valid_o <= 1'b0;
       desc_o <= '0;
       port_o <= '0;
+      first_o <= 1'b0;
+      five_count_o <= '0;
       bit_o <= '0;
       above_o <= '0;
       stale_o <= 1'b0;
@@ -210,6 +233,8 @@ module bby_reassembly_lookup
       if (valid_i) begin
         desc_o <= desc_i;
         port_o <= port_i;
+        first_o <= desc_i.subseq == '0;
+        five_count_o <= (LENGTH_W'(desc_i.msg.body.count) << 2) + LENGTH_W'(desc_i.msg.body.count);
         bit_o <= look_bit;
         above_o <= look_above;
         duplicate_o <= (hit_mask & look_bit) != '0;
@@ -217,9 +242,9 @@ module bby_reassembly_lookup
             (desc_i.last && (hit_mask & look_above) != '0) ||
             (hit_last_known && hit_last < desc_i.subseq);
         complete_o <= (desc_i.last || hit_last_known) && hit_held == {1'b0, final_last};
-        stale_o <= look_stale;
+        stale_o <= bypass ? bypass_stale : (table_stale & stream_i) != '0;
         running_o <= stream_active_i[look_stream];
-        newer_o <= look_newer;
+        newer_o <= stream_active_i[look_stream] && (bypass ? bypass_newer : (table_newer & stream_i) != '0);
         hit_o <= look_hit_o;
         hit_index_o <= hit_index;
         slot_o <= hit_slot;

@@ -1,9 +1,10 @@
 // Timeout scan of the reassembly table, one slot a cycle
 //
-// The age of a slot is taken in its own stage, as two subtracts split at the
-// width of the timeout, so that no 40-bit carry chain fills the cycle. A slot
-// created while its age is in flight is skipped until the next round, 16
-// cycles later.
+// The age of a slot is taken over two stages in three subtracts, so that no
+// long carry chain fills a cycle. The lower half of the timeout's width is
+// subtracted as the slot is read, and the rest of the timeout's width and the
+// bits above it in the next stage. A slot created while its age is in flight
+// is skipped until the next round, 16 cycles later.
 `include "bby_assert.svh"
 
 module bby_reassembly_scan
@@ -21,26 +22,36 @@ module bby_reassembly_scan
     output logic  [  REASM_ENTRY_W-1:0] expired_index_o
 );
 
+  localparam int unsigned LOWER_W = REASM_TIMEOUT_W / 2;
+
   logic [REASM_ENTRY_W-1:0] index_q;
   logic first_valid_q;
   logic [REASM_ENTRY_W-1:0] first_index_q;
-  time_t first_arrival_q;
-  time_t first_now_q;
+  logic [LOWER_W-1:0] first_lower_q;
+  logic first_lower_borrow_q;
+  logic [TIME_W-1:LOWER_W] first_arrival_q;
+  logic [TIME_W-1:LOWER_W] first_now_q;
   logic age_valid_q;
   logic [REASM_ENTRY_W-1:0] age_index_q;
   logic [REASM_TIMEOUT_W-1:0] age_low_q;
   logic borrow_q;
   logic [TIME_W-REASM_TIMEOUT_W-1:0] age_high_q;
-  logic [REASM_TIMEOUT_W:0] low_difference;
+  time_t arrival;
+  logic [LOWER_W:0] lower_difference;
+  logic [REASM_TIMEOUT_W-LOWER_W:0] upper_difference;
 
-  assign low_difference = {1'b0, first_now_q[REASM_TIMEOUT_W-1:0]} -
-      {1'b0, first_arrival_q[REASM_TIMEOUT_W-1:0]};
+  assign arrival = arrival_i[index_q];
+  assign lower_difference = {1'b0, time_now_i[LOWER_W-1:0]} - {1'b0, arrival[LOWER_W-1:0]};
+  assign upper_difference = {1'b0, first_now_q[REASM_TIMEOUT_W-1:LOWER_W]} -
+      {1'b0, first_arrival_q[REASM_TIMEOUT_W-1:LOWER_W]} - first_lower_borrow_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       index_q <= '0;
       first_valid_q <= 1'b0;
       first_index_q <= '0;
+      first_lower_q <= '0;
+      first_lower_borrow_q <= 1'b0;
       first_arrival_q <= '0;
       first_now_q <= '0;
       age_valid_q <= 1'b0;
@@ -52,12 +63,14 @@ module bby_reassembly_scan
       index_q <= index_q + 1'b1;
       first_valid_q <= live_i[index_q] && !(create_valid_i && create_index_i == index_q);
       first_index_q <= index_q;
-      first_arrival_q <= arrival_i[index_q];
-      first_now_q <= time_now_i;
+      first_lower_q <= lower_difference[LOWER_W-1:0];
+      first_lower_borrow_q <= lower_difference[LOWER_W];
+      first_arrival_q <= arrival[TIME_W-1:LOWER_W];
+      first_now_q <= time_now_i[TIME_W-1:LOWER_W];
       age_valid_q <= first_valid_q && !(create_valid_i && create_index_i == first_index_q);
       age_index_q <= first_index_q;
-      age_low_q <= low_difference[REASM_TIMEOUT_W-1:0];
-      borrow_q <= low_difference[REASM_TIMEOUT_W];
+      age_low_q <= {upper_difference[REASM_TIMEOUT_W-LOWER_W-1:0], first_lower_q};
+      borrow_q <= upper_difference[REASM_TIMEOUT_W-LOWER_W];
       age_high_q <= first_now_q[TIME_W-1:REASM_TIMEOUT_W] - first_arrival_q[TIME_W-1:REASM_TIMEOUT_W];
     end
   end

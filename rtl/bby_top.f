@@ -50,6 +50,7 @@ bby_reassembly_intake.sv
 bby_reassembly_lookup.sv
 bby_reassembly_table.sv
 bby_reassembly_output.sv
+bby_reassembly_length.sv
 bby_reassembly.sv
 bby_reorder.sv
 bby_rx_parse.sv

@@ -10,4 +10,5 @@
 ../../../rtl/bby_reassembly_lookup.sv
 ../../../rtl/bby_reassembly_table.sv
 ../../../rtl/bby_reassembly_output.sv
+../../../rtl/bby_reassembly_length.sv
 ../../../rtl/bby_reassembly.sv
