@@ -320,12 +320,17 @@ because the cell manager's splice writes only the tail link of a list and
 counts cells by length, so returning fragment by fragment needs no unjoin.
 Fragments dropped alone are returned ahead of a dropped entry's chains,
 because the intake waits on their queue. The timeout is checked by a scan of
-one slot a cycle with the 40-bit age subtract in a stage of its own, so an
-entry is dropped within about 20 packet cycles of its timeout.
+one slot a cycle with the age subtract split over two stages by a registered
+borrow, so an entry is dropped within about 20 packet cycles of its
+timeout.
 
 The length check at completion compares 12 x bytes with 48, 28 or 37 x count
 for 16-bit, BFP9 and BFP12 packing, which needs no divide. The products are
-registered in a stage of their own ahead of the compare.
+registered in a stage of their own ahead of the compare. The lookup compares a
+fragment's sequence number with the newest number of every stream and with
+the decision in flight at once, and a one-hot stream from the intake
+register picks the result, because a select from the encoded stream drove
+about 65 loads in front of the subtract.
 
 The cell manager gives every link entry a byte count of 7 bits beside the
 next pointer, in the spare columns of the link macros. Port link writes and
