@@ -83,11 +83,13 @@ module bby_rx_parse
   logic beat_last_q, beat_user_q;
   logic [BEAT_W-1:0] beat_index_q;
   time_t beat_time_q;
-  logic first_beat, inject_bind, inject_tag, beat_bound_q, beat_tag_q;
+  logic first_ready, first_beat, inject_bind, inject_tag, beat_bound_q, beat_tag_q;
+  logic beat_two_q, beat_three_q;
 
   assign accept = s_axis_tvalid_i && tready_q;
   assign s_axis_tready_o = tready_q;
-  assign first_beat = accept && beat_count_q == '0;
+  assign first_ready = tready_q && beat_count_q == '0;
+  assign first_beat = s_axis_tvalid_i && first_ready;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -96,9 +98,13 @@ module bby_rx_parse
       beat_count_q <= '0;
       beat_bound_q <= 1'b0;
       beat_tag_q   <= 1'b0;
+      beat_two_q   <= 1'b0;
+      beat_three_q <= 1'b0;
     end else begin
       tready_q     <= 1'b1;
       beat_valid_q <= accept;
+      beat_two_q   <= accept && beat_count_q == BEAT_W'(2);
+      beat_three_q <= accept && beat_count_q == BEAT_W'(3);
       if (first_beat) begin
         beat_bound_q <= inject_bind;
         beat_tag_q   <= inject_tag;
@@ -113,15 +119,15 @@ module bby_rx_parse
     end
   end
 
+  // The beat is loaded in every cycle, which keeps tvalid off the enables of
+  // these wide registers. Everything below reads them only with beat_valid_q.
   always_ff @(posedge clk_i) begin
-    if (accept) begin
-      beat_data_q  <= s_axis_tdata_i;
-      beat_keep_q  <= s_axis_tkeep_i;
-      beat_last_q  <= s_axis_tlast_i;
-      beat_user_q  <= s_axis_tuser_i;
-      beat_index_q <= beat_count_q;
-      beat_time_q  <= time_now_i;
-    end
+    beat_data_q  <= s_axis_tdata_i;
+    beat_keep_q  <= s_axis_tkeep_i;
+    beat_last_q  <= s_axis_tlast_i;
+    beat_user_q  <= s_axis_tuser_i;
+    beat_index_q <= beat_count_q;
+    beat_time_q  <= time_now_i;
     if (beat_valid_q) begin
       previous_data_q <= beat_data_q[AXIS_DATA_W-1:8*TAGGED_LANE];
     end
@@ -151,6 +157,8 @@ module bby_rx_parse
       .beat_valid_i (beat_valid_q),
       .beat_index_i (beat_index_q),
       .beat_data_i  (beat_data_q),
+      .beat_two_i   (beat_two_q),
+      .beat_three_i (beat_three_q),
       .eaxc_table_i (eaxc_table_i),
       .stream_cfg_i (stream_cfg_i),
       .reassembly_i (reassembly_i),

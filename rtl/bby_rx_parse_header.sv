@@ -22,6 +22,8 @@ module bby_rx_parse_header
     input  logic                                 beat_valid_i,
     input  logic        [            BEAT_W-1:0] beat_index_i,
     input  logic        [       AXIS_DATA_W-1:0] beat_data_i,
+    input  logic                                 beat_two_i,
+    input  logic                                 beat_three_i,
     // Configuration
     input  eaxc_entry_t [EAXC_TABLE_ENTRIES-1:0] eaxc_table_i,
     input  stream_cfg_t [       NUM_STREAMS-1:0] stream_cfg_i,
@@ -188,15 +190,16 @@ module bby_rx_parse_header
   // A later fragment carries its sample bytes from offset 8, so the words
   // start two beats early. The flag holds from the beat after the subsequence.
   // It is reset because the realigner looks at it before the first frame's
-  // subsequence has come.
+  // subsequence has come. Beats 2 and 3 are marked by flops of their own,
+  // because the shared decode of the beat index drives every field register.
   logic later_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       later_q <= 1'b0;
-    end else if (beat_valid_i && !vlan_q && beat_index_i == BEAT_W'(2)) begin
+    end else if (beat_two_i && !vlan_q) begin
       later_q <= beat_data_i[8*5+:7] != 7'd0;
-    end else if (beat_valid_i && vlan_q && beat_index_i == BEAT_W'(3)) begin
+    end else if (beat_three_i && vlan_q) begin
       later_q <= beat_data_i[8*1+:7] != 7'd0;
     end
   end
@@ -373,6 +376,8 @@ module bby_rx_parse_header
 
   // verilog_format: off
   `BBY_ASSERT(a_index_known, beat_valid_i |-> !$isunknown(beat_index_i))
+  `BBY_ASSERT(a_beat_marks, beat_two_i == (beat_valid_i && beat_index_i == BEAT_W'(2))
+      && beat_three_i == (beat_valid_i && beat_index_i == BEAT_W'(3)))
   `BBY_ASSERT(a_store_needs_fit,
       verdict_store_ok_q |-> !verdict_malformed_q && verdict_hit_q && !verdict_fragmented_q)
   `BBY_ASSERT(a_fragmented_is_fragment, verdict_fragmented_q |-> verdict_fragment_q)

@@ -80,22 +80,23 @@ module bby_rx_parse_inject
       done_q      <= hit;
       missed_q    <= miss;
       if (bind_o) begin
-        bound_q   <= 1'b1;
-        tag_q     <= !tag_q;
+        bound_q <= 1'b1;
+        tag_q   <= !tag_q;
+      end else if (hit || miss) begin
+        bound_q <= 1'b0;
+      end
+      if (!bound_q) begin
         written_q <= '0;
-      end else begin
-        if (hit || miss) begin
-          bound_q <= 1'b0;
-        end
-        if (own_write) begin
-          written_q <= written_q + 1'b1;
-        end
+      end else if (own_write) begin
+        written_q <= written_q + 1'b1;
       end
     end
   end
 
+  // The count and the fields follow the offer while nothing is bound, so
+  // they hold the bound values without an enable from the MAC's tvalid.
   always_ff @(posedge clk_i) begin
-    if (bind_o) begin
+    if (!bound_q) begin
       cell_q   <= inject_i.cell_index;
       word_q   <= inject_i.word;
       double_q <= inject_i.double_flip;
