@@ -31,6 +31,8 @@ module bby_airtime
   localparam int unsigned HIGH_W = TIME_W - LOW_W;
   localparam logic signed [FRAME_DELTA_W-1:0] DELTA_MAX = {1'b0, {(FRAME_DELTA_W - 1) {1'b1}}};
   localparam logic signed [FRAME_DELTA_W-1:0] DELTA_MIN = {1'b1, {(FRAME_DELTA_W - 1) {1'b0}}};
+  localparam int unsigned LOWER_W = FRAME_DELTA_W - 1;
+  localparam int unsigned UPPER_W = FRAME_W - LOWER_W;
 
   // One row of full adders, three operands in and two out
   typedef struct packed {
@@ -52,7 +54,10 @@ module bby_airtime
   // The rate often comes late, from the caller's choice of a frame's rate, so
   // it is only registered here and the sample index is shifted in stage 2,
   // where the index row enters the tree beside the partial products.
-  logic signed [FRAME_W-1:0] delta_full;
+  logic [LOWER_W:0] lower;
+  logic [1:0][UPPER_W-1:0] upper;
+  logic [1:0] upper_fits;
+  logic borrow;
   logic signed [FRAME_DELTA_W-1:0] delta_d, delta_q;
   index_t  index_q;
   rate_e   rate_q;
@@ -60,15 +65,25 @@ module bby_airtime
   time_t   offset_q;
   period_t period_q;
 
-  assign delta_full = $signed(frame_i - epoch_i.frame);
+  // The distance fits the short range when its bits from the short sign bit
+  // up are all equal. We subtract the upper bits for either borrow from the
+  // lower ones and let the borrow pick, so the clamp waits on an 11-bit
+  // subtractor instead of the full 16 bits, which missed the packet clock.
+  assign lower  = {1'b0, frame_i[LOWER_W-1:0]} - {1'b0, epoch_i.frame[LOWER_W-1:0]};
+  assign borrow = lower[LOWER_W];
 
   always_comb begin
-    if (delta_full > $signed({{(FRAME_W - FRAME_DELTA_W) {1'b0}}, DELTA_MAX})) begin
-      delta_d = DELTA_MAX;
-    end else if (delta_full < $signed({{(FRAME_W - FRAME_DELTA_W) {1'b1}}, DELTA_MIN})) begin
+    for (int b = 0; b < 2; b++) begin
+      upper[b] = frame_i[FRAME_W-1:LOWER_W] - epoch_i.frame[FRAME_W-1:LOWER_W] - UPPER_W'(b);
+      upper_fits[b] = (upper[b] == '0) || (upper[b] == '1);
+    end
+
+    if (upper_fits[borrow]) begin
+      delta_d = {upper[borrow][0], lower[LOWER_W-1:0]};
+    end else if (upper[borrow][UPPER_W-1]) begin
       delta_d = DELTA_MIN;
     end else begin
-      delta_d = delta_full[FRAME_DELTA_W-1:0];
+      delta_d = DELTA_MAX;
     end
   end
 
@@ -194,12 +209,18 @@ module bby_airtime
 
   // The same sum with a plain multiply, carried beside the pipeline
 `ifndef SYNTHESIS
+  logic signed [FRAME_W-1:0] plain_distance;
+  logic signed [FRAME_DELTA_W-1:0] plain_delta;
   logic signed [FRAME_DELTA_W+PERIOD_W:0] plain_product;
   time_t plain_index_time;
   time_t plain_air_time;
   time_t [AIRTIME_LATENCY-1:0] plain_q;
 
-  assign plain_product = delta_d * $signed({1'b0, epoch_i.period});
+  assign plain_distance = $signed(frame_i - epoch_i.frame);
+  assign plain_delta = (plain_distance > $signed(FRAME_W'(DELTA_MAX))) ? DELTA_MAX
+      : (plain_distance < $signed({{(FRAME_W - FRAME_DELTA_W) {1'b1}}, DELTA_MIN})) ? DELTA_MIN
+      : plain_distance[FRAME_DELTA_W-1:0];
+  assign plain_product = plain_delta * $signed({1'b0, epoch_i.period});
   assign plain_index_time = time_t'(index_i) << rate_shift(rate_i);
   assign plain_air_time = epoch_i.epoch + time_t'(offset_i) + plain_index_time +
       time_t'(plain_product);

@@ -208,6 +208,10 @@ module bby_align_stream
   logic [1:0][DEBT_W-1:0] step_debt;
   logic [1:0][GAP_W-1:0] step_excess;
   logic [1:0][PTR_W-1:0] step_drop;
+  logic [1:0][PTR_W-1:0] step_head;
+  logic [1:0] step_empty;
+  logic at_write;
+  logic at_skip;
   logic [PTR_W-1:0] drop;
   logic [GAP_W-1:0] excess;
   logic write;
@@ -420,24 +424,38 @@ module bby_align_stream
       skip_payable = PAY_W'(skip_pay);
     end
 
-    // Outcomes for a strobe that adds no debt and one that adds one
+    // Each drop is compared with the tail before the coverage picks one
+    tail_d   = tail_q + written;
+    at_write = (tail_d == base + write_avail);
+    at_skip  = (tail_d == base + skip_avail);
+
+    // Outcomes for a strobe that adds no debt and one that adds one. The new
+    // head and empty flag are worked out for both, and the strobe's step only
+    // picks one at the end. With the step in front of the head adder and the
+    // tail compare, the path from the window flag and the debt through the
+    // strobe decision missed the radio clock.
     for (int step = 0; step < 2; step++) begin
       logic write_covered;
       logic buffer_covered;
       logic skip_covered;
+      logic at_owed;
       logic [PAY_W-1:0] owed_low;
       write_covered  = covers(debt_q, PAY_W'(write_avail), 1'(step));
       buffer_covered = covers(debt_q, PAY_W'(skip_avail), 1'(step));
       skip_covered   = covers(debt_q, skip_payable, 1'(step));
       owed_low       = PAY_W'(debt_q) + PAY_W'(step);
+      at_owed        = (tail_d == base + PTR_W'(owed_low));
 
       if (write) begin
-        step_debt[step] = write_covered ? owed_less(debt_q, PAY_W'(write_avail), 1'(step)) : '0;
-        step_drop[step] = write_covered ? write_avail : PTR_W'(owed_low);
+        step_debt[step]  = write_covered ? owed_less(debt_q, PAY_W'(write_avail), 1'(step)) : '0;
+        step_drop[step]  = write_covered ? write_avail : PTR_W'(owed_low);
+        step_empty[step] = write_covered ? at_write : at_owed;
       end else begin
-        step_debt[step] = skip_covered ? owed_less(debt_q, skip_payable, 1'(step)) : '0;
-        step_drop[step] = buffer_covered ? skip_avail : PTR_W'(owed_low);
+        step_debt[step]  = skip_covered ? owed_less(debt_q, skip_payable, 1'(step)) : '0;
+        step_drop[step]  = buffer_covered ? skip_avail : PTR_W'(owed_low);
+        step_empty[step] = buffer_covered ? at_skip : at_owed;
       end
+      step_head[step] = base + step_drop[step];
 
       if (skip_covered) begin
         step_excess[step] = '0;
@@ -484,9 +502,8 @@ module bby_align_stream
     end else if (restart) begin
       head_d = restart_base;
     end else begin
-      head_d = base + drop;
+      head_d = step_head[debt_step];
     end
-    tail_d = tail_q + written;
 
     // Every head candidate is compared with the tail before the strobe
     // decision picks one, which keeps the decision off the compare
@@ -499,7 +516,7 @@ module bby_align_stream
     end else if (restart) begin
       empty_d = (tail_d == restart_base);
     end else begin
-      empty_d = (tail_d == base + drop);
+      empty_d = step_empty[debt_step];
     end
     flushing_d = seeking && !skip_ends_flush;
 
