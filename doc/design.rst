@@ -162,7 +162,8 @@ two cycles. The window, like playout, takes the epoch from a register of its
 own, because the crossing's epoch register fans out to both units and the
 window's rate choice and index shift behind it missed the packet clock once
 reassembly made the design larger. The index is shifted by the rate in the
-second stage, beside the partial products. The window adds each limit to the arrival time and subtracts the
+second stage, beside the partial products. The frame distance is clamped from the borrow of
+its lower 11 bits, with the upper bits subtracted for either borrow. The window adds each limit to the arrival time and subtracts the
 bound from the air time in halves as well. Classification is bit-exact with a
 plain 40-bit calculation, and an assertion in ``bby_airtime`` compares every
 result with one. An insert leaves the window's queue the cycle after reorder
