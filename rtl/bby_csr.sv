@@ -209,6 +209,13 @@ module bby_csr
   logic stream_late_refuse;
   logic [APB_DATA_W-1:0] stream_word;
   logic commit;
+  logic commit_ok;
+  logic global_commit;
+  logic eaxc_commit;
+  logic stream_commit;
+  logic switch_commit;
+  logic taps_commit;
+  logic coef_commit;
   logic radio_reset_event;
   logic align_error_event;
   logic arm_missed_event;
@@ -234,7 +241,7 @@ module bby_csr
       .stream_i        (stream_index),
       .offset_i        (stream_offset),
       .data_i          (wdata_q),
-      .write_i         (commit && (region_q == REGION_STREAM)),
+      .write_i         (stream_commit),
       .enable_ok_i     (enable_ok),
       .refuse_o        (stream_refuse),
       .late_refuse_o   (stream_late_refuse),
@@ -281,7 +288,7 @@ module bby_csr
       .stream_i      (stream_index),
       .offset_i      (switch_offset),
       .data_i        (wdata_q),
-      .write_i       (commit && (region_q == REGION_SWITCH)),
+      .write_i       (switch_commit),
       .refuse_o      (switch_refuse),
       .arm_access_o  (switch_arm_access),
       .arm_refuse_o  (switch_arm_refuse),
@@ -369,7 +376,7 @@ module bby_csr
       .data_i                (wdata_q[PERIOD_W-1:0]),
       .capture_i             (state_q == APB_DECODE),
       .read_i                (global_read),
-      .write_i               (commit && (region_q == REGION_GLOBAL)),
+      .write_i               (global_commit),
       .refuse_o              (global_refuse),
       .read_word_o           (global_word),
       .running_i             (not_stopped),
@@ -407,7 +414,7 @@ module bby_csr
       .index_i    (eaxc_index),
       .data_i     (wdata_q),
       .capture_i  (state_q == APB_DECODE),
-      .write_i    (commit && (region_q == REGION_EAXC)),
+      .write_i    (eaxc_commit),
       .read_word_o(eaxc_word),
       .table_o    (eaxc_table_o)
   );
@@ -423,6 +430,13 @@ module bby_csr
   // Check and second read selection
   logic refuse;
   logic [APB_DATA_W-1:0] region_word_q;
+  logic global_write_q;
+  logic eaxc_write_q;
+  logic stream_write_q;
+  logic switch_write_q;
+  logic taps_write_q;
+  logic coef_write_q;
+  logic [COEF_SETS-1:0] coef_select_q;
 
   always_comb begin
     case (region_q)
@@ -433,6 +447,29 @@ module bby_csr
       REGION_SWITCH:            refuse = switch_refuse;
       default:                  refuse = 1'b1;
     endcase
+  end
+
+  // The commit and the late refusal take the region and the coefficient set
+  // from these flops, set in the check cycle, so the address decode and the
+  // set select stay off the write enables of the register banks.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      global_write_q <= 1'b0;
+      eaxc_write_q   <= 1'b0;
+      stream_write_q <= 1'b0;
+      switch_write_q <= 1'b0;
+      taps_write_q   <= 1'b0;
+      coef_write_q   <= 1'b0;
+      coef_select_q  <= '0;
+    end else if (state_q == APB_CHECK) begin
+      global_write_q <= write_q && (region_q == REGION_GLOBAL);
+      eaxc_write_q   <= write_q && (region_q == REGION_EAXC);
+      stream_write_q <= write_q && (region_q == REGION_STREAM);
+      switch_write_q <= write_q && (region_q == REGION_SWITCH);
+      taps_write_q   <= write_q && (region_q == REGION_TAPS);
+      coef_write_q   <= write_q && (region_q == REGION_COEF);
+      coef_select_q  <= COEF_SETS'(1) << coef_set;
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -463,10 +500,18 @@ module bby_csr
   logic [TAP_W-1:0] taps_word;
   logic [APB_DATA_W-1:0] read_word;
 
-  assign late_error = write_q && (((region_q == REGION_STREAM) && stream_late_refuse)
-      || ((region_q == REGION_SWITCH) && switch_late_refuse)
-      || (((region_q == REGION_TAPS) || (region_q == REGION_COEF)) && set_armed[coef_set]));
-  assign commit = (state_q == APB_RESPOND) && write_q && !error_q && !late_error;
+  assign late_error = (stream_write_q && stream_late_refuse)
+      || (switch_write_q && switch_late_refuse)
+      || ((taps_write_q || coef_write_q) && |(coef_select_q & set_armed));
+  assign commit_ok = (state_q == APB_RESPOND) && !error_q;
+  assign global_commit = commit_ok && global_write_q;
+  assign eaxc_commit = commit_ok && eaxc_write_q;
+  assign stream_commit = commit_ok && stream_write_q && !stream_late_refuse;
+  assign switch_commit = commit_ok && switch_write_q && !switch_late_refuse;
+  assign taps_commit = commit_ok && taps_write_q && !(|(coef_select_q & set_armed));
+  assign coef_commit = commit_ok && coef_write_q && !(|(coef_select_q & set_armed));
+  assign commit = global_commit || eaxc_commit || stream_commit || switch_commit || taps_commit
+      || coef_commit;
   assign counter_region = (region_q == REGION_STREAM_COUNT) || (region_q == REGION_PORT_COUNT)
       || (region_q == REGION_GLOBAL_COUNT);
   assign read_counter_low = (state_q == APB_RESPOND) && !write_q && !error_q && counter_region
@@ -550,8 +595,8 @@ module bby_csr
   bby_csr_coef u_coef (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .coef_write_i(commit && (region_q == REGION_COEF)),
-      .taps_write_i(commit && (region_q == REGION_TAPS)),
+      .coef_write_i(coef_commit),
+      .taps_write_i(taps_commit),
       .write_set_i (coef_set),
       .write_tap_i (coef_tap),
       .write_data_i(wdata_q[COEF_W-1:0]),
@@ -631,6 +676,15 @@ module bby_csr
   `BBY_ASSERT(a_read_data_known, pready_o && !pwrite_i |-> !$isunknown(prdata_o))
   `BBY_ASSERT(a_request_known,
       !$isunknown(psel_i) && (psel_i -> !$isunknown({penable_i, pwrite_i, paddr_i})))
+
+  // Write flags of the commit
+  `BBY_ASSERT(a_write_flags,
+      state_q == APB_RESPOND |->
+      {global_write_q, eaxc_write_q, stream_write_q, switch_write_q, taps_write_q, coef_write_q}
+      == {write_q && region_q == REGION_GLOBAL, write_q && region_q == REGION_EAXC,
+          write_q && region_q == REGION_STREAM, write_q && region_q == REGION_SWITCH,
+          write_q && region_q == REGION_TAPS, write_q && region_q == REGION_COEF}
+      && coef_select_q == (COEF_SETS'(1) << coef_set))
 
   // Counter latch
 `ifndef SYNTHESIS
