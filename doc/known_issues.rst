@@ -121,10 +121,6 @@ Verification gaps
        the prefetch queues are shown by directed tests at the worst legal
        traffic (``test_stress.test_back_to_back`` and the line-rate unit
        tests), not by a proof.
-   * - Mutant M14
-     - Waived: the specification leaves STATUS.UPDATE open for an update
-       that a radio reset drops.
-
    * - Aligner recovery at the ports
      - No traffic at the ports makes one stream's FIFO run dry while both
        clocks run, so the top-level underrun tests hold stream 3's writes
@@ -189,6 +185,41 @@ Verification gaps
        the register block's bench only (``test_bby_csr_switch``), not at the
        top level. The early pulse at frame S in ``test_switch_early_pulse``
        sent no last-guard zero, so its bound was met with nothing to spare.
+
+   * - Freeing time of a dropped entry
+     - The model does not know how long a dropped entry's place takes to
+       free, so it assumes 64 cycles and warns wherever a full table or a
+       fragment might meet a place still being freed. Every test counts such
+       a warning as a fault, so none of them reaches that case, and the
+       eviction that passes over the earliest entry (Banbury-JB interface
+       specification, section Reassembly table) is tested only in the
+       reassembly unit's bench (``test_bby_reassembly.drop_burst_keeps_every_cell``).
+   * - Reuse of a fragment's tail cell at the ports
+     - ``test_reassembly_load.test_tail_cell_reuse`` joins 8,192 one-cell
+       fragments, which writes a byte count of 1 into every link, before it
+       sends single-cell messages, so a message's last cell is almost
+       certainly a former fragment tail. The cell a message gets is not seen
+       at the ports, so the reuse itself is not confirmed there. The unpack
+       bench gives the last cell stale counts of 0, 1, 3, 64 and 127
+       (``test_bby_unpack.stale_last_count``).
+   * - Short fragments in the tests
+     - The top-level reassembly tests check from each schedule, before it is
+       sent, that every stream keeps to the rule under Short fragments. The
+       check counts entries that the table will drop by timeout, stop or the
+       stale rule as played, which is the stricter reading. One-byte
+       fragments are played on 30.72 Msps streams only.
+   * - Zero-filled samples with reassembly
+     - Zero-filled samples are compared exactly only in
+       ``test_reassembly.test_fragment_loss``. The other reassembly tests read
+       them after the last frame and compare them with the model's range,
+       as the ECC tests do.
+   * - Reassembly model
+     - The Murphi model of the table (``make model``) frees a dropped place
+       before it takes a new message and keeps a complete entry until its
+       joins land, where the design has two blocks per place and takes a
+       complete entry out at once. It names chains by their place in the
+       table, not by cells, and has no liveness property, because rumur's
+       proof of one did not finish.
 
 Design weaknesses
 -----------------
@@ -272,16 +303,47 @@ Design weaknesses
        message more than 2,047 frames old can therefore take a kept
        boundary's rate for its misplaced check while its air time is
        clamped. Such a message is late under either rate.
+   * - Short fragments
+     - Unpack reads one stream's cells one after another, so a reassembled
+       message in short fragments gets few samples per read. With eight
+       streams running a stream gets a cell every 44 packet cycles, so at
+       122.88 Msps with 16-bit packing its fragments must carry at least 37
+       sample bytes a cell on average (Banbury-JB interface specification,
+       section Short fragments). Below that the FIFO can run dry and the
+       aligner sends counted last-guard zeros. Raising the limit needs more
+       reads in flight, a deeper read buffer in a RAM and a cell manager
+       that takes them, which was not built. The limit was found by
+       ``test_reassembly.test_fragment_packings`` and
+       ``test_reassembly_load.test_interleaved_completion``, whose first
+       stimulus broke it (one-byte and 12-byte fragments at 122.88 Msps) and
+       was moved inside it, names kept.
+   * - Stop length
+     - Unpack returns the chains of a stopping stream's queued runs through
+       a register of its own, one every two cycles, which adds up to 16
+       packet cycles to a stop.
+   * - Time of the arm checks
+     - The register block's switch logic registers the packet-side time and
+       the epoch on entry, so the arm checks see radio time one packet cycle
+       earlier than before, well inside the 64 radio cycles an arm keeps
+       from the window boundary.
+   * - Eviction while places are freed
+     - A place holds one entry being freed beside a live one. When the
+       earliest live entry's place is still freeing an earlier entry, a later
+       live entry is evicted instead, and with none left the new fragment is
+       dropped alone. The specification states both, and they are seen only
+       after a stop or a burst of drops.
    * - File sizes
-     - ``bby_unpack.sv`` holds 716 lines that are neither blank nor
-       comments, declarations and assertions included, after its step
-       planning was registered for timing. That is past the aim of about
-       600 lines of logic, and the file was not split. Its split is
-       planned with fragment reassembly, which changes the file again.
-       ``bby_align_stream.sv`` holds 625 such lines, assertions included.
+     - ``bby_align_stream.sv`` holds 674 lines that are neither blank nor
+       comments, declarations and assertions included, after the timing
+       corrections of this release added the search masks and the two-way
+       debt step, and ``bby_csr.sv`` 636 after its write flags.
+       ``bby_reassembly.sv`` holds 608. All three are past the aim of about
+       600 lines of logic and were not split again. ``bby_unpack.sv`` was
+       split into ``bby_unpack``, ``bby_unpack_engine`` and
+       ``bby_unpack_pkg`` and holds 570.
 
 Not built
 ---------
 
-The uplink path, a single 100GbE port and reassembly of fragmented
-messages are later work and are not part of this release.
+The uplink path and a single 100GbE port are later work and are not part of
+this release.
