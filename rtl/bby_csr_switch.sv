@@ -71,6 +71,8 @@ module bby_csr_switch
   localparam int unsigned WIDE_W = TIME_W + 2;
   localparam int unsigned LOW_W = WIDE_W / 2;
   localparam int unsigned HIGH_W = WIDE_W - LOW_W;
+  localparam int unsigned TIME_LOW_W = TIME_W / 2;
+  localparam int unsigned TIME_HIGH_W = TIME_W - TIME_LOW_W;
 
   typedef logic [WIDE_W-1:0] wide_t;
 
@@ -237,20 +239,26 @@ module bby_csr_switch
     end
   end
 
-  // Arm stage 1: frame distances, time since the latest epoch, the stream's
-  // timing advance and early limit
+  // Arm stage 1: frame distances, low half of the time since the latest
+  // epoch, the stream's timing advance and early limit
   // verilator lint_off UNUSEDSIGNAL
   stream_cfg_t pick_cfg;
   // verilator lint_on UNUSEDSIGNAL
   frame_t distance_q;
   frame_t arm_distance_q;
   logic started_now_q;
-  time_t elapsed_q;
+  logic [TIME_LOW_W-1:0] elapsed_low_q;
+  logic elapsed_borrow_q;
+  logic [TIME_HIGH_W-1:0] time_high_q;
+  logic [TIME_HIGH_W-1:0] epoch_high_q;
   logic [TA_W-1:0] advance_q;
   logic [LIMIT_W-1:0] early_q;
   period_t period_q;
 
+  logic [TIME_LOW_W:0] elapsed_low;
+
   assign pick_cfg = stream_cfg_i[stream_i];
+  assign elapsed_low = {1'b0, time_now_q[TIME_LOW_W-1:0]} - {1'b0, epoch_q.epoch[TIME_LOW_W-1:0]};
 
   // The written frame and the stream's arm frame are registered here a cycle
   // ahead, which keeps the write data's fan-out and the stream decode off the
@@ -271,25 +279,58 @@ module bby_csr_switch
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      distance_q     <= '0;
-      arm_distance_q <= '0;
-      started_now_q  <= 1'b0;
-      elapsed_q      <= '0;
-      advance_q      <= '0;
-      early_q        <= '0;
-      period_q       <= '0;
+      distance_q       <= '0;
+      arm_distance_q   <= '0;
+      started_now_q    <= 1'b0;
+      elapsed_low_q    <= '0;
+      elapsed_borrow_q <= 1'b0;
+      time_high_q      <= '0;
+      epoch_high_q     <= '0;
+      advance_q        <= '0;
+      early_q          <= '0;
+      period_q         <= '0;
     end else begin
       distance_q <= switch_frame_q - epoch_q.frame;
       arm_distance_q <= arm_frame_q - epoch_q.frame;
       started_now_q <= started_q[stream_i] || (epoch_q.frame == arm_frame_q);
-      elapsed_q <= time_now_q - epoch_q.epoch;
+      elapsed_low_q <= elapsed_low[TIME_LOW_W-1:0];
+      elapsed_borrow_q <= elapsed_low[TIME_LOW_W];
+      time_high_q <= time_now_q[TIME_W-1:TIME_LOW_W];
+      epoch_high_q <= epoch_q.epoch[TIME_W-1:TIME_LOW_W];
       advance_q <= pick_cfg.timing_advance;
       early_q <= pick_cfg.early_limit;
       period_q <= epoch_q.period;
     end
   end
 
-  // Arm stage 2: d(S) x P + TA - EARLY_LIMIT - elapsed - 1 in carry-save
+  // Arm stage 2: high half of the time since the epoch. The 40-bit subtract
+  // missed the packet clock in one cycle, and a carry-select split of it was
+  // merged back by synthesis, so the low half's borrow is registered instead.
+  // The rest of the pipeline follows a cycle later, which the arm write's
+  // wait states leave room for.
+  time_t elapsed_q;
+  logic [DISTANCE_W-1:0] window_distance_q;
+  period_t window_period_q;
+  logic range_ok_q;
+  logic frame_ok_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      elapsed_q         <= '0;
+      window_distance_q <= '0;
+      window_period_q   <= '0;
+      range_ok_q        <= 1'b0;
+      frame_ok_q        <= 1'b0;
+    end else begin
+      elapsed_q <= {time_high_q - epoch_high_q - TIME_HIGH_W'(elapsed_borrow_q), elapsed_low_q};
+      window_distance_q <= distance_q[DISTANCE_W-1:0];
+      window_period_q <= period_q;
+      range_ok_q <= !distance_q[FRAME_W-1] && (distance_q >= frame_t'(ARM_LEAD_FRAMES));
+      frame_ok_q <= started_now_q || ($signed(distance_q) > $signed(arm_distance_q));
+    end
+  end
+
+  // Arm stage 3: d(S) x P + TA - EARLY_LIMIT - elapsed - 1 in carry-save
   // form, which is negative exactly when the window of sample 0 of frame S
   // has opened. The product enters as one shifted copy of the period per
   // distance bit, so no carry chain runs in this stage. The early limit is
@@ -305,12 +346,11 @@ module bby_csr_switch
   csa_t level6;
   wide_t window_sum_q;
   wide_t window_carry_q;
-  logic range_ok_q;
-  logic frame_ok_q;
+  logic frame_rules_ok_q;
 
   always_comb begin
     for (int i = 0; i < DISTANCE_W; i++) begin
-      row[i] = distance_q[i] ? wide_t'(period_q) << i : '0;
+      row[i] = window_distance_q[i] ? wide_t'(window_period_q) << i : '0;
     end
     row[ROW_ADVANCE] = wide_t'(advance_q);
     row[ROW_EARLY]   = ~wide_t'(early_q);
@@ -335,44 +375,42 @@ module bby_csr_switch
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      window_sum_q   <= '0;
-      window_carry_q <= '0;
-      range_ok_q     <= 1'b0;
-      frame_ok_q     <= 1'b0;
+      window_sum_q     <= '0;
+      window_carry_q   <= '0;
+      frame_rules_ok_q <= 1'b0;
     end else begin
-      window_sum_q   <= level6.sum;
-      window_carry_q <= level6.carry;
-      range_ok_q     <= !distance_q[FRAME_W-1] && (distance_q >= frame_t'(ARM_LEAD_FRAMES));
-      frame_ok_q     <= started_now_q || ($signed(distance_q) > $signed(arm_distance_q));
+      window_sum_q     <= level6.sum;
+      window_carry_q   <= level6.carry;
+      frame_rules_ok_q <= range_ok_q && frame_ok_q;
     end
   end
 
-  // Arm stage 3: low half
+  // Arm stage 4: low half
   logic [LOW_W:0] low_sum;
   logic low_carry_q;
   logic [HIGH_W-1:0] high_sum_q;
   logic [HIGH_W-1:0] high_carry_q;
-  logic frame_rules_ok_q;
+  logic rules_ok_q;
 
   assign low_sum = {1'b0, window_sum_q[LOW_W-1:0]} + {1'b0, window_carry_q[LOW_W-1:0]};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      low_carry_q      <= 1'b0;
-      high_sum_q       <= '0;
-      high_carry_q     <= '0;
-      frame_rules_ok_q <= 1'b0;
+      low_carry_q  <= 1'b0;
+      high_sum_q   <= '0;
+      high_carry_q <= '0;
+      rules_ok_q   <= 1'b0;
     end else begin
-      low_carry_q      <= low_sum[LOW_W];
-      high_sum_q       <= window_sum_q[WIDE_W-1:LOW_W];
-      high_carry_q     <= window_carry_q[WIDE_W-1:LOW_W];
-      frame_rules_ok_q <= range_ok_q && frame_ok_q;
+      low_carry_q  <= low_sum[LOW_W];
+      high_sum_q   <= window_sum_q[WIDE_W-1:LOW_W];
+      high_carry_q <= window_carry_q[WIDE_W-1:LOW_W];
+      rules_ok_q   <= frame_rules_ok_q;
     end
   end
 
-  // Arm stage 4: high half, whose sign tells whether the window has opened.
-  // The configuration and budget flag from bby_csr_enable_check joins in the
-  // last wait state, one cycle after its own pipeline has settled.
+  // Arm stage 5: high half, whose sign tells whether the window has opened.
+  // The result is first seen in the last wait state, where the configuration
+  // and budget flag from bby_csr_enable_check joins it.
   logic [HIGH_W-1:0] high_sum;
   logic arm_refuse_q;
 
@@ -382,7 +420,7 @@ module bby_csr_switch
     if (!rst_ni) begin
       arm_refuse_q <= 1'b1;
     end else begin
-      arm_refuse_q <= !frame_rules_ok_q || high_sum[HIGH_W-1];
+      arm_refuse_q <= !rules_ok_q || high_sum[HIGH_W-1];
     end
   end
 
