@@ -213,6 +213,13 @@ Verification gaps
        ``test_reassembly.test_fragment_loss``. The other reassembly tests read
        them after the last frame and compare them with the model's range,
        as the ECC tests do.
+   * - Performance point with fragments
+     - The performance point (``test_perf``) runs with unfragmented messages
+       only. It was not run with every message in four fragments, so peak
+       occupancy and discards at line rate with reassembly are not measured.
+       One-cell fragments at line rate on both ports are run by
+       ``test_reassembly_load.test_one_cell_line_rate`` (no frame dropped for
+       lack of a cell, 80 messages on time).
    * - Reassembly model
      - The Murphi model of the table (``make model``) frees a dropped place
        before it takes a new message and keeps a complete entry until its
