@@ -105,6 +105,9 @@ module bby_reassembly
   frag_desc_t s1_q;
   logic [PORT_W-1:0] s1_port_q;
   logic [NUM_STREAMS-1:0] s1_stream_q;
+  mask_t s1_bit_q;
+  mask_t s1_above_q;
+  mask_t s1_below_q;
   logic s2_valid_q;
   frag_desc_t s2_q;
   logic [PORT_W-1:0] s2_port_q;
@@ -135,7 +138,10 @@ module bby_reassembly
       .valid_o           (s1_valid_q),
       .desc_o            (s1_q),
       .port_o            (s1_port_q),
-      .stream_o          (s1_stream_q)
+      .stream_o          (s1_stream_q),
+      .bit_o             (s1_bit_q),
+      .above_o           (s1_above_q),
+      .below_o           (s1_below_q)
   );
 
   // Stage 1: lookup
@@ -192,6 +198,9 @@ module bby_reassembly
       .desc_i           (s1_q),
       .port_i           (s1_port_q),
       .stream_i         (s1_stream_q),
+      .bit_i            (s1_bit_q),
+      .above_i          (s1_above_q),
+      .below_i          (s1_below_q),
       .live_i           (live_q),
       .slot_i           (slot_q),
       .slot_stream_i    (slot_stream),

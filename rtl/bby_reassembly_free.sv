@@ -103,6 +103,7 @@ module bby_reassembly_free
   logic [BLOCK_W-1:0] check_block_q;
   logic [MAX_FRAGMENTS-1:0] check_mask_q;
   stream_t check_stream_q;
+  logic [BLOCKS-1:0] check_hot_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -116,6 +117,7 @@ module bby_reassembly_free
       check_block_q <= '0;
       check_mask_q <= '0;
       check_stream_q <= '0;
+      check_hot_q <= '0;
     end else begin
       claim_q <= claim_valid_i;
       claim_block_q <= claim_block_i;
@@ -127,6 +129,7 @@ module bby_reassembly_free
       check_block_q <= check_block_i;
       check_mask_q <= check_mask_i;
       check_stream_q <= check_stream_i;
+      check_hot_q <= check_valid_i ? BLOCKS'(1) << check_block_i : '0;
     end
   end
 
@@ -330,10 +333,14 @@ module bby_reassembly_free
       state_d[claim_block_q] = BLOCK_OWNED;
     end
 
-    if (check_q) begin
-      state_d[check_block_q]  = BLOCK_CHECK;
-      mask_d[check_block_q]   = check_mask_q;
-      stream_d[check_block_q] = check_stream_q;
+    // Each block takes the check from its own one-hot flop, to keep the
+    // check's fan-out to every block off the write
+    for (int b = 0; b < BLOCKS; b++) begin
+      if (check_hot_q[b]) begin
+        state_d[b]  = BLOCK_CHECK;
+        mask_d[b]   = check_mask_q;
+        stream_d[b] = check_stream_q;
+      end
     end
 
     if (checked_valid_i) begin
@@ -397,6 +404,7 @@ module bby_reassembly_free
 
   `BBY_ASSERT(a_claim_idle_state, claim_q |-> state_q[claim_block_q] == BLOCK_IDLE)
 
+  `BBY_ASSERT(a_check_hot, check_hot_q == (check_q ? BLOCKS'(1) << check_block_q : '0))
   `BBY_ASSERT(a_check_owned_block, check_q |-> state_q[check_block_q] == BLOCK_OWNED)
 
   `BBY_ASSERT(a_checked_block, checked_valid_i |-> state_q[checked_block_i] == BLOCK_CHECK)

@@ -15,26 +15,29 @@ module bby_reassembly_intake
     parameter int unsigned LEVEL_W      = 3,
     parameter int unsigned JOIN_COUNT_W = 5
 ) (
-    input  logic                                       clk_i,
-    input  logic                                       rst_ni,
+    input  logic                                        clk_i,
+    input  logic                                        rst_ni,
     // From the parsers
-    input  logic       [   NUM_PORTS-1:0]              frag_valid_i,
-    input  frag_desc_t [   NUM_PORTS-1:0]              frag_i,
-    output logic       [   NUM_PORTS-1:0]              frag_ready_o,
+    input  logic       [    NUM_PORTS-1:0]              frag_valid_i,
+    input  frag_desc_t [    NUM_PORTS-1:0]              frag_i,
+    output logic       [    NUM_PORTS-1:0]              frag_ready_o,
     // Room behind
-    input  logic       [JOIN_COUNT_W-1:0]              owed_i,
-    input  logic       [     LEVEL_W-1:0]              alone_level_i,
-    input  logic       [   NUM_PORTS-1:0][LEVEL_W-1:0] whole_level_i,
-    input  logic       [   NUM_PORTS-1:0][LEVEL_W-1:0] done_level_i,
-    input  logic                                       pending_fragment_i,
-    input  logic       [      PORT_W-1:0]              pending_port_i,
-    input  logic       [             1:0]              complete_i,
-    input  logic       [             1:0][ PORT_W-1:0] complete_port_i,
+    input  logic       [ JOIN_COUNT_W-1:0]              owed_i,
+    input  logic       [      LEVEL_W-1:0]              alone_level_i,
+    input  logic       [    NUM_PORTS-1:0][LEVEL_W-1:0] whole_level_i,
+    input  logic       [    NUM_PORTS-1:0][LEVEL_W-1:0] done_level_i,
+    input  logic                                        pending_fragment_i,
+    input  logic       [       PORT_W-1:0]              pending_port_i,
+    input  logic       [              1:0]              complete_i,
+    input  logic       [              1:0][ PORT_W-1:0] complete_port_i,
     // Descriptor taken
-    output logic                                       valid_o,
-    output frag_desc_t                                 desc_o,
-    output logic       [      PORT_W-1:0]              port_o,
-    output logic       [ NUM_STREAMS-1:0]              stream_o
+    output logic                                        valid_o,
+    output frag_desc_t                                  desc_o,
+    output logic       [       PORT_W-1:0]              port_o,
+    output logic       [  NUM_STREAMS-1:0]              stream_o,
+    output logic       [MAX_FRAGMENTS-1:0]              bit_o,
+    output logic       [MAX_FRAGMENTS-1:0]              above_o,
+    output logic       [MAX_FRAGMENTS-1:0]              below_o
 );
 
   localparam int unsigned INTAKE_BOUND = 8;
@@ -78,6 +81,25 @@ module bby_reassembly_intake
   assign frag_ready_o = grant;
   assign taken = grant[1] ? frag_i[1] : frag_i[0];
 
+  // Subsequence decoded for the lookup
+  //
+  // Each port's subsequence is decoded ahead of the grant, and the lookup
+  // checks every slot against these flops. Comparing the raw number there
+  // put a fan-out to all 16 slots in front of the compares.
+  logic [NUM_PORTS-1:0][MAX_FRAGMENTS-1:0] port_bit;
+  logic [NUM_PORTS-1:0][MAX_FRAGMENTS-1:0] port_above;
+  logic [NUM_PORTS-1:0][MAX_FRAGMENTS-1:0] port_below;
+
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      for (int k = 0; k < MAX_FRAGMENTS; k++) begin
+        port_bit[p][k]   = SUBSEQ_W'(k) == frag_i[p].subseq;
+        port_above[p][k] = SUBSEQ_W'(k) > frag_i[p].subseq;
+        port_below[p][k] = SUBSEQ_W'(k) < frag_i[p].subseq;
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       turn_q <= 1'b0;
@@ -86,6 +108,9 @@ module bby_reassembly_intake
       desc_o <= '0;
       port_o <= '0;
       stream_o <= '0;
+      bit_o <= '0;
+      above_o <= '0;
+      below_o <= '0;
     end else begin
       if (|grant) begin
         turn_q <= grant[0];
@@ -96,6 +121,9 @@ module bby_reassembly_intake
         desc_o   <= taken;
         port_o   <= grant[1];
         stream_o <= NUM_STREAMS'(1) << taken.msg.stream;
+        bit_o    <= port_bit[grant[1]];
+        above_o  <= port_above[grant[1]];
+        below_o  <= port_below[grant[1]];
       end
     end
   end
@@ -126,5 +154,8 @@ module bby_reassembly_intake
   `BBY_COVER(c_whole_beside_fragment, &frag_valid_i && frag_i[0].fragment != frag_i[1].fragment)
 
   `BBY_ASSERT(a_stream_decoded, valid_o |-> stream_o == NUM_STREAMS'(1) << desc_o.msg.stream)
+  `BBY_ASSERT(
+      a_subseq_decoded,
+      valid_o |-> bit_o == MAX_FRAGMENTS'(1) << desc_o.subseq && above_o == ~((MAX_FRAGMENTS'(2) << desc_o.subseq) - 1'b1) && below_o == (MAX_FRAGMENTS'(1) << desc_o.subseq) - 1'b1)
 
 endmodule

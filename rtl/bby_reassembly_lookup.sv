@@ -23,6 +23,9 @@ module bby_reassembly_lookup
     input  frag_desc_t                                        desc_i,
     input  logic       [       PORT_W-1:0]                    port_i,
     input  logic       [  NUM_STREAMS-1:0]                    stream_i,
+    input  logic       [MAX_FRAGMENTS-1:0]                    bit_i,
+    input  logic       [MAX_FRAGMENTS-1:0]                    above_i,
+    input  logic       [MAX_FRAGMENTS-1:0]                    below_i,
     // Table
     input  logic       [        SLOTS-1:0]                    live_i,
     input  logic       [        SLOTS-1:0][    SLOT_BITS-1:0] slot_i,
@@ -108,47 +111,46 @@ module bby_reassembly_lookup
   // Match
   logic [SLOT_BITS-1:0] hit_slot;
   logic [REASM_ENTRY_W-1:0] hit_index;
-  logic [MAX_FRAGMENTS-1:0] hit_mask;
-  logic hit_last_known;
-  logic [SUBSEQ_W-1:0] hit_last;
-  logic [SUBSEQ_W:0] hit_held;
+  logic look_any;
 
   always_comb begin
-    hit_slot = '0;
+    hit_slot  = '0;
     hit_index = '0;
-    hit_mask = '0;
-    hit_last_known = 1'b0;
-    hit_last = '0;
-    hit_held = '0;
     for (int i = 0; i < SLOTS; i++) begin
       look_hit_o[i] = live_i[i] && slot_stream_i[i] == look_stream && slot_seq_i[i] == look_seq;
       if (look_hit_o[i]) begin
-        hit_slot = hit_slot | slot_i[i];
+        hit_slot  = hit_slot | slot_i[i];
         hit_index = hit_index | REASM_ENTRY_W'(i);
-        hit_mask = hit_mask | slot_mask_i[i];
-        hit_last_known = hit_last_known | slot_last_known_i[i];
-        hit_last = hit_last | slot_last_i[i];
-        hit_held = hit_held | slot_held_i[i];
       end
     end
   end
+
+  assign look_any = look_hit_o != '0;
 
   // Checks against the matched entry. They are made here to keep them out of
   // the table writes. A fragment's lookup never runs beside a decision, so
   // the entry cannot change before its decision, and a stop or a timeout
   // that drops it shows in the live bit there.
-  logic [MAX_FRAGMENTS-1:0] look_bit;
-  logic [MAX_FRAGMENTS-1:0] look_above;
-  logic [SUBSEQ_W-1:0] final_last;
+  //
+  // Every slot is checked beside the match, from the subsequence decoded at
+  // the intake, and the hit only picks a result at the end.
+  logic [SLOTS-1:0] slot_duplicate;
+  logic [SLOTS-1:0] slot_malformed;
+  logic [SLOTS-1:0] slot_complete;
 
   always_comb begin
-    for (int k = 0; k < MAX_FRAGMENTS; k++) begin
-      look_bit[k]   = SUBSEQ_W'(k) == desc_i.subseq;
-      look_above[k] = SUBSEQ_W'(k) > desc_i.subseq;
+    for (int i = 0; i < SLOTS; i++) begin
+      slot_duplicate[i] = (slot_mask_i[i] & bit_i) != '0;
+      slot_malformed[i] = (desc_i.last && slot_last_known_i[i]) ||
+          (desc_i.last && (slot_mask_i[i] & above_i) != '0) ||
+          (slot_last_known_i[i] && below_i[slot_last_i[i]]);
+      if (desc_i.last) begin
+        slot_complete[i] = slot_held_i[i] == {1'b0, desc_i.subseq};
+      end else begin
+        slot_complete[i] = slot_last_known_i[i] && slot_held_i[i] == {1'b0, slot_last_i[i]};
+      end
     end
   end
-
-  assign final_last = desc_i.last ? desc_i.subseq : hit_last;
 
   // Free slot, the highest one wins
   logic [SLOTS-1:0] free;
@@ -201,6 +203,21 @@ module bby_reassembly_lookup
     end
   end
 
+  // Half of the free and the victim slot, picked one-hot to keep the
+  // encoded index off the path
+  logic [SLOTS-1:0] even_idle;
+  logic free_half;
+  logic victim_half;
+
+  always_comb begin
+    for (int i = 0; i < SLOTS; i++) begin
+      even_idle[i] = block_idle_i[2*i];
+    end
+  end
+
+  assign free_half   = (free & ~even_idle) != '0;
+  assign victim_half = (victim & ~slot_half_i) != '0;
+
   // Results
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -235,13 +252,13 @@ module bby_reassembly_lookup
         port_o <= port_i;
         first_o <= desc_i.subseq == '0;
         five_count_o <= (LENGTH_W'(desc_i.msg.body.count) << 2) + LENGTH_W'(desc_i.msg.body.count);
-        bit_o <= look_bit;
-        above_o <= look_above;
-        duplicate_o <= (hit_mask & look_bit) != '0;
-        malformed_o <= (desc_i.last && hit_last_known) ||
-            (desc_i.last && (hit_mask & look_above) != '0) ||
-            (hit_last_known && hit_last < desc_i.subseq);
-        complete_o <= (desc_i.last || hit_last_known) && hit_held == {1'b0, final_last};
+        bit_o <= bit_i;
+        above_o <= above_i;
+        duplicate_o <= (look_hit_o & slot_duplicate) != '0;
+        malformed_o <= (look_hit_o & slot_malformed) != '0;
+        // A lone fragment that is also the last completes without an entry
+        complete_o <= look_any ? (look_hit_o & slot_complete) != '0 :
+            desc_i.last && desc_i.subseq == '0;
         stale_o <= bypass ? bypass_stale : (table_stale & stream_i) != '0;
         running_o <= stream_active_i[look_stream];
         newer_o <= stream_active_i[look_stream] && (bypass ? bypass_newer : (table_newer & stream_i) != '0);
@@ -251,11 +268,11 @@ module bby_reassembly_lookup
         free_any_o <= free_any;
         free_o <= free;
         free_index_o <= free_index;
-        free_half_o <= !block_idle_i[2*free_index];
+        free_half_o <= free_half;
         victim_any_o <= victim_any;
         victim_o <= victim;
         victim_index_o <= victim_index;
-        victim_half_o <= !slot_half_i[victim_index];
+        victim_half_o <= victim_half;
       end
     end
   end

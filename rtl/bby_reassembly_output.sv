@@ -69,6 +69,7 @@ module bby_reassembly_output
   logic done_pop;
   logic done_ready;
   logic [LEVEL_W-1:0] done_stored;
+  logic [LEVEL_W-1:0] done_count_q;
 
   assign done_ready = valid_q[done_read_q] && wait_q[done_read_q] == '0;
 
@@ -113,12 +114,17 @@ module bby_reassembly_output
     end
   end
 
-  always_comb begin
-    done_stored = '0;
-    for (int e = 0; e < DONE_DEPTH; e++) begin
-      done_stored = done_stored + LEVEL_W'(valid_q[e]);
+  // Stored count kept in a counter, because the intake's room check and the
+  // parsers' ready follow it in the same cycle
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      done_count_q <= '0;
+    end else begin
+      done_count_q <= done_count_q + LEVEL_W'(done_push_i) - LEVEL_W'(done_pop);
     end
   end
+
+  assign done_stored = done_count_q;
 
   // Shown descriptor. It leaves a flop because the window's checks behind it
   // fill the cycle.
@@ -184,6 +190,7 @@ module bby_reassembly_output
 
   `BBY_ASSERT(a_done_after_joins, done_pop |-> wait_q[done_read_q] == '0)
 
+  `BBY_ASSERT(a_done_count, done_count_q == LEVEL_W'($countones(valid_q)))
   `BBY_ASSERT(a_desc_held, desc_valid_o && !desc_ready_i |=> desc_valid_o && $stable(desc_o))
 
   `BBY_ASSERT(a_desc_chain_bounded,

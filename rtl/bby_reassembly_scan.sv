@@ -25,6 +25,7 @@ module bby_reassembly_scan
   localparam int unsigned LOWER_W = REASM_TIMEOUT_W / 2;
 
   logic [REASM_ENTRY_W-1:0] index_q;
+  logic [REASM_ENTRIES-1:0] index_hot_q;
   logic first_valid_q;
   logic [REASM_ENTRY_W-1:0] first_index_q;
   logic [LOWER_W-1:0] first_lower_q;
@@ -40,7 +41,15 @@ module bby_reassembly_scan
   logic [LOWER_W:0] lower_difference;
   logic [REASM_TIMEOUT_W-LOWER_W:0] upper_difference;
 
-  assign arrival = arrival_i[index_q];
+  // Slots are read through a one-hot copy of the index, which keeps the
+  // encoded index's fan-out into the 40-bit select off the subtract
+  always_comb begin
+    arrival = '0;
+    for (int i = 0; i < REASM_ENTRIES; i++) begin
+      arrival = arrival | (arrival_i[i] & {TIME_W{index_hot_q[i]}});
+    end
+  end
+
   assign lower_difference = {1'b0, time_now_i[LOWER_W-1:0]} - {1'b0, arrival[LOWER_W-1:0]};
   assign upper_difference = {1'b0, first_now_q[REASM_TIMEOUT_W-1:LOWER_W]} -
       {1'b0, first_arrival_q[REASM_TIMEOUT_W-1:LOWER_W]} - first_lower_borrow_q;
@@ -48,6 +57,7 @@ module bby_reassembly_scan
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       index_q <= '0;
+      index_hot_q <= REASM_ENTRIES'(1);
       first_valid_q <= 1'b0;
       first_index_q <= '0;
       first_lower_q <= '0;
@@ -61,7 +71,8 @@ module bby_reassembly_scan
       age_high_q <= '0;
     end else begin
       index_q <= index_q + 1'b1;
-      first_valid_q <= live_i[index_q] && !(create_valid_i && create_index_i == index_q);
+      index_hot_q <= {index_hot_q[REASM_ENTRIES-2:0], index_hot_q[REASM_ENTRIES-1]};
+      first_valid_q <= (live_i & index_hot_q) != '0 && !(create_valid_i && create_index_i == index_q);
       first_index_q <= index_q;
       first_lower_q <= lower_difference[LOWER_W-1:0];
       first_lower_borrow_q <= lower_difference[LOWER_W];
@@ -81,6 +92,7 @@ module bby_reassembly_scan
   assign expired_index_o = age_index_q;
 
   // Assertions
+  `BBY_ASSERT(a_index_hot, index_hot_q == REASM_ENTRIES'(1) << index_q)
   `BBY_ASSERT(a_time_known, !$isunknown({timeout_i, time_now_i}))
 
 endmodule

@@ -209,6 +209,7 @@ module bby_unpack_engine
   offset_t new_carry_length_q;
   offset_t carry_shift_q;
   offset_t run_offset_q;
+  offset_t chunk_offset_q;
   offset_t run_exponent_q;
   logic [EXPONENT_W-1:0] exponent_q;
   logic exponent_poison_q;
@@ -256,6 +257,7 @@ module bby_unpack_engine
       new_carry_length_q <= '0;
       carry_shift_q      <= '0;
       run_offset_q       <= '0;
+      chunk_offset_q     <= '0;
       run_exponent_q     <= '0;
       exponent_q         <= '0;
       run_sub_q          <= '0;
@@ -279,6 +281,7 @@ module bby_unpack_engine
         new_carry_length_q <= step_carry;
         carry_shift_q      <= step_shift;
         run_offset_q       <= engine_bfp ? offset_t'(1) : '0;
+        chunk_offset_q     <= engine_bfp ? offset_t'(1) : '0;
         run_exponent_q     <= '0;
         exponent_q         <= window_d[EXPONENT_W-1:0];
         run_sub_q          <= '0;
@@ -291,9 +294,11 @@ module bby_unpack_engine
           run_exponent_q <= run_exponent_q + engine_group_bytes;
           exponent_q     <= EXPONENT_W'(window_q >> ((run_exponent_q + engine_group_bytes) * 8));
           run_offset_q   <= run_offset_q + chunk_bytes + offset_t'(1);
+          chunk_offset_q <= run_offset_q + chunk_bytes + offset_t'(1);
         end else begin
           run_sub_q    <= run_sub_q + CHUNK_INDEX_W'(1);
-          run_offset_q <= run_offset_q + chunk_bytes;
+          run_offset_q   <= run_offset_q + chunk_bytes;
+          chunk_offset_q <= run_offset_q + chunk_bytes;
         end
       end
     end
@@ -331,7 +336,9 @@ module bby_unpack_engine
   assign chunk_switch_o          = first_chunk_q && engine_switch_q;
   assign chunk_last_o            = last_chunk;
   assign chunk_packing_o         = engine_packing_q;
-  assign chunk_offset_o          = run_offset_q;
+  // The decoder's byte select takes the offset from a copy of its own, so its
+  // wide fan-out and the engine's adder do not share a net
+  assign chunk_offset_o          = chunk_offset_q;
   assign chunk_exponent_o        = exponent_q;
   assign chunk_exponent_poison_o = exponent_poison_q;
   assign window_o                = window_q;
@@ -354,6 +361,9 @@ module bby_unpack_engine
   // verilog_format: off
   // Nothing of the step is replaced until the cycle after its result is out
   `BBY_ASSERT(a_built_in_run, built_q |-> engine_state_q == ENGINE_RUN)
+
+  // A zero run of unknown packing leaves both copies unknown in simulation
+  `BBY_ASSERT(a_chunk_offset_copy, chunk_offset_q === run_offset_q)
 
   `BBY_ASSERT(a_last_chunk, last_chunk_q == (run_left_q <= STEP_SAMPLES_W'(LANES)))
 
