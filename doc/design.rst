@@ -325,9 +325,12 @@ one slot a cycle with the age subtract split over two stages by a registered
 borrow, so an entry is dropped within about 20 packet cycles of its
 timeout.
 
-The length check at completion compares 12 x bytes with 48, 28 or 37 x count
-for 16-bit, BFP9 and BFP12 packing, which needs no divide. The products are
-registered in a stage of their own ahead of the compare. The lookup compares a
+The length check at completion tests 12 x bytes - K x count for zero, with K
+being 48, 28 or 37 for 16-bit, BFP9 and BFP12 packing, in carry-save form
+with no carry chain, so it needs neither a divide nor a wide adder. The
+intake registers the subsequence one-hot, and the lookup checks every slot
+for a duplicate, a malformed fragment and completion beside the match, so the
+hit only picks the result. The lookup compares a
 fragment's sequence number with the newest number of every stream and with
 the decision in flight at once, and a one-hot stream from the intake
 register picks the result, because a select from the encoded stream drove
