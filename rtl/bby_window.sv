@@ -106,7 +106,8 @@ module bby_window
   // We register the epoch on entry, as playout does, because its wires from
   // the crossing fan out to both units and would otherwise start the rate
   // choice and the frame distance. The window then takes a new epoch in the
-  // same cycle as playout.
+  // same cycle as playout. Only the rate's boundary flags, which end in
+  // flops, read the frame from these wires directly.
   epoch_t epoch_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -156,6 +157,7 @@ module bby_window
       .switch_frame_i (switch_frame_i),
       .switch_taken_i (switch_taken_i),
       .frame_now_i    (epoch_q.frame),
+      .frame_next_i   (epoch_i.frame),
       .pick_i         (accept),
       .pick_stream_i  (accepted.stream),
       .frame_i        (t0_desc_q.body.frame),

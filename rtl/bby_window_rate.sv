@@ -4,7 +4,8 @@
 // rate in force before it. When the window accepts a descriptor we copy its
 // stream's switch state and boundaries into a register, and in the next cycle
 // we place its frame against the armed switch frame and the boundaries, as
-// frame distances from FRAME_NOW, to choose the rate of that frame.
+// frame distances from FRAME_NOW, to choose the rate of that frame. The
+// boundaries' side of that placement is worked out a cycle ahead.
 `include "bby_assert.svh"
 
 module bby_window_rate
@@ -19,6 +20,7 @@ module bby_window_rate
     input  frame_t      [NUM_STREAMS-1:0] switch_frame_i,
     input  logic        [NUM_STREAMS-1:0] switch_taken_i,
     input  frame_t                        frame_now_i,
+    input  frame_t                        frame_next_i,
     input  logic                          pick_i,
     input  stream_t                       pick_stream_i,
     input  frame_t                        frame_i,
@@ -41,53 +43,118 @@ module bby_window_rate
     return behind >= QUARTER_RANGE && behind < HALF_RANGE;
   endfunction
 
+  // at_or_after with each frame's half of the range around FRAME_NOW given
+  function automatic logic at_or_after_halves(frame_t frame, frame_t mark, logic frame_high,
+                                              logic mark_high);
+    if (frame_high == mark_high) begin
+      return frame >= mark;
+    end
+    return !frame_high;
+  endfunction
+
   // Kept boundaries, entry 0 the older
+  //
+  // Each boundary carries a flag that it has not expired against FRAME_NOW.
+  // The flag is worked out against frame_next_i a cycle ahead and moves with
+  // its boundary, because the window loads its epoch from the same wires in
+  // the same cycle. That keeps the subtract off the epoch register's paths
+  // to the kept boundaries and to the air time's rate.
   boundary_t [NUM_STREAMS-1:0][KEPT-1:0] kept_d, kept_q;
+  logic [NUM_STREAMS-1:0][KEPT-1:0] alive_d, alive_q;
+  logic [NUM_STREAMS-1:0][KEPT-1:0] kept_alive_next;
+  logic [NUM_STREAMS-1:0] taken_alive_next;
   boundary_t [NUM_STREAMS-1:0] taken;
 
   always_comb begin
-    kept_d = kept_q;
+    for (int s = 0; s < NUM_STREAMS; s++) begin
+      taken_alive_next[s] = !expired(switch_frame_i[s], frame_next_i);
+      for (int k = 0; k < KEPT; k++) begin
+        kept_alive_next[s][k] = !expired(kept_q[s][k].frame, frame_next_i);
+      end
+    end
+  end
+
+  always_comb begin
+    kept_d  = kept_q;
+    alive_d = kept_alive_next;
     for (int s = 0; s < NUM_STREAMS; s++) begin
       taken[s].valid = 1'b1;
       taken[s].frame = switch_frame_i[s];
       taken[s].rate_before = stream_cfg_i[s].rate;
 
       for (int k = 0; k < KEPT; k++) begin
-        if (expired(kept_q[s][k].frame, frame_now_i)) begin
+        if (!alive_q[s][k]) begin
           kept_d[s][k].valid = 1'b0;
         end
       end
       if (!kept_d[s][0].valid) begin
         kept_d[s][0] = kept_d[s][1];
+        alive_d[s][0] = alive_d[s][1];
         kept_d[s][1].valid = 1'b0;
       end
 
       if (switch_taken_i[s]) begin
         if (kept_d[s][0].valid) begin
           if (kept_d[s][1].valid) begin
-            kept_d[s][0] = kept_d[s][1];
+            kept_d[s][0]  = kept_d[s][1];
+            alive_d[s][0] = alive_d[s][1];
           end
-          kept_d[s][1] = taken[s];
+          kept_d[s][1]  = taken[s];
+          alive_d[s][1] = taken_alive_next[s];
         end else begin
-          kept_d[s][0] = taken[s];
+          kept_d[s][0]  = taken[s];
+          alive_d[s][0] = taken_alive_next[s];
         end
       end
 
       if (!stream_active_i[s]) begin
-        kept_d[s] = '0;
+        kept_d[s]  = '0;
+        alive_d[s] = '0;
       end
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      kept_q <= '0;
+      kept_q  <= '0;
+      alive_q <= '0;
     end else begin
-      kept_q <= kept_d;
+      kept_q  <= kept_d;
+      alive_q <= alive_d;
+    end
+  end
+
+  // Boundaries against the next FRAME_NOW
+  //
+  // The same holds for the flags of the rate choice. We place every stream's
+  // switch frame and boundaries against frame_next_i here, which takes the
+  // half compares off the path to the air time's rate.
+  frame_t cut_next;
+  logic [NUM_STREAMS-1:0] switch_high_q;
+  logic [NUM_STREAMS-1:0][KEPT-1:0] kept_high_q;
+  logic [NUM_STREAMS-1:0][KEPT-1:0] kept_live_q;
+
+  assign cut_next = frame_next_i ^ HALF_RANGE;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      switch_high_q <= '0;
+      kept_high_q   <= '0;
+      kept_live_q   <= '0;
+    end else begin
+      for (int s = 0; s < NUM_STREAMS; s++) begin
+        switch_high_q[s] <= switch_frame_i[s] >= cut_next;
+        for (int k = 0; k < KEPT; k++) begin
+          kept_high_q[s][k] <= kept_q[s][k].frame >= cut_next;
+          kept_live_q[s][k] <= kept_q[s][k].valid && kept_alive_next[s][k];
+        end
+      end
     end
   end
 
   // Switch state of the accepted descriptor's stream
+  logic pick_q;
+  stream_t pick_stream_q;
   logic pick_armed_q;
   frame_t pick_switch_frame_q;
   rate_e pick_switch_rate_q;
@@ -96,12 +163,22 @@ module bby_window_rate
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      pick_q <= 1'b0;
+    end else begin
+      pick_q <= pick_i;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pick_stream_q       <= '0;
       pick_armed_q        <= 1'b0;
       pick_switch_frame_q <= '0;
       pick_switch_rate_q  <= RATE_122M88;
       pick_cfg_rate_q     <= RATE_122M88;
       pick_kept_q         <= '0;
     end else if (pick_i) begin
+      pick_stream_q       <= pick_stream_i;
       pick_armed_q        <= switch_armed_i[pick_stream_i];
       pick_switch_frame_q <= switch_frame_i[pick_stream_i];
       pick_switch_rate_q  <= switch_cfg_i[pick_stream_i].rate;
@@ -113,16 +190,29 @@ module bby_window_rate
   // Rate of the frame
   //
   // A boundary that expires between the pick and now no longer counts, so
-  // the choice follows FRAME_NOW of this cycle like the air time does.
+  // the choice follows FRAME_NOW of this cycle like the air time does. The
+  // flags of the picked stream were loaded in the pick cycle, against this
+  // cycle's FRAME_NOW and the same state that the pick registers took.
+  logic frame_high;
+  logic pick_switch_high;
+  logic [KEPT-1:0] pick_kept_high;
+  logic [KEPT-1:0] pick_kept_live;
   logic switch_applies;
   logic [KEPT-1:0] before_kept;
 
-  assign switch_applies = pick_armed_q && at_or_after(frame_i, pick_switch_frame_q, frame_now_i);
+  assign frame_high = frame_i >= (frame_now_i ^ HALF_RANGE);
+  assign pick_switch_high = switch_high_q[pick_stream_q];
+  assign pick_kept_high = kept_high_q[pick_stream_q];
+  assign pick_kept_live = kept_live_q[pick_stream_q];
+
+  assign switch_applies = pick_armed_q && at_or_after_halves(
+      frame_i, pick_switch_frame_q, frame_high, pick_switch_high
+  );
 
   always_comb begin
     for (int k = 0; k < KEPT; k++) begin
-      before_kept[k] = pick_kept_q[k].valid && !expired(pick_kept_q[k].frame, frame_now_i) &&
-          !at_or_after(frame_i, pick_kept_q[k].frame, frame_now_i);
+      before_kept[k] = pick_kept_live[k] &&
+          !at_or_after_halves(frame_i, pick_kept_q[k].frame, frame_high, pick_kept_high[k]);
     end
   end
 
@@ -167,11 +257,17 @@ module bby_window_rate
     `BBY_ASSERT(a_kept_in_order, kept_q[s][1].valid |->
         distance(kept_q[s][0].frame, frame_now_i) < distance(kept_q[s][1].frame, frame_now_i))
     `BBY_ASSERT(a_taken_while_armed, switch_taken_i[s] |-> switch_armed_i[s])
+    for (genvar k = 0; k < KEPT; k++) begin : g_kept_checks
+      `BBY_ASSERT(a_alive_exact,
+          kept_q[s][k].valid |-> alive_q[s][k] == !expired(kept_q[s][k].frame, frame_now_i))
+    end
     `BBY_COVER(c_third_switch, switch_taken_i[s] && kept_q[s][1].valid)
   end
 `endif
 
-  `BBY_ASSERT(a_rate_plain, rate_o == plain_rate)
+  `BBY_ASSERT(a_next_frame, pick_q |-> frame_now_i == $past(frame_next_i))
+
+  `BBY_ASSERT(a_rate_plain, pick_q |-> rate_o == plain_rate)
 
   `BBY_COVER(c_rate_switch, switch_applies)
   `BBY_COVER(c_rate_older, !switch_applies && before_kept[0])
