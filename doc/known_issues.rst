@@ -21,28 +21,37 @@ Targets and sign-off
    * - Item
      - State and reason
    * - Full-size synthesis (``make synth``)
-     - Met. The whole design synthesizes to 603,203 cells and 322,915 um2
+     - Met. The whole design synthesizes to 639,082 cells and 337,626 um2
        with macros, and both clocks meet at the slow corner with no failing
-       endpoint (+53.5 ps on ``clk_pkt``, +36.3 ps on ``clk_radio``). Two
-       builds on the way failed on paths that the release's changes had not
-       touched (playout's drop into unpack's return queue at -79.5 ps, the
-       written frame's distance in the register block at -52.9 ps), and each
-       was mended in the RTL (Synthesis spread below, and the synthesis
-       notes in ``syn/README.rst``).
+       endpoint (+70.6 ps on ``clk_pkt``, +138.0 ps on ``clk_radio``). The
+       builds on the way failed first in the reassembly unit's table stage
+       (-497 ps), which was split into a lookup and a decision stage, and
+       then, one or two at a time, on paths of twelve places that each build
+       moved by tens of picoseconds: the reassembly output into the window,
+       the window's epoch, rate choice and air time, the aligner's search
+       and empty flag, the register block's switch time and stream writes,
+       unpack's return queue and step size, and the parser's later-fragment
+       flag and injection count. Each was mended in the RTL (Synthesis
+       spread below, and ``syn/README.rst``). One build, on an RTL between
+       two of these changes, failed a round trip from the parser's write
+       queue through the cell manager's write ready back into the parser's
+       dropped-chain queue by -5.3 ps. The final build meets it, so the
+       change that takes the write ready from a register (the write held in
+       a register of the cell manager) was made and tested but not taken,
+       because the sign-off had started on the final RTL. It is the first
+       candidate if that path fails again.
    * - Layout (``make pnr``)
-     - The seven units that changed for release 1.3 (``bby_src``,
-       ``bby_csr``, ``bby_align``, ``bby_unpack``, ``bby_rx_parse``,
-       ``bby_window`` and ``bby_playout``) were laid out again from the
-       release netlist, and each routes with no unrouted net and no router
-       DRC violation, meets setup and hold at the slow and fast corners
-       (worst setup +115.3 ps in ``bby_src``, worst hold +13.6 ps in
-       ``bby_src``) and is proved equal to its RTL in 28 checks.
-       ``bby_cellmgr``, ``bby_reorder`` and ``bby_timebase`` did not change
-       and keep their layouts of release 1.1 (worst hold +9.3 ps in
-       ``bby_cellmgr``), and ``bby_cdc`` keeps its layout of release 1.2. Paths
-       between units are checked by layout only against the port budgets,
-       and by full-size synthesis. Only the first parser instance is laid
-       out.
+     - The nine units whose RTL changed for release 1.4 (``bby_reassembly``,
+       ``bby_rx_parse``, ``bby_cellmgr``, ``bby_csr``, ``bby_unpack``,
+       ``bby_window``, ``bby_reorder``, ``bby_playout`` and ``bby_align``)
+       were laid out from the release netlist, and each routes with no
+       unrouted net and no router DRC violation, meets setup and hold at the
+       slow and fast corners (worst setup +33.8 ps in ``bby_cellmgr``, worst
+       hold +12.4 ps in ``bby_reassembly``) and is proved equal to its RTL in
+       18 checks. ``bby_src`` keeps its layout of release 1.3, ``bby_cdc``
+       of release 1.2 and ``bby_timebase`` of release 1.1. Paths between
+       units are checked by layout only against the port budgets, and by
+       full-size synthesis. Only the first parser instance is laid out.
    * - CI time
      - Missed. ``.ci/run`` on a clean clone of the final RTL held to two
        cores passed in 70.7 minutes for release 1.3, against the aim of one
@@ -264,9 +273,10 @@ Design weaknesses
        path that failed in a build of release 1.2 was registered where it
        crosses a unit border or lay within the spread, and two more builds
        still failed on other paths (playout into unpack, and the register
-       block's frame distance), which were registered in turn. The final
-       build meets with +36.3 ps at worst, which is inside the spread, so a
-       later change can again move an untouched path past the limit.
+       block's frame distance), which were registered in turn. Release 1.4
+       needed fourteen more such corrections on the way to a build that
+       meets (+70.6 ps at worst). That margin is still inside the spread, so
+       a later change can again move an untouched path past the limit.
    * - Shared FIFO storage
      - ``bby_fifo`` does not reset its storage, so a queue's head output is
        unknown in four-state simulation until the first push, also where

@@ -7,20 +7,21 @@ classes every arrival against its receive window, zero-fills what is missing,
 and resamples each stream with a rational L/M polyphase filter into the
 up-converter, every sample on its own radio cycle.
 
-This is release 1.3. It adds sub-sample timing advance to release 1.2, which
-brought hitless switching of ratio and coefficients, and to release 1.1 with
-its SECDED code on the payload buffer. Each stream can be delayed by a
-fraction of an output sample through the phase of the resampler's output
-commutator, and the phase can be switched without a stop like the ratio. The
-ID register reads 0x42424A13 (BBJ and 1.3).
+This is release 1.4. It adds reassembly of fragmented messages to release
+1.3, which brought sub-sample timing advance, to release 1.2 with hitless
+switching of ratio and coefficients, and to release 1.1 with its SECDED code
+on the payload buffer. With the REASSEMBLY bit set, messages that the sender
+split at the eCPRI layer are joined again in a table of 16 messages in
+progress and then classed and played like any other. The ID register reads
+0x42424A14 (BBJ and 1.4).
 
 ```
  MAC0 AXIS ─► rx_parse ─┐                         ┌─► cellmgr (8 banks, link RAM, free lists)
- MAC1 AXIS ─► rx_parse ─┼── cell writes ──────────┘        ▲ reads, chain returns
-                        └─► window ─► reorder ◄─► playout ─► unpack ─► cdc ══╗
- timing unit ─► timebase ─► cdc time view ─► window, playout                 ║ clk_radio
- APB4 ─► csr (registers, counters, coefficients, interrupts)                 ▼
-                                      DUC ◄── align ◄── src (96 multipliers) ◄╝
+ MAC1 AXIS ─► rx_parse ─┼── cell writes ──────────┘        ▲ reads, joins, chain returns
+                        └─► reassembly ─► window ─► reorder ◄─► playout ─► unpack ─► cdc ══╗
+ timing unit ─► timebase ─► cdc time view ─► reassembly, window, playout                   ║ clk_radio
+ APB4 ─► csr (registers, counters, coefficients, interrupts)                               ▼
+                                                    DUC ◄── align ◄── src (96 multipliers) ◄╝
 ```
 
 ## Features
@@ -66,6 +67,14 @@ ID register reads 0x42424A13 (BBJ and 1.3).
   φ x cps / L radio cycles (half an output sample per step at 3/2 from
   122.88 Msps) with the same strobes, blocks and engine latency. The phase is
   checked at enable and at arm and switched hitlessly with the ratio.
+- Fragment reassembly: fragments of up to 32 per message and 8,191 samples,
+  split at any byte and arriving in any order on either port, are joined in
+  a table of 16 messages in progress as they arrive, with one link write per
+  pair of neighbours. Duplicates, stale sequence numbers, a full table, a
+  timeout, a stop and malformed messages each free every cell exactly once
+  and are counted per stream. Unpack reads cells of 1 to 64 bytes, and the
+  specification states the least bytes per cell that a stream needs at each
+  rate.
 - APB4 registers with refused writes answered by PSLVERR, 48-bit counters
   for every arrival class and event, and a level interrupt.
 
@@ -105,12 +114,14 @@ run.
 
 ## Measured results
 
-Each figure was measured on the RTL of release 1.3 by the make target beside
-it, except where a row names release 1.1. A target that was not met says so.
+Each figure was measured on the RTL of release 1.4 by the make target beside
+it, except where a row names an earlier release. A target that was not met
+says so.
 
 | Target | Required | Measured | Make target |
 | --- | --- | --- | --- |
 | Output against the Python model | bit-exact | bit-exact in every top-level test | `make test` |
+| Fragment reassembly against the model | bit-exact, counters exact | bit-exact with every counter exact in 14 top-level tests: every packing cut inside a sample, inside a group and into one-byte fragments, reversed, interleaved and over both ports, lost, duplicate and malformed fragments, a stop, REASSEMBLY clear, a double error in a tail cell, the table full and its recovery, one lost fragment followed by 512 messages, 16 interleaved messages of 32 fragments on time, one-cell fragments at line rate with no frame short of a cell, and the timeout | `make test` (`test_reassembly`, `test_reassembly_load`) |
 | Output against a float64 reference with the same quantized coefficients | within 1 LSB | worst sample 0.50 LSB, at phase 0 and at phase 1 | `make test` (`test_nr_waveform`, `test_nr_waveform_phase`) |
 | Error power, py3gpp 100 MHz NR downlink at 12 dB backoff, 16-bit packing | at least 80 dB below the signal | 85.9 dB below, at phase 0 and at phase 1 | `make test` (`test_nr_waveform`, `test_nr_waveform_phase`) |
 | First sample of every frame against the model's radio cycle | zero deviation through loss, reorder and bring-up | 0 cycles | `make test` (`test_bring_up`, `test_streams`, `test_scenarios`, `test_alignment`) |
@@ -118,16 +129,16 @@ it, except where a row names release 1.1. A target that was not met says so.
 | Sub-sample timing advance against the model | bit-exact, every first sample on the model's cycle, counters exact | bit-exact with phase 1 beside phase 0 on the same input, a switch of the phase alone on a full engine with no last-guard zero, every refusal of the phase at enable and at arm | `make test` (`test_phase`, `test_switch_phase_full_engine`) |
 | Both ports at 25GbE line rate, 1,500-byte frames, eight uncompressed 122.88 Msps streams, arrivals jittered uniformly across 75 us | no on-time message discarded | 75.38 us of jitter, none discarded, 0.644 beats per cycle per port | `make test` (`test_perf`) |
 | Peak buffer occupancy at that point | reported | 4,400 of 8,192 cells (275 KB) | `make test` (`test_perf`) |
-| Line and branch coverage of the RTL | 90% of lines and of branches, every exclusion with a reason | 99.5% of lines (4,564 of 4,589), 98.7% of branches (1,482 of 1,502), 7 exclusions, each with a reason | `make coverage` |
-| Cover points of the test plan | every one hit | 94 of 94 | `make coverage` |
+| Line and branch coverage of the RTL | 90% of lines and of branches, every exclusion with a reason | 99.5% of lines (5,543 of 5,570), 98.8% of branches (1,785 of 1,807), 6 exclusions, each with a reason | `make coverage` |
+| Cover points of the test plan | every one hit | 120 of 120 | `make coverage` |
 | Deliberate one-line faults | 30, each killed or proved equivalent, at most two waived | 46 rows (30, and 16 more drawn for the later features and corrections): 42 killed, 2 proved equivalent, 2 waived (M14, M53) | `make mutants` |
 | Formal proofs (free lists, sample FIFO, reorder, 48-bit counters, payload code) | proved | all five proved, unbounded (k-induction and PDR), and every cover task reached | `make formal` |
-| Layout unit by unit: routing | every net routed, no router DRC violation | the 7 units that changed for release 1.3 laid out again, no unrouted net and no DRC violation; the other 4 from releases 1.1 and 1.2, likewise | `make pnr` |
-| Layout unit by unit: timing at the slow and fast corners | no negative setup or hold slack | all 11 units; among the new layouts worst setup +115.3 ps (`bby_src`, slow corner) and worst hold +13.6 ps (`bby_src`, fast corner); worst hold of all +9.3 ps (`bby_cellmgr`, fast corner, release 1.1 layout) | `make pnr` |
-| Each routed netlist against its RTL | proved equal | 28 of 28 checks on the 7 new layouts (`bby_src` and `bby_csr` one submodule at a time), and the release 1.1 checks of the other 4 | `make pnr` |
+| Layout unit by unit: routing | every net routed, no router DRC violation | the 9 units that changed for release 1.4 (`bby_reassembly`, `bby_rx_parse`, `bby_cellmgr`, `bby_csr`, `bby_unpack`, `bby_window`, `bby_reorder`, `bby_playout`, `bby_align`) laid out again, no unrouted net and no DRC violation; `bby_src` from release 1.3, `bby_cdc` from release 1.2 and `bby_timebase` from release 1.1, likewise | `make pnr` |
+| Layout unit by unit: timing at the slow and fast corners | no negative setup or hold slack | all 12 units; among the new layouts worst setup +33.8 ps (`bby_cellmgr`, slow corner) and worst hold +12.4 ps (`bby_reassembly`, fast corner); the three kept layouts as they passed for their releases | `make pnr` |
+| Each routed netlist against its RTL | proved equal | 18 of 18 checks on the 9 new layouts (`bby_csr` one submodule at a time), and the earlier checks of the other 3 | `make pnr` |
 | Synthesized netlist, one top-level test | passes | passes (`test_bring_up` at a 1,344-cycle frame, 1,512 strobes compared, none differ, 108 minutes with the shipped budget of 150 minutes on a loaded machine) | `make gate-test` |
 | Synthesized netlist from X | every control output known after reset | every control output known | `make reset-check` |
-| Full-size synthesis at the slow corner | timed at 600 and 491.52 MHz | met: 603,203 cells, no failing endpoint, worst slack +53.5 ps (packet) and +36.3 ps (radio) | `make synth` |
+| Full-size synthesis at the slow corner | timed at 600 and 491.52 MHz | met: 639,082 cells, no failing endpoint, worst slack +70.6 ps (packet) and +138.0 ps (radio) | `make synth` |
 
 The design is laid out unit by unit from one configuration and one SDC,
 because it is far over 40,000 cells. Synthesis and layout details are in
