@@ -274,7 +274,8 @@ Design weaknesses
        crosses a unit border or lay within the spread, and two more builds
        still failed on other paths (playout into unpack, and the register
        block's frame distance), which were registered in turn. Release 1.4
-       needed fourteen more such corrections on the way to a build that
+       needed eleven more such corrections, listed in the synthesis notes,
+       beside the re-pipelining of the reassembly unit, on the way to a build that
        meets (+70.6 ps at worst). That margin is still inside the spread, so
        a later change can again move an untouched path past the limit.
    * - Shared FIFO storage
