@@ -1,4 +1,5 @@
-// M26 miter: the faulty pack beside the parser's own, on its token stream
+// Faulty pack beside the parser's own, on its token stream. FAULT_SHIFT_BAD
+// picks shift_bad_q as the faulty register, ctx_malformed_q otherwise.
 
 module rx_parse_pack_miter
   import bby_pkg::*;
@@ -13,6 +14,7 @@ module rx_parse_pack_miter
     input eaxc_entry_t [EAXC_TABLE_ENTRIES-1:0] eaxc_table_i,
     input stream_cfg_t [       NUM_STREAMS-1:0] stream_cfg_i,
     input time_t                                time_now_i,
+    input logic                                 reassembly_i,
     input logic                                 alloc_valid_i,
     input cell_t                                alloc_cell_i,
     input logic                                 cell_wr_ready_i,
@@ -32,6 +34,7 @@ module rx_parse_pack_miter
       .eaxc_table_i,
       .stream_cfg_i,
       .time_now_i,
+      .reassembly_i,
       .alloc_valid_i,
       .alloc_cell_i,
       .alloc_ready_o  (),
@@ -55,7 +58,7 @@ module rx_parse_pack_miter
   // Faulty pack on the same token stream and header verdict
   logic gate_end_valid;
   logic [2:0] gate_end_outcome;
-  logic gate_malformed, gate_fragment, gate_hit, gate_storing, gate_no_cell, gate_shift_bad;
+  logic gate_malformed, gate_fragmented, gate_hit, gate_storing, gate_no_cell, gate_shift_bad;
   logic [1:0] gate_packing;
   logic [10:0] gate_bytes, gate_remaining;
   logic [2:0] gate_slot;
@@ -69,6 +72,9 @@ module rx_parse_pack_miter
       .token_end_i       (u_gold.b_end_q),
       .token_word_valid_i(u_gold.b_word_q),
       .token_first_i     (u_gold.b_first_q),
+      .ahead_valid_i     (u_gold.margin_valid_q),
+      .ahead_word_valid_i(u_gold.margin_word_q),
+      .ahead_first_i     (u_gold.margin_first_q),
       .token_word_i      (u_gold.b_data_q),
       .token_bad_fcs_i   (u_gold.b_fcs_q),
       .token_not_ecpri_i (u_gold.b_not_ecpri_q),
@@ -76,8 +82,11 @@ module rx_parse_pack_miter
       .token_arrival_i   (u_gold.b_time_q),
       .hdr_store_ok_i    (u_gold.hdr_store_ok),
       .hdr_malformed_i   (u_gold.hdr_malformed),
-      .hdr_fragment_i    (u_gold.hdr_fragment),
+      .hdr_fragmented_i  (u_gold.hdr_fragmented),
       .hdr_hit_i         (u_gold.hdr_hit),
+      .hdr_frag_i        (u_gold.hdr_frag),
+      .hdr_frag_last_i   (u_gold.hdr_frag_last),
+      .hdr_frag_subseq_i (u_gold.hdr_frag_subseq),
       .hdr_stream_i      (u_gold.hdr_stream),
       .hdr_seq_i         (u_gold.hdr_seq),
       .hdr_frame_i       (u_gold.hdr_frame),
@@ -97,7 +106,7 @@ module rx_parse_pack_miter
       .end_outcome_o     (gate_end_outcome),
       .end_desc_o        (),
       .ctx_malformed_q   (gate_malformed),
-      .ctx_fragment_q    (gate_fragment),
+      .ctx_fragmented_q  (gate_fragmented),
       .ctx_hit_q         (gate_hit),
       .ctx_packing_q     (gate_packing),
       .ctx_bytes_q       (gate_bytes),
@@ -127,18 +136,43 @@ module rx_parse_pack_miter
   assign first_ahead = (u_gold.a_valid_q && u_gold.a_first_q) || (u_gold.margin_valid_q && u_gold.margin_first_q)
       || (u_gold.b_valid_q && u_gold.b_first_q);
 
+  // Faulty register and the rest of the state that decides an outcome
+  logic gold_fault, gate_fault;
+  logic [47:0] gold_rest, gate_rest;
+
+`ifdef FAULT_SHIFT_BAD
+  assign gold_fault = u_gold.u_pack.shift_bad_q;
+  assign gate_fault = gate_shift_bad;
+  assign gold_rest = {u_gold.u_pack.ctx_malformed_q, u_gold.u_pack.ctx_fragmented_q,
+                      u_gold.u_pack.ctx_hit_q, u_gold.u_pack.ctx_packing_q,
+                      u_gold.u_pack.ctx_bytes_q, u_gold.u_pack.storing_q, u_gold.u_pack.no_cell_q,
+                      u_gold.u_pack.remaining_q, u_gold.u_pack.slot_q, u_gold.u_pack.group_q,
+                      u_gold.u_pack.length_q};
+  assign gate_rest = {gate_malformed, gate_fragmented, gate_hit, gate_packing, gate_bytes,
+                      gate_storing, gate_no_cell, gate_remaining, gate_slot, gate_group, gate_length};
+`else
+  assign gold_fault = u_gold.u_pack.ctx_malformed_q;
+  assign gate_fault = gate_malformed;
+  assign gold_rest = {u_gold.u_pack.shift_bad_q, u_gold.u_pack.ctx_fragmented_q,
+                      u_gold.u_pack.ctx_hit_q, u_gold.u_pack.ctx_packing_q,
+                      u_gold.u_pack.ctx_bytes_q, u_gold.u_pack.storing_q, u_gold.u_pack.no_cell_q,
+                      u_gold.u_pack.remaining_q, u_gold.u_pack.slot_q, u_gold.u_pack.group_q,
+                      u_gold.u_pack.length_q};
+  assign gate_rest = {gate_shift_bad, gate_fragmented, gate_hit, gate_packing, gate_bytes,
+                      gate_storing, gate_no_cell, gate_remaining, gate_slot, gate_group, gate_length};
+`endif
+
   always_comb begin
     if (rst_ni && !start_q) begin
-      // Pack state other than the faulty register agrees
-      assert ({gate_fragment, gate_hit, gate_packing, gate_bytes, gate_storing, gate_no_cell,
-               gate_shift_bad, gate_remaining, gate_slot, gate_group, gate_length}
-              == {u_gold.u_pack.ctx_fragment_q, u_gold.u_pack.ctx_hit_q, u_gold.u_pack.ctx_packing_q,
-                  u_gold.u_pack.ctx_bytes_q, u_gold.u_pack.storing_q, u_gold.u_pack.no_cell_q,
-                  u_gold.u_pack.shift_bad_q, u_gold.u_pack.remaining_q, u_gold.u_pack.slot_q,
-                  u_gold.u_pack.group_q, u_gold.u_pack.length_q});
+      assert (gate_rest == gold_rest);
+
       // Until the first first token the two registers hold their reset values
-      assert (seen_first_q ? gate_malformed == u_gold.u_pack.ctx_malformed_q
-                           : !u_gold.u_pack.ctx_malformed_q && gate_malformed);
+      assert (seen_first_q ? gate_fault == gold_fault : !gold_fault && gate_fault);
+
+      // Beat marks of the header
+      assert (u_gold.beat_two_q == (u_gold.beat_valid_q && u_gold.beat_index_q == 11'd2));
+      assert (u_gold.beat_three_q == (u_gold.beat_valid_q && u_gold.beat_index_q == 11'd3));
+
       // Before that, every token on its way is a first one or has one ahead of it
       if (!seen_first_q) begin
         assert (!u_gold.b_valid_q || u_gold.b_first_q);
