@@ -130,6 +130,11 @@ Verification gaps
        the prefetch queues are shown by directed tests at the worst legal
        traffic (``test_stress.test_back_to_back`` and the line-rate unit
        tests), not by a proof.
+   * - Mutant M62
+     - Waived: the reset value of the register block's eAxC write flag is
+       never read, because the flag is loaded in the check state of every
+       access before the answer state that uses it, but no equivalence tool
+       decided it (``dv/mutants/README.rst``).
    * - Aligner recovery at the ports
      - No traffic at the ports makes one stream's FIFO run dry while both
        clocks run, so the top-level underrun tests hold stream 3's writes

@@ -97,7 +97,7 @@ coverage and the test plan's cover points under Verilator, from every unit
 run and the top-level lines chosen in `dv/coverage/top_runs.txt` (the others
 add no line, branch or cover point, which `--all-top` checks). `make formal` runs
 the SymbiYosys proofs. `make mutants` applies the deliberate one-line faults of
-`dv/mutants/mutants.tsv` (30, and 16 more drawn for later features and
+`dv/mutants/mutants.tsv` (30, and 26 more drawn for later features and
 corrections) to copies of the RTL and runs each against its unit test.
 
 `make test` also runs the performance point, and `make perf` runs it alone.
@@ -131,7 +131,7 @@ says so.
 | Peak buffer occupancy at that point | reported | 4,400 of 8,192 cells (275 KB) | `make test` (`test_perf`) |
 | Line and branch coverage of the RTL | 90% of lines and of branches, every exclusion with a reason | 99.5% of lines (5,543 of 5,570), 98.8% of branches (1,785 of 1,807), 6 exclusions, each with a reason | `make coverage` |
 | Cover points of the test plan | every one hit | 120 of 120 | `make coverage` |
-| Deliberate one-line faults | 30, each killed or proved equivalent, at most two waived | 46 rows (30, and 16 more drawn for the later features and corrections): 42 killed, 2 proved equivalent, 2 waived (M14, M53) | `make mutants` |
+| Deliberate one-line faults | 30, each killed or proved equivalent, at most two waived | 56 rows (30, and 26 more drawn for the later features and corrections): 50 killed, 4 proved equivalent (M23, M26, M61, M66), 2 waived (M53, M62) | `make mutants` |
 | Formal proofs (free lists, sample FIFO, reorder, 48-bit counters, payload code) | proved | all five proved, unbounded (k-induction and PDR), and every cover task reached | `make formal` |
 | Layout unit by unit: routing | every net routed, no router DRC violation | the 9 units that changed for release 1.4 (`bby_reassembly`, `bby_rx_parse`, `bby_cellmgr`, `bby_csr`, `bby_unpack`, `bby_window`, `bby_reorder`, `bby_playout`, `bby_align`) laid out again, no unrouted net and no DRC violation; `bby_src` from release 1.3, `bby_cdc` from release 1.2 and `bby_timebase` from release 1.1, likewise | `make pnr` |
 | Layout unit by unit: timing at the slow and fast corners | no negative setup or hold slack | all 12 units; among the new layouts worst setup +33.8 ps (`bby_cellmgr`, slow corner) and worst hold +12.4 ps (`bby_reassembly`, fast corner); the three kept layouts as they passed for their releases | `make pnr` |
