@@ -311,6 +311,17 @@ configuration lookup missed the packet clock. A whole message goes straight
 into that register when its queue is empty, and a reassembled one spends a
 cycle more.
 
+The guard G (128 radio cycles, about 156 packet cycles) must cover the path
+from a last beat to the message's slot in reorder. Reassembly adds 2 packet
+cycles to a whole message. A completion leaves 7 cycles after its completing
+fragment is taken when its joins are written at once, and the unit bench's
+longest was 13 with the cell manager taking joins at random. A completion
+waits at most for the joins owed ahead of it, at most eight because a
+fragment is taken only while six or fewer are owed, and the longest join wait
+seen beside line-rate traffic was 6 cycles, so the whole addition stays
+within about 60 packet cycles of the release 1.3 path. This is an argument
+from the parts, not a measurement of the whole path at the edge of G.
+
 Each slot owns two blocks of 32 records and fills one of them. A dropped
 entry keeps its block until every chain is back, and the slot takes the next
 message in its other block at once. The freeing engine takes dropped blocks

@@ -234,6 +234,13 @@ Verification gaps
        One-cell fragments at line rate on both ports are run by
        ``test_reassembly_load.test_one_cell_line_rate`` (no frame dropped for
        lack of a cell, 80 messages on time).
+   * - Gate guard with reassembly
+     - No top-level test places a reassembled message's completion at the
+       edge of the gate guard G. ``test_reassembly_load.test_interleaved_completion``
+       completes 16 messages of 32 fragments together about 460 radio cycles
+       ahead of their gates, and the budget of the added latency is argued
+       from its parts in the design description (section Fragment
+       reassembly).
    * - Reassembly model
      - The Murphi model of the table (``make model``) frees a dropped place
        before it takes a new message and keeps a complete entry until its
