@@ -360,22 +360,27 @@ the free count must return to 8,192 once traffic and streams have stopped.
        (both ports at line rate), ``test_framing`` (the fragment pcap decoded
        by tshark)
    * - Every packing split inside a 16-bit sample, inside a BFP group and
-       into one-byte fragments, played bit-exact
-     - ``bby_unpack``: ``c_sample_straddles_cell``,
+       into one-byte fragments, played bit-exact, and a stream's next cell
+       read while its step is still being written
+     - ``bby_unpack_engine``: ``c_sample_straddles_cell``,
        ``c_group_straddles_cell``, ``c_group_over_three_cells``,
-       ``c_carry_only_step``
+       ``c_carry_only_step``; ``bby_unpack``: ``c_pick_while_owed``,
+       ``c_two_steps_in_flight``, ``c_drop_behind_engine``
      - ``test_reassembly.test_fragment_packings``,
        ``test_bby_unpack.short_cells_plain``, ``short_cells_bfp``,
        ``short_cells_random``
    * - Fragments reversed, interleaved with other messages and spread over
        both ports
-     - None
+     - ``bby_reassembly_intake``: ``c_whole_beside_fragment``;
+       ``bby_reassembly``: ``c_completion_owes_two_joins``, ``c_desc_held``
      - ``test_reassembly.test_fragment_order``,
        ``test_bby_reassembly.both_ports_same_cycle``,
        ``fragments_in_order_and_reversed``
    * - Fragment 0 lost, a middle fragment lost, a duplicate, a length
        mismatch and a second E, with every counter exact
-     - None
+     - ``bby_reassembly``: ``c_duplicate``, ``c_malformed_second_last``,
+       ``c_malformed_above_last``, ``c_malformed_last_below_held``,
+       ``c_malformed_length``
      - ``test_reassembly.test_fragment_loss``, ``test_fragment_malformed``,
        ``test_bby_reassembly.duplicates_and_malformed``
    * - A stop with entries in progress, REASSEMBLY and its timeout
@@ -387,13 +392,15 @@ the free count must return to 8,192 once traffic and streams have stopped.
        ``test_reassembly_counters``,
        ``test_bby_reassembly.stop_with_entries``
    * - An injected double error in a fragment's tail cell
-     - ``bby_unpack``: ``c_poison_in_carry``, ``c_poison_in_sample_carry``,
+     - ``bby_unpack_engine``: ``c_poison_in_carry``, ``c_poison_in_sample_carry``,
        ``c_poison_behind_carry``
      - ``test_reassembly.test_fragment_ecc``,
        ``test_bby_unpack.short_cells_poison``
    * - Table full and recovery, eviction beside a join, stale entries after a
        loss, the timeout (review findings 31 and 32)
-     - None
+     - ``bby_reassembly``: ``c_eviction``, ``c_stale_entry_drop``,
+       ``c_stale_fragment_drop``, ``c_timeout_drop``,
+       ``c_alone_without_place``
      - ``test_reassembly_load.test_table_full_recovery``,
        ``test_eviction_after_join``, ``test_stale_after_loss``,
        ``test_timeout_outside_window``,
@@ -403,15 +410,23 @@ the free count must return to 8,192 once traffic and streams have stopped.
    * - Joins beside pops and splices at line rate, and 16 interleaved
        messages of 32 fragments completing together (review findings 29 and
        30)
-     - ``bby_cellmgr_free``: ``c_join_held_by_refill``,
+     - ``bby_cellmgr``: ``c_join_held_by_refill``,
        ``c_join_beside_pop``
      - ``test_bby_cellmgr.join_burst_at_line_rate``,
        ``join_lands_in_write_cycle``, ``joined_chains``,
        ``test_reassembly_load.test_one_cell_line_rate``,
        ``test_interleaved_completion``
+   * - The rate of short cells per stream: one and two streams every 23
+       packet cycles, eight every 44, against the bounds of the specification
+       (section Short fragments), and every reassembly test's stimulus
+       checked against the rule before it is sent
+     - None
+     - ``test_bby_unpack.cell_rate``, the model's short-fragment tests
+       (``dv/model/test_model.py``), ``check_short_fragments`` in every
+       ``test_reassembly`` and ``test_reassembly_load`` test
    * - A fragment's tail cell reused as a message's last cell (review finding
        33)
-     - ``bby_unpack``: ``c_stale_last_count``
+     - ``bby_unpack_engine``: ``c_stale_last_count``
      - ``test_bby_unpack.stale_last_count``,
        ``test_reassembly_load.test_tail_cell_reuse``
 
