@@ -53,22 +53,15 @@ Targets and sign-off
        units are checked by layout only against the port budgets, and by
        full-size synthesis. Only the first parser instance is laid out.
    * - CI time
-     - Missed. ``.ci/run`` on a clean clone of the final RTL held to two
-       cores passed in 70.7 minutes for release 1.3, against the aim of one
-       hour, while the other six cores ran the gate-level test and
-       ``run_coverage.py --all-top``. The stages took: lint 1 minute, test
-       42, elab 0.5, coverage 12, formal 2.7 and the 46 mutant rows 12.
-       Release 1.2 took 71.5 minutes (test 33, coverage 21, formal 6,
-       mutants 11.5) beside one gate-level run. Coverage and formal are 12
-       minutes shorter than then (the ``bby_top`` coverage model at -O1, one
-       object cache for Verilator's run-time library, no second run of a
-       line that repeats another under Verilator, formal tasks in
-       parallel), but the test stage took 9 minutes longer with three more
-       top-level lines and more unit tests, on a machine loaded on every
-       core. Sharing one compiled ``bby_top`` between the top-level runs
-       was looked at and not built, because the simulator compiles it in
-       about a second. No run on a quiet machine was made. The next saving
-       would have to come from the top-level simulations themselves.
+     - Not measured on two cores. ``.ci/run`` on a clean clone of the final
+       commit passed in 13.3 minutes on eight cores while the gate-level
+       test used four of them. An earlier run of the same stages on the
+       release RTL took 16.4 minutes with 76 minutes of processor time, so
+       two cores would need at least 38 minutes plus the stages that run on
+       one core. Release 1.3 took 70.7 minutes held to two cores beside the
+       gate-level test, against the aim of one hour, and the test stage has
+       grown by twelve top-level lines since. Whether release 1.4 meets the
+       hour on two cores is therefore open.
    * - Gate-level top-level test
      - Passed as shipped. ``make gate-test`` (``test_bring_up`` at a frame
        period of 1,344 radio cycles, two threads, a budget of 9,000 s set

@@ -106,11 +106,12 @@ Outside CI, `make model` runs the protocol models, `make synth` and
 `make gate-test` the synthesized netlist in the simulator. The
 tools behind each target and their versions are listed in `tools/README.rst`.
 Python packages are pinned in `dv/requirements.txt`, and `.ci/run` installs
-them and the eCPRI dissector. On a clean clone held to two cores, `.ci/run`
-passed in 70.7 minutes for release 1.3, while the gate-level test and a
-coverage run used the other six cores, which misses the aim of one hour
-(`doc/known_issues.rst`). Release 1.2 took 71.5 minutes beside one gate-level
-run.
+them and the eCPRI dissector. For release 1.4, `.ci/run` passed on a clean
+clone with an empty `HOME` in 13.3 minutes on eight cores while the
+gate-level test used four of them (732 tests, coverage, formal and the 56
+mutant rows). It was not run held to two cores this time. Release 1.3 took
+70.7 minutes on two cores beside the gate-level test, which missed the aim
+of one hour (`doc/known_issues.rst`).
 
 ## Measured results
 
