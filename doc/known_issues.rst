@@ -63,16 +63,23 @@ Targets and sign-off
        grown by twelve top-level lines since. Whether release 1.4 meets the
        hour on two cores is therefore open.
    * - Gate-level top-level test
-     - Passed as shipped. ``make gate-test`` (``test_bring_up`` at a frame
-       period of 1,344 radio cycles, two threads, a budget of 9,000 s set
-       from the slowest earlier pass with a margin of one half) passed on
-       the netlist of release 1.3 in 108 minutes, comparing 1,512 strobes of
-       stream 3 with none differing, while CI, layout and a coverage run
-       loaded the other cores. A shorter run of two frames was tried and
-       cannot read its counters in the quiet time, so the run keeps three
-       frames. The full 13,440-cycle frame of ``make test`` was not run on
-       the netlist, and only the synthesized netlist is simulated, not the
+     - Passed. ``make gate-test`` (``test_bring_up`` at a frame period of
+       1,344 radio cycles, four threads, the shipped budget of 9,000 s)
+       passed on the netlist of release 1.4 in 51 minutes, comparing 1,512
+       strobes of stream 3 with none differing, beside layout and CI. The
+       test sends whole messages only, so no fragment is joined at gate
+       level. The full 13,440-cycle frame of ``make test`` was not run on the
+       netlist, and only the synthesized netlist is simulated, not the
        routed netlists.
+   * - Paths between units
+     - Layout unit by unit times no path that crosses a unit border, and
+       full-size synthesis times them without the buffers that layout adds.
+       The weakest is a round trip from a parser's write queue through the
+       cell manager's write ready into the first parser's dropped-chain
+       queue: +12.2 ps in a timing run of the final netlist as written, which
+       counts its 192-load net unbuffered. A change that takes the write
+       ready from a register of the cell manager was made and tested but not
+       taken, because the sign-off had started.
 
 Verification gaps
 -----------------

@@ -137,7 +137,7 @@ says so.
 | Layout unit by unit: routing | every net routed, no router DRC violation | the 9 units that changed for release 1.4 (`bby_reassembly`, `bby_rx_parse`, `bby_cellmgr`, `bby_csr`, `bby_unpack`, `bby_window`, `bby_reorder`, `bby_playout`, `bby_align`) laid out again, no unrouted net and no DRC violation; `bby_src` from release 1.3, `bby_cdc` from release 1.2 and `bby_timebase` from release 1.1, likewise | `make pnr` |
 | Layout unit by unit: timing at the slow and fast corners | no negative setup or hold slack | all 12 units; among the new layouts worst setup +33.8 ps (`bby_cellmgr`, slow corner) and worst hold +12.4 ps (`bby_reassembly`, fast corner); the three kept layouts as they passed for their releases | `make pnr` |
 | Each routed netlist against its RTL | proved equal | 18 of 18 checks on the 9 new layouts (`bby_csr` one submodule at a time), and the earlier checks of the other 3 | `make pnr` |
-| Synthesized netlist, one top-level test | passes | passes (`test_bring_up` at a 1,344-cycle frame, 1,512 strobes compared, none differ, 108 minutes with the shipped budget of 150 minutes on a loaded machine) | `make gate-test` |
+| Synthesized netlist, one top-level test | passes | passes (`test_bring_up` at a 1,344-cycle frame, 1,512 strobes compared, none differ, 51 minutes with four threads beside layout and CI; the test sends whole messages only) | `make gate-test` |
 | Synthesized netlist from X | every control output known after reset | every control output known | `make reset-check` |
 | Full-size synthesis at the slow corner | timed at 600 and 491.52 MHz | met: 639,082 cells, no failing endpoint, worst slack +70.6 ps (packet) and +138.0 ps (radio) | `make synth` |
 
