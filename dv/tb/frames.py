@@ -11,9 +11,9 @@ SOURCE_MAC = "02:00:5e:10:00:01"
 RADIO_MAC = "02:00:5e:10:00:02"
 
 
-class EcpriIq(Packet):
-    name = "eCPRI IQ data"
-    fields_desc = [
+# Common header, PC_ID and SEQ_ID of every IQ data message and fragment
+def _iq_fields(e, subseq):
+    return [
         BitField("revision", 1, 4),
         BitField("reserved", 0, 3),
         BitField("c", 0, 1),
@@ -21,8 +21,22 @@ class EcpriIq(Packet):
         ShortField("size", None),
         ShortField("pc_id", 0),
         ByteField("seq_id", 0),
-        BitField("e", 1, 1),
-        BitField("subseq", 0, 7),
+        BitField("e", e, 1),
+        BitField("subseq", subseq, 7),
+    ]
+
+
+class _SizedPacket(Packet):
+    def post_build(self, pkt, pay):
+        if self.size is None:
+            size = len(pkt) - 4 + len(pay)
+            pkt = pkt[:2] + size.to_bytes(2, "big") + pkt[4:]
+        return pkt + pay
+
+
+class EcpriIq(_SizedPacket):
+    name = "eCPRI IQ data"
+    fields_desc = _iq_fields(1, 0) + [
         ShortField("frame", 0),
         ShortField("reserved2", 0),
         IntField("index", 0),
@@ -31,33 +45,11 @@ class EcpriIq(Packet):
         StrFixedLenField("reserved3", b"\0" * 5, 5),
     ]
 
-    def post_build(self, pkt, pay):
-        if self.size is None:
-            size = len(pkt) - 4 + len(pay)
-            pkt = pkt[:2] + size.to_bytes(2, "big") + pkt[4:]
-        return pkt + pay
 
-
-class EcpriFragment(Packet):
+class EcpriFragment(_SizedPacket):
     """Common header and IQ data fields of a fragment after the first, which carries no section header."""
     name = "eCPRI IQ data fragment"
-    fields_desc = [
-        BitField("revision", 1, 4),
-        BitField("reserved", 0, 3),
-        BitField("c", 0, 1),
-        ByteField("type", 0),
-        ShortField("size", None),
-        ShortField("pc_id", 0),
-        ByteField("seq_id", 0),
-        BitField("e", 0, 1),
-        BitField("subseq", 1, 7),
-    ]
-
-    def post_build(self, pkt, pay):
-        if self.size is None:
-            size = len(pkt) - 4 + len(pay)
-            pkt = pkt[:2] + size.to_bytes(2, "big") + pkt[4:]
-        return pkt + pay
+    fields_desc = _iq_fields(0, 1)
 
 
 bind_layers(Ether, EcpriIq, type=ETHERTYPE_ECPRI)
