@@ -54,7 +54,8 @@ Targets and sign-off
        full-size synthesis. Only the first parser instance is laid out.
    * - CI time
      - Not measured on two cores. ``.ci/run`` on a clean clone of the final
-       commit passed in 13.3 minutes on eight cores while the gate-level
+       commit passed in 11.9 minutes on eight otherwise quiet cores, and an
+       earlier commit with the same RTL in 13.3 minutes while the gate-level
        test used four of them. An earlier run of the same stages on the
        release RTL took 16.4 minutes with 76 minutes of processor time, so
        two cores would need at least 38 minutes plus the stages that run on

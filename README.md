@@ -107,9 +107,9 @@ Outside CI, `make model` runs the protocol models, `make synth` and
 tools behind each target and their versions are listed in `tools/README.rst`.
 Python packages are pinned in `dv/requirements.txt`, and `.ci/run` installs
 them and the eCPRI dissector. For release 1.4, `.ci/run` passed on a clean
-clone with an empty `HOME` in 13.3 minutes on eight cores while the
-gate-level test used four of them (732 tests, coverage, formal and the 56
-mutant rows). It was not run held to two cores this time. Release 1.3 took
+clone of the final commit with an empty `HOME` in 11.9 minutes on eight
+otherwise quiet cores (732 tests, coverage, formal and the 56 mutant rows),
+and in 13.3 minutes beside the gate-level test. It was not run held to two cores this time. Release 1.3 took
 70.7 minutes on two cores beside the gate-level test, which missed the aim
 of one hour (`doc/known_issues.rst`).
 
