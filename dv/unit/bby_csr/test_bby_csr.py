@@ -440,6 +440,34 @@ class Bench:
         return error
 
 
+async def setup_cycle(dut):
+    """Wait for the setup cycle of the access that a task has just started."""
+    while True:
+        await FallingEdge(dut.clk_i)
+        if int(dut.psel_i.value) and not int(dut.penable_i.value):
+            return
+
+
+async def kept_over_clear(bench, bit, clear_mask, raise_event, lower_event):
+    """Sweep a one-cycle event over a write that clears its IRQ_STATUS bit, and return whether each was kept."""
+    dut = bench.dut
+    kept = []
+    for offset in range(12):
+        task = cocotb.start_soon(bench.write(m.IRQ_STATUS, 1 << bit))
+        await setup_cycle(dut)
+        for _ in range(offset):
+            await FallingEdge(dut.clk_i)
+        raise_event()
+        await FallingEdge(dut.clk_i)
+        lower_event()
+        await task
+        await bench.cycles(4)
+        status = await bench.read(m.IRQ_STATUS, check=False)
+        kept.append(status >> bit & 1)
+        await bench.write(m.IRQ_STATUS, clear_mask)
+    return kept
+
+
 async def new_bench(dut, **kwargs):
     bench = Bench(dut, **kwargs)
     await bench.start()
@@ -940,24 +968,14 @@ async def test_interrupts(dut):
 
     # One saturation pulse swept across a clearing write: once the pulse is
     # late enough to be kept it must stay kept
-    kept = []
-    for offset in range(12):
-        task = cocotb.start_soon(bench.write(m.IRQ_STATUS, 1 << m.IRQ_SATURATION))
-        while True:
-            await FallingEdge(dut.clk_i)
-            if int(dut.psel_i.value) and not int(dut.penable_i.value):
-                break
-        for _ in range(offset):
-            await FallingEdge(dut.clk_i)
+    def raise_saturation():
         dut.radio_event_i.value = radio_bits(2, "saturated")
         model.count(2, m.COUNT_SATURATED)
-        await FallingEdge(dut.clk_i)
+
+    def lower_saturation():
         dut.radio_event_i.value = 0
-        await task
-        await bench.cycles(4)
-        status = await bench.read(m.IRQ_STATUS, check=False)
-        kept.append(status >> m.IRQ_SATURATION & 1)
-        await bench.write(m.IRQ_STATUS, 0xFF)
+
+    kept = await kept_over_clear(bench, m.IRQ_SATURATION, 0xFF, raise_saturation, lower_saturation)
     assert kept[0] == 0 and kept[-1] == 1, kept
     assert kept == sorted(kept), f"an event was lost next to a clear: {kept}"
     await bench.read(m.IRQ_STATUS)
@@ -1046,10 +1064,7 @@ async def test_radio_reset(dut):
         await bench.configure(5, bench.valid_config(5, rate=2, decim=1, coef_set=2))
         assert not model.enable_refusals(5)
         task = cocotb.start_soon(bench.raw_write(m.stream_addr(5, m.ENABLE), 1))
-        while True:
-            await FallingEdge(dut.clk_i)
-            if int(dut.psel_i.value) and not int(dut.penable_i.value):
-                break
+        await setup_cycle(dut)
         for _ in range(offset):
             await FallingEdge(dut.clk_i)
         bench.set_radio_reset(1)
@@ -1788,10 +1803,7 @@ async def test_reassembly_counters(dut):
         counter = m.REASM_COUNTER[kind]
         before = model.stream_count[stream][counter]
         task = cocotb.start_soon(bench.read(m.stream_counter_addr(stream, counter), check=False))
-        while True:
-            await FallingEdge(dut.clk_i)
-            if int(dut.psel_i.value) and not int(dut.penable_i.value):
-                break
+        await setup_cycle(dut)
         for _ in range(offset):
             await FallingEdge(dut.clk_i)
         dut.reasm_event_valid_i.value = 1
@@ -1807,26 +1819,16 @@ async def test_reassembly_counters(dut):
 
     # An entry drop swept over a write that clears IRQ_STATUS is kept once it
     # comes late enough
-    kept = []
-    for offset in range(12):
-        task = cocotb.start_soon(bench.write(m.IRQ_STATUS, 1 << m.IRQ_REASSEMBLY_DROP))
-        while True:
-            await FallingEdge(dut.clk_i)
-            if int(dut.psel_i.value) and not int(dut.penable_i.value):
-                break
-        for _ in range(offset):
-            await FallingEdge(dut.clk_i)
+    def raise_entry_drop():
         dut.reasm_event_valid_i.value = 1
         dut.reasm_event_stream_i.value = 2
         dut.reasm_event_i.value = m.REASM_ENTRY_DROP
         model.count(2, m.COUNT_ENTRIES_DROPPED)
-        await FallingEdge(dut.clk_i)
+
+    def lower_entry_drop():
         dut.reasm_event_valid_i.value = 0
-        await task
-        await bench.cycles(4)
-        status = await bench.read(m.IRQ_STATUS, check=False)
-        kept.append(status >> m.IRQ_REASSEMBLY_DROP & 1)
-        await bench.write(m.IRQ_STATUS, 0x3FF)
+
+    kept = await kept_over_clear(bench, m.IRQ_REASSEMBLY_DROP, 0x3FF, raise_entry_drop, lower_entry_drop)
     assert kept[0] == 0 and kept[-1] == 1, kept
     assert kept == sorted(kept), f"an entry drop was lost next to a clear: {kept}"
 
