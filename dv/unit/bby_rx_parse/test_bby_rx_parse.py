@@ -521,10 +521,7 @@ async def test_fragment_sizes(dut):
                       MALFORMED))
         cases.append((first_fragment(rng, 0x0101, 0, 300, 40, vlan=vlan, trailer=bytes(1)),
                       MALFORMED))
-    for message, outcome in cases:
-        prediction = bench.send(build(message, rng))
-        assert prediction.outcome == outcome, (message, prediction.reasons)
-    await run_bench(bench, 800)
+    await send_and_check(bench, [(outcome, build(message, rng), False) for message, outcome in cases], 800)
     assert bench.descs == sum(outcome == ACCEPTED for _, outcome in cases)
 
 
@@ -545,10 +542,7 @@ async def test_fragment_subsequence(dut):
         # Fragment 0 is the only one with E = 0 and subsequence 0
         expected.append((first_fragment(rng, 0x0303, 2, 120, 50, vlan=vlan), ACCEPTED))
         expected.append((good(2, vlan, rng), ACCEPTED))
-    for message, outcome in expected:
-        prediction = bench.send(build(message, rng))
-        assert prediction.outcome == outcome, (message.subsequence, prediction.reasons)
-    await run_bench(bench, 400)
+    await send_and_check(bench, [(outcome, build(message, rng), False) for message, outcome in expected])
     assert bench.descs == sum(outcome == ACCEPTED for _, outcome in expected)
 
 
@@ -669,10 +663,7 @@ async def test_fragment_shift_check(dut):
         # The same split one byte later puts it in fragment 0
         fragments = split(good(1, vlan, rng, count=120), [2 * 28 + 1], bytes(samples))
         cases += [(fragments[0], MALFORMED), (fragments[1], ACCEPTED)]
-    for message, outcome in cases:
-        prediction = bench.send(build(message, rng))
-        assert prediction.outcome == outcome, prediction.reasons
-    await run_bench(bench, 400)
+    await send_and_check(bench, [(outcome, build(message, rng), False) for message, outcome in cases])
     assert bench.descs == sum(outcome == ACCEPTED for _, outcome in cases)
 
 
@@ -713,11 +704,7 @@ async def test_fragment_bad_header(dut):
         cases.append((later_fragment(rng, 0x0202, 64, vlan=vlan,
                                      samples=bytes([0xFF] * 64)), ACCEPTED))
         cases.append((later_fragment(rng, 0x0202, 16, vlan=vlan, samples=bytes(16)), ACCEPTED))
-    for message, outcome in cases:
-        bad_fcs = outcome == BAD_FCS
-        prediction = bench.send(build(message, rng), bad_fcs)
-        assert prediction.outcome == outcome, (message, prediction.reasons)
-    await run_bench(bench, 400)
+    await send_and_check(bench, [(outcome, build(message, rng), outcome == BAD_FCS) for message, outcome in cases])
     assert bench.descs == sum(outcome == ACCEPTED for _, outcome in cases)
 
 
