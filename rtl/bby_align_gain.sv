@@ -36,6 +36,7 @@ module bby_align_gain
   localparam int unsigned UPPER_W = PRODUCT_W - 2 * SLICE_W;
   localparam logic signed [ROUNDED_W-1:0] OUT_MAX = ROUNDED_W'((1 << (SAMPLE_W - 1)) - 1);
   localparam logic signed [ROUNDED_W-1:0] OUT_MIN = -ROUNDED_W'(1 << (SAMPLE_W - 1));
+  localparam logic signed [ROUNDED_W-1:0] BELOW_MIN = OUT_MIN - ROUNDED_W'(1);
 
   // Inputs, loaded only for a block that uses this output. Every output
   // keeps its own copy of the gain, which would otherwise drive the partial
@@ -178,7 +179,9 @@ module bby_align_gain
   end
 
   // Round half to even, then saturate. Rounding only ever adds one, so the
-  // bounds are checked on the truncated value in parallel with the increment.
+  // bounds are checked on the truncated value and the round-up bit in
+  // parallel with the increment. Note that a value just below -32,768 rounds
+  // up into range.
   localparam int unsigned TIE = SHIFT - 2 * SLICE_W - 1;
   logic signed [ROUNDED_W-1:0] truncated;
   logic round_up;
@@ -190,7 +193,7 @@ module bby_align_gain
   assign truncated = upper_q[UPPER_W-1:SHIFT-2*SLICE_W];
   assign round_up = upper_q[TIE] && (upper_q[TIE+1] || (upper_q[TIE-1:0] != '0) || sticky_q);
   assign above = (truncated > OUT_MAX) || ((truncated == OUT_MAX) && round_up);
-  assign below = truncated < OUT_MIN;
+  assign below = (truncated < BELOW_MIN) || ((truncated == BELOW_MIN) && !round_up);
 
   always_ff @(posedge clk_i) begin
     if (above) begin

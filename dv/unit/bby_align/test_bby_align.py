@@ -1,6 +1,7 @@
 """Aligner unit tests on the aligner and time base, with the resampler played by the testbench."""
 
 import random
+from fractions import Fraction
 
 import cocotb
 from cocotb.triggers import FallingEdge
@@ -141,6 +142,81 @@ async def test_saturation(dut):
                        if frame_span(bench, s, 2)[0] <= c <= frame_span(bench, s, 2)[1]])
         assert counted == count, f"stream {s}: {counted} saturation events, model {count}"
     assert len(bench.events[0][EVENT_SATURATED]) > 50
+
+
+def rounded_and_saturated(y, gain):
+    """v / 2**34 by exact fractions: nearest integer with ties to even, then saturated."""
+    value = round(Fraction(y * gain, 1 << 34))
+    return min(max(value, -32768), 32767), not -32768 <= value <= 32767
+
+
+@cocotb.test()
+async def test_saturation_bounds(dut):
+    """Results on both sides of every rounding and saturation bound, ties included."""
+    rng = random.Random(25)
+    period = 1024
+    frames = 3
+    # The odd gains divide a bound shifted by one to three units of 2**-34, so those exact
+    # products occur (for example 1917 gives -32,768.5 + 2**-34 and 65537 gives -32,768 - 2**-33)
+    gains = [0x20000, 1917, 2491, 65537, 1813, 128551, 1727, 0x3FFFF]
+    bounds = [-32770, -32769.5, -32769, -32768.5, -32768, -32767.5, -32767, -32766.5,
+              32766.5, 32767, 32767.5, 32768, 32768.5]
+
+    def sums_for(stream, gain):
+        table = []
+        for bound in bounds:
+            target = int(bound * 2) << 33
+            table += [target // gain + j for j in range(-2, 3)]
+            table += [(target + rng.randint(-(1 << 34), 1 << 34)) // gain for _ in range(2)]
+        assert all(-(1 << 39) <= y < 1 << 39 for y in table)
+
+        def build(count):
+            values = [table[n % len(table)] for n in range(count)]
+            rng.shuffle(values)
+            # One lane carries the bounds and the other stays small, so the saturation flag of a
+            # strobe belongs to a single sample
+            small = [rng.randint(-(1 << 20), 1 << 20) for _ in range(count)]
+            return (values, small) if stream % 2 == 0 else (small, values)
+        return build
+
+    bench = AlignBench(dut, 25, period)
+    for s, gain in enumerate(gains):
+        bench.add_stream(make_source(rng, s, 2, 4, 1, 0, 5 * s, period, frames, gain=gain,
+                                     sums=sums_for(s, gain)))
+    bench.max_cycles = FIRST_PULSE + (frames + 2) * period + 500
+    await bench.start()
+    await start_streams(bench, frames)
+    await bench.run_until(FIRST_PULSE + (frames + 1) * period + 200)
+    assert not bench.violations, bench.violations[0]
+
+    errors = []
+    in_range_below = 0
+    for s, gain in enumerate(gains):
+        src = bench.streams[s]
+        first, last = frame_span(bench, s, 2)[0], frame_span(bench, s, 3)[1]
+        want = {c: w for c, w in bench.expected(s, [2, 3]).items() if first <= c <= last}
+        seen = [t for t in bench.strobes[s] if first <= t[0] <= last]
+        assert sorted(t[0] for t in seen) == sorted(want), f"stream {s}: strobe cycles differ"
+        saturated = 0
+        for cycle, i_val, q_val, _, sat in seen:
+            frame, k = want[cycle][3:]
+            index = src.frame_base(frame) + k
+            i_want, i_sat = rounded_and_saturated(src.y_i[index], gain)
+            q_want, q_sat = rounded_and_saturated(src.y_q[index], gain)
+            if (i_val, q_val, sat) != (i_want, q_want, i_sat or q_sat):
+                errors.append(f"stream {s} output {k} of frame {frame}: {i_val},{q_val} flag {sat},"
+                              f" expected {i_want},{q_want} flag {i_sat or q_sat}")
+            saturated += i_sat or q_sat
+            y = src.y_i[index] if s % 2 == 0 else src.y_q[index]
+            in_range_below += (y * gain < -(1 << 49)) and not (i_sat or q_sat)
+        counted = len([c for c in bench.events[s][EVENT_SATURATED] if first <= c <= last])
+        if counted != saturated:
+            errors.append(f"stream {s}: {counted} saturation events, expected {saturated}")
+    for line in errors[:10]:
+        dut._log.error(line)
+    assert not errors, f"{len(errors)} mismatches, first: {errors[0]}"
+    # Products below -32,768 that still round into range
+    assert in_range_below > 100, f"only {in_range_below} results rounded up to -32,768"
 
 
 @cocotb.test()
