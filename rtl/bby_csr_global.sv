@@ -248,7 +248,17 @@ module bby_csr_global
       && tod_nsec_q == $past(tod_nsec_i))
   `BBY_ASSERT(a_tod_latch_held,
       !tod_low_read |=> $stable(tod_high_q) && $stable(tod_nsec_q) && $stable(tod_high_valid_q))
-  `BBY_ASSERT(a_update_value_held, update_active |=> $stable(period_q) && $stable(frame_load_q))
+
+  // Time base writes. The crossing keeps its own copy of what it sends, so the
+  // registers need only hold while a request of ours is open. A write checked
+  // in the cycle before the crossing went busy (the period resend after a
+  // reset) still commits, and its request waits until the crossing is free.
+  // The access checks a write in the cycle before its commit.
+  `BBY_ASSERT(a_request_value_held,
+      period_request_q || load_request_q || update_sent_q
+      |=> $stable(period_q) && $stable(frame_load_q))
+  `BBY_ASSERT(a_write_checked_clear, period_write || load_write |-> $past(!update_active))
+  `BBY_COVER(c_write_behind_crossing, (period_write || load_write) && timebase_update_busy_i)
 
   // REASSEMBLY only changes while every stream is stopped
   `BBY_ASSERT(a_reassembly_stopped, !$stable(reassembly_q) |-> $past(running_i) == '0)

@@ -43,8 +43,9 @@ def radio_bits(stream, *kinds):
 
 
 class Bench:
-    def __init__(self, dut, stop_delay=(10, 40), update_delay=(3, 12)):
+    def __init__(self, dut, stop_delay=(10, 40), update_delay=(3, 12), resend=False):
         self.dut = dut
+        self.resend = resend
         self.rng = random.Random(cocotb.RANDOM_SEED)
         self.env = Environment()
         self.model = CsrModel(self.env)
@@ -149,24 +150,40 @@ class Bench:
                 self.high_water_pulses += 1
 
     async def timebase(self):
-        """Crossing stand-in: busy from the cycle after an update pulse for a few cycles."""
+        """Crossing stand-in: busy from the cycle after an update pulse for a few cycles.
+
+        With resend on, updates offered while the radio side is in reset are dropped,
+        and the current period is sent again in the first cycle after it.
+        """
+        dut = self.dut
+        blocked = False
         while True:
-            await FallingEdge(self.dut.clk_i)
-            period = int(self.dut.period_update_o.value)
-            load = int(self.dut.frame_load_update_o.value)
-            if not (period or load):
+            await FallingEdge(dut.clk_i)
+            period = int(dut.period_update_o.value)
+            load = int(dut.frame_load_update_o.value)
+            sent = []
+            if self.resend:
+                if int(dut.radio_in_reset_i.value) or not int(dut.rst_ni.value):
+                    blocked = True
+                    continue
+                if blocked:
+                    blocked = False
+                    sent.append(("resend", int(dut.period_value_o.value), self.cycle))
+            if period or load:
+                sent.append(("period" if period else "load",
+                             int(dut.period_value_o.value) if period
+                             else int(dut.frame_load_value_o.value), self.cycle))
+            if not sent:
                 continue
-            self.updates.append(("period" if period else "load",
-                                 int(self.dut.period_value_o.value) if period
-                                 else int(self.dut.frame_load_value_o.value), self.cycle))
-            await RisingEdge(self.dut.clk_i)
-            self.dut.timebase_update_busy_i.value = 1
+            self.updates += sent
+            await RisingEdge(dut.clk_i)
+            dut.timebase_update_busy_i.value = 1
             self.env.update_busy = True
             for _ in range(self.rng.randint(*self.update_delay)):
-                await RisingEdge(self.dut.clk_i)
-                assert int(self.dut.period_update_o.value) == 0
-                assert int(self.dut.frame_load_update_o.value) == 0
-            self.dut.timebase_update_busy_i.value = 0
+                await RisingEdge(dut.clk_i)
+                assert int(dut.period_update_o.value) == 0
+                assert int(dut.frame_load_update_o.value) == 0
+            dut.timebase_update_busy_i.value = 0
             self.env.update_busy = False
 
     async def events(self):
@@ -1090,6 +1107,106 @@ async def test_radio_reset(dut):
     bench.set_radio_reset(0)
     await bench.settle()
     await bench.write(m.IRQ_STATUS, 1)
+    await bench.read_all()
+    bench.check_outputs()
+
+
+async def write_across_release(bench, addr, data, start, release):
+    """A raw write begun in cycle start of a radio reset that ends in cycle release.
+
+    Returns PSLVERR, the cycle of pready counted from the first cycle out of reset,
+    and STATUS.UPDATE as the model has it in each cycle of the access.
+    """
+    dut = bench.dut
+    task = None
+    done = None
+    update = []
+    cycle = 0
+    while cycle < release or task is None or not task.done():
+        await RisingEdge(dut.clk_i)
+        cycle += 1
+        if cycle == release:
+            bench.set_radio_reset(0)
+        if cycle == start:
+            task = cocotb.start_soon(bench.raw_write(addr, data))
+        await FallingEdge(dut.clk_i)
+        if task is not None and done is None and int(dut.psel_i.value):
+            update.append(bench.model.update_active())
+            if int(dut.pready_o.value):
+                done = cycle
+    return await task, done - release, update
+
+
+async def sweep_over_release(bench, addr, power_up):
+    """FRAME_PERIOD or FRAME_LOAD written at every cycle around the end of a radio reset."""
+    dut = bench.dut
+    model = bench.model
+    hold = 12
+    offsets = set()
+    met = 0
+    for lead in range(-10, 24):
+        data = (m.PERIOD_MIN * 4 + 64 * (lead + 10) if addr == m.FRAME_PERIOD
+                else bench.rng.getrandbits(16))
+        await bench.settle()
+        first = len(bench.updates)
+
+        # Radio reset alone, or both resets with the radio side released later
+        await RisingEdge(dut.clk_i)
+        bench.set_radio_reset(1)
+        if power_up:
+            dut.rst_ni.value = 0
+            model.reset()
+            await bench.cycles(4)
+            dut.rst_ni.value = 1
+        else:
+            model.radio_reset()
+        error, offset, update = await write_across_release(bench, addr, data, hold + lead, hold)
+        offsets.add(offset)
+
+        # Refused while STATUS.UPDATE is set, taken while it is clear, either when they meet
+        if all(update):
+            assert error, f"write {offset} cycles after the reset taken while UPDATE was set"
+        elif not any(update):
+            assert not error, f"write {offset} cycles after the reset refused with UPDATE clear"
+        else:
+            met += 1
+        await bench.settle()
+        if not error:
+            assert model.write(addr, data) == (False, {"period" if addr == m.FRAME_PERIOD
+                                                       else "load"})
+            await bench.settle()
+
+        # The radio side ends on the register value, taken after the write if it was accepted
+        sent = bench.updates[first:]
+        periods = [value for kind, value, _ in sent if kind != "load"]
+        loads = [value for kind, value, _ in sent if kind == "load"]
+        assert periods and periods[-1] == model.period, f"offset {offset}: {sent}"
+        if addr == m.FRAME_PERIOD:
+            assert not loads, f"offset {offset}: {sent}"
+            if error:
+                assert all(kind == "resend" for kind, _, _ in sent), f"offset {offset}: {sent}"
+        elif error:
+            assert not loads, f"offset {offset}: {sent}"
+        elif offset >= 0:
+            assert loads == [model.frame_load], f"offset {offset}: {sent}"
+        else:
+            # A load offered while the radio side is in reset is lost
+            assert loads in ([], [model.frame_load]), f"offset {offset}: {sent}"
+        await bench.read(addr)
+        await bench.read(m.STATUS)
+    assert set(range(21)) <= offsets, sorted(offsets)
+    assert met, "no write met the resend"
+
+
+@cocotb.test()
+async def test_timebase_write_meets_resend(dut):
+    """Time base writes completing 0 to 20 cycles after a radio reset or a power-up ends."""
+    bench = Bench(dut, update_delay=(8, 12), resend=True)
+    await bench.start(radio_in_reset=1)
+    for power_up in (False, True):
+        for addr in (m.FRAME_PERIOD, m.FRAME_LOAD):
+            await sweep_over_release(bench, addr, power_up)
+    await bench.settle()
     await bench.read_all()
     bench.check_outputs()
 
