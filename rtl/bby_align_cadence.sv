@@ -76,6 +76,7 @@ module bby_align_cadence
   logic [CADENCE_W-1:0] window_phase_q;
   logic active_q;
   logic running_q;
+  logic run_ack_q;
   logic capture;
   logic arm_missed;
   frame_t arm_distance;
@@ -256,6 +257,7 @@ module bby_align_cadence
       state_q       <= ST_IDLE;
       active_q      <= 1'b0;
       running_q     <= 1'b0;
+      run_ack_q     <= 1'b0;
       clear_count_q <= '0;
       shadow_q      <= '0;
       interp_q      <= ratio_t'(1);
@@ -274,6 +276,7 @@ module bby_align_cadence
       state_q       <= state_d;
       active_q      <= (state_d == ST_ARMED) || (state_d == ST_RUN);
       running_q     <= (state_d == ST_RUN);
+      run_ack_q     <= (state_d != ST_IDLE);
       clear_count_q <= clear_count_d;
       shadow_q      <= shadow_d;
       interp_q      <= interp_d;
@@ -291,7 +294,6 @@ module bby_align_cadence
     end
   end
 
-  assign run_ack_o      = (state_q != ST_IDLE);
   assign shadow_cfg_o   = shadow_q;
   assign fifo_flush_o   = (state_q == ST_IDLE) || (state_q == ST_CLEAR);
   assign active_o       = active_q;
@@ -302,6 +304,11 @@ module bby_align_cadence
   assign window_start_o = window_start;
   assign early_o        = early;
   assign late_o         = late;
+
+  // The acknowledge crosses to the packet clock, so it leaves from a flop of
+  // its own. A decode of the state bits could glitch low between two busy
+  // states, and a captured dip would end a stop early on the packet side.
+  assign run_ack_o      = run_ack_q;
 
   // verilog_format: off
   // Assertions
@@ -314,6 +321,9 @@ module bby_align_cadence
   `BBY_ASSERT_MESSAGE(a_state_copies,
       (active_q == ((state_q == ST_ARMED) || (state_q == ST_RUN)))
       && (running_q == (state_q == ST_RUN)), "align_cadence: state flags differ from the state")
+
+  `BBY_ASSERT_MESSAGE(a_ack_register, run_ack_q == (state_q != ST_IDLE),
+      "align_cadence: acknowledge register differs from the state")
 
   `BBY_ASSERT_MESSAGE(a_window_at_zero, window_q == (counting_q && (countdown_q == '0)),
       "align_cadence: frame window out of step with its countdown")

@@ -101,28 +101,35 @@ module bby_cdc
   // learns of the reset no later than it sees the first disturbed value.
   // While a side is in reset it takes the peer to be in reset too, so a
   // reset of both domains together raises no peer-reset event afterwards.
+  // The ready levels enter the synchronizers straight from their flops and
+  // are inverted only on the receiving side.
+  logic radio_ready_sync;
+  logic pkt_ready_sync;
+
   bby_sync_bit #(
       .STAGES     (PEER_RESET_STAGES),
-      .RESET_VALUE(1'b1)
+      .RESET_VALUE(1'b0)
   ) u_sync_radio_reset (
       .clk_i  (clk_pkt_i),
       .rst_ni (rst_pkt_ni),
-      .async_i(!radio_ready),
-      .sync_o (radio_in_reset_o)
+      .async_i(radio_ready),
+      .sync_o (radio_ready_sync)
   );
 
   bby_sync_bit #(
       .STAGES     (PEER_RESET_STAGES),
-      .RESET_VALUE(1'b1)
+      .RESET_VALUE(1'b0)
   ) u_sync_pkt_reset (
       .clk_i  (clk_radio_i),
       .rst_ni (rst_radio_ni),
-      .async_i(!pkt_ready),
-      .sync_o (pkt_in_reset_o)
+      .async_i(pkt_ready),
+      .sync_o (pkt_ready_sync)
   );
 
-  assign pkt_block   = radio_in_reset_o || !pkt_ready;
-  assign radio_block = pkt_in_reset_o || !radio_ready;
+  assign radio_in_reset_o = !radio_ready_sync;
+  assign pkt_in_reset_o   = !pkt_ready_sync;
+  assign pkt_block        = radio_in_reset_o || !pkt_ready;
+  assign radio_block      = pkt_in_reset_o || !radio_ready;
 
   // Sample FIFOs
   for (genvar s = 0; s < NUM_STREAMS; s++) begin : g_fifo

@@ -28,6 +28,7 @@ FRAME_W = 16
 EVENT_LAST_GUARD, EVENT_SATURATED, EVENT_ALIGN_ERROR, EVENT_ARM_MISSED, EVENT_SWITCH_TAKEN = range(5)
 RADIO_EVENTS = 5
 GRANT_LATENCY = 16
+CLEAR_CYCLES = 16
 CLOCK_PS = 2034
 
 # One block of the stand-in's plan
@@ -217,6 +218,80 @@ class PulseTiming:
         last_frame, last_cycle = self.latest
         period = self.period
         return last_cycle + (frame - last_frame) * period
+
+
+class StopSequence:
+    """Cycle model of each stream's run, arm and stop sequence, checked against the run
+    acknowledge, the resampler run level and the FIFO flush at every clock.
+
+    A run rise in idle captures the arm frame and arms, or goes to missed if that frame has
+    started. Armed becomes run at the frame start of the arm frame. A fall of run or a packet
+    reset sends a busy stream to clear, which returns to idle after CLEAR_CYCLES cycles. The
+    acknowledge is high in every state but idle.
+    """
+
+    def __init__(self, bench):
+        self.bench = bench
+        self.state = ["idle"] * NUM_STREAMS
+        self.count = [0] * NUM_STREAMS
+        self.arm = [0] * NUM_STREAMS
+        self.moves = {s: [] for s in range(NUM_STREAMS)}
+        self.last_frame = bench.frame
+        self.last_ack = 0
+        self.checked = 0
+        bench.probes.append(self)
+
+    def _edge(self, stream, run, clear, frame_start, frame, cfg):
+        state = self.state[stream]
+        if state == "idle":
+            if run and not clear:
+                self.arm[stream] = cfg["arm"]
+                distance = (cfg["arm"] - frame) & 0xFFFF
+                state = "missed" if distance == 0 or distance >> (FRAME_W - 1) else "armed"
+        elif state == "clear":
+            if self.count[stream] == 0:
+                state = "idle"
+            else:
+                self.count[stream] -= 1
+        else:
+            if state == "armed" and frame_start and frame == self.arm[stream]:
+                state = "run"
+            if not run or clear:
+                state = "clear"
+                self.count[stream] = CLEAR_CYCLES - 1
+        return state
+
+    def __call__(self):
+        bench = self.bench
+        # Inputs of the clock edge just passed, and the frame start the time base gave there
+        run = bench.driven["run_i"]
+        clear = bench.driven["pkt_in_reset_i"]
+        frame_start = (bench.cycle - 2) in bench.pulse_at
+        cfg = bench.driven["stream_cfg_i"]
+        ack = bench.read("run_ack_o")
+        active = bench.read("src_run_o")
+        flush = bench.read("fifo_flush_o")
+        for s in range(NUM_STREAMS):
+            fields = unpack_fields(cfg >> (CFG_W * s) & ((1 << CFG_W) - 1), CFG_FIELDS)
+            state = self._edge(s, run >> s & 1, clear, frame_start, self.last_frame, fields)
+            if state != self.state[s]:
+                self.moves[s].append((bench.cycle, self.state[s], state))
+                self.state[s] = state
+            want = (int(state != "idle"), int(state in ("armed", "run")),
+                    int(state in ("idle", "clear")))
+            seen = (ack >> s & 1, active >> s & 1, flush >> s & 1)
+            if seen != want:
+                bench.violations.append(f"stream {s} in {state} at cycle {bench.cycle}: ack, run"
+                                        f" and flush {seen}, model {want}")
+            if (self.last_ack >> s & 1) and not (ack >> s & 1) and state != "idle":
+                bench.violations.append(f"stream {s}: acknowledge fell in {state} at cycle"
+                                        f" {bench.cycle}")
+        self.last_frame = bench.frame
+        self.last_ack = ack
+        self.checked += 1
+
+    def move_kinds(self, stream):
+        return {(old, new) for _, old, new in self.moves[stream]}
 
 
 class ArmDropper:

@@ -7,9 +7,10 @@ import cocotb
 from cocotb.triggers import FallingEdge
 
 import resampler as model
-from align_harness import (CFG_W, CPS, D_ALIGN, EVENT_ALIGN_ERROR, EVENT_ARM_MISSED, EVENT_LAST_GUARD,
-                           EVENT_SATURATED, EVENT_SWITCH_TAKEN, GRANT_LATENCY, NUM_STREAMS,
-                           AlignBench, ArmDropper, StreamSource, ceil_div, pack_cfg)
+from align_harness import (CFG_W, CLEAR_CYCLES, CPS, D_ALIGN, EVENT_ALIGN_ERROR, EVENT_ARM_MISSED,
+                           EVENT_LAST_GUARD, EVENT_SATURATED, EVENT_SWITCH_TAKEN, GRANT_LATENCY,
+                           NUM_STREAMS, AlignBench, ArmDropper, StopSequence, StreamSource, ceil_div,
+                           pack_cfg)
 
 FIRST_PULSE = 200
 
@@ -380,6 +381,83 @@ async def test_run_fall_and_packet_reset(dut):
     await bench.run_until(FIRST_PULSE + 10 * period + 200)
     for s in range(4):
         bench.check_stream(s, [9], *frame_span(bench, s, 9), exact_after=0, log=dut._log)
+
+
+@cocotb.test()
+async def test_run_acknowledge_stop_sequence(dut):
+    """The run acknowledge follows every move of the stop sequence at every clock, and once high
+    it stays high until the stream is idle again."""
+    rng = random.Random(26)
+    period = 1024
+    bench = AlignBench(dut, 26, period)
+    # Stream 1 is stopped while armed, stream 2 misses its arm, stream 5 keeps its run through a
+    # packet reset, streams 6 and 7 never run
+    arms = [2, 5, 0, 2, 2, 2]
+    for s, arm in enumerate(arms):
+        bench.add_stream(make_source(rng, s, 0, 1, 1, 0, 10 * s, period, 8, arm=arm))
+    bench.max_cycles = FIRST_PULSE + 9 * period
+    await bench.start()
+    model = StopSequence(bench)
+    pulses = await start_streams(bench, 8)
+
+    # Stops from run, armed and missed, and stream 3 runs again while it clears
+    stop_at = pulses[3] + 300
+    await bench.run_until(stop_at)
+    strobes_before_stop = len(bench.strobes[0])
+    for s in range(4):
+        bench.set_run(s, 0)
+    await bench.run_until(stop_at + 5)
+    src = bench.streams[3]
+    src.arm = 6
+    src.reset()
+    bench.write_cfg()
+    bench.set_run(3, 1)
+
+    # Stream 1 armed again for frame 5
+    await bench.run_until(pulses[4] + 200)
+    bench.set_run(1, 1)
+
+    # Packet reset with streams running, all runs but stream 5's dropped inside it
+    reset_at = pulses[6] + 400
+    bench.pkt_reset_cycles = set(range(reset_at, reset_at + 20))
+    await bench.run_until(reset_at + 10)
+    for s in range(5):
+        bench.set_run(s, 0)
+    await bench.run_until(reset_at + 200)
+    bench.set_run(5, 0)
+    await bench.run_until(reset_at + 200 + 2 * CLEAR_CYCLES)
+
+    for line in bench.violations[:10]:
+        dut._log.error(line)
+    assert not bench.violations, f"{len(bench.violations)} violations, first: {bench.violations[0]}"
+    assert model.checked > 6 * period
+
+    # Every move of the sequence was taken
+    assert strobes_before_stop > 0, "stream 0 never ran before its stop"
+    assert {("idle", "armed"), ("armed", "run"), ("run", "clear"), ("clear", "idle")} \
+        <= model.move_kinds(0)
+    assert ("armed", "clear") in model.move_kinds(1) and ("armed", "run") in model.move_kinds(1)
+    assert {("idle", "missed"), ("missed", "clear")} <= model.move_kinds(2)
+    assert ("missed", "clear") in model.move_kinds(5)
+    assert not bench.strobes[1][:1] or bench.strobes[1][0][0] > pulses[5], "stream 1 strobed armed"
+    assert not bench.strobes[2], "stream 2 strobed after a missed arm"
+    for s in (6, 7):
+        assert not model.moves[s], f"stream {s} left idle without a run"
+
+    # Stream 3 went idle for exactly one cycle between its stop and the new arm
+    moves = model.moves[3]
+    back = [n for n, move in enumerate(moves) if move[1:] == ("clear", "idle")]
+    assert back and moves[back[0] + 1][1:] == ("idle", "armed")
+    assert moves[back[0] + 1][0] == moves[back[0]][0] + 1
+    assert [m for m in moves if m[1:] == ("armed", "run") and m[0] > pulses[6]]
+
+    # No strobe outside the model's run state
+    for s in range(NUM_STREAMS):
+        runs = [m[0] for m in model.moves[s] if m[2] == "run"]
+        ends = [m[0] for m in model.moves[s] if m[1] == "run"]
+        for cycle, *_ in bench.strobes[s]:
+            assert any(start <= cycle <= end + 4 for start, end in zip(runs, ends + [cycle])), \
+                f"stream {s}: strobe at {cycle} outside a run"
 
 
 @cocotb.test()
