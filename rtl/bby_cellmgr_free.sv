@@ -2,7 +2,8 @@
 // counter and after that from two free lists kept in the link RAM, so a second
 // pop can start while the first waits for its link. A returned chain is spliced
 // onto the tail of the shorter list with one link write, and every cell taken
-// goes into the prefetch queue of the port with fewer cells waiting.
+// goes into the prefetch queue of the port with fewer cells waiting. A port
+// whose own queue is empty is served from the other port's queue.
 `include "bby_assert.svh"
 
 module bby_cellmgr_free
@@ -104,34 +105,97 @@ module bby_cellmgr_free
   end
 
   // Prefetch queues
+  // Each queue is a shift register with its head in slot 0. A port whose own
+  // queue is empty takes from the other queue instead, to avoid dropping a
+  // frame while the idle port sits on the last free cells. It takes the second
+  // cell while that queue holds two or more, so both ports can take in one
+  // cycle, and the last cell only in a cycle in which its owner takes none.
+  // Only that last case makes a valid wait on the other port's ready.
+  cell_t [NUM_PORTS-1:0][PREFETCH_DEPTH-1:0] prefetch_cell_q, prefetch_cell_d;
+  logic [NUM_PORTS-1:0][LEVEL_W-1:0] prefetch_level_q, prefetch_level_d;
   logic [NUM_PORTS-1:0] prefetch_push;
   logic [NUM_PORTS-1:0] prefetch_empty;
   logic [NUM_PORTS-1:0] prefetch_full;
-  logic [NUM_PORTS-1:0][LEVEL_W-1:0] prefetch_level;
+  logic [NUM_PORTS-1:0] borrow_second;
+  logic [NUM_PORTS-1:0] borrow_last;
+  logic [NUM_PORTS-1:0] head_taken;
+  logic [NUM_PORTS-1:0] second_taken;
   logic [NUM_PORTS-1:0] alloc_take;
   cell_t refill_cell;
 
-  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_prefetch
-    bby_fifo #(
-        .WIDTH(CELL_W),
-        .DEPTH(PREFETCH_DEPTH)
-    ) u_queue (
-        .clk_i       (clk_i),
-        .rst_ni      (rst_ni),
-        .push_i      (prefetch_push[port]),
-        .push_data_i (refill_cell),
-        .pop_i       (alloc_take[port]),
-        .head_o      (alloc_cell_o[port]),
-        .empty_o     (prefetch_empty[port]),
-        .full_o      (prefetch_full[port]),
-        .level_o     (prefetch_level[port]),
-        .entry_o     (),
-        .read_index_o()
-    );
+  // Offers
+  always_comb begin
+    for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+      prefetch_empty[port] = prefetch_level_q[port] == '0;
+      prefetch_full[port]  = prefetch_level_q[port] == LEVEL_W'(PREFETCH_DEPTH);
+    end
+    for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+      borrow_second[port] = prefetch_empty[port] && prefetch_level_q[1-port] >= LEVEL_W'(2);
+      borrow_last[port] = prefetch_empty[port] && prefetch_level_q[1-port] == LEVEL_W'(1);
+      alloc_valid_o[port] = !prefetch_empty[port] || borrow_second[port] ||
+          (borrow_last[port] && !alloc_ready_i[1-port]);
+      if (!prefetch_empty[port]) begin
+        alloc_cell_o[port] = prefetch_cell_q[port][0];
+      end else if (borrow_second[port]) begin
+        alloc_cell_o[port] = prefetch_cell_q[1-port][1];
+      end else begin
+        alloc_cell_o[port] = prefetch_cell_q[1-port][0];
+      end
+    end
   end
 
-  assign alloc_valid_o = ~prefetch_empty;
   assign alloc_take = alloc_valid_o & alloc_ready_i;
+
+  // Cells leaving each queue
+  always_comb begin
+    for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+      head_taken[port] = (alloc_take[port] && !prefetch_empty[port]) ||
+          (alloc_take[1-port] && borrow_last[1-port]);
+      second_taken[port] = alloc_take[1-port] && borrow_second[1-port];
+    end
+  end
+
+  // Shift out the taken cells, then append the refill
+  always_comb begin
+    prefetch_cell_d  = prefetch_cell_q;
+    prefetch_level_d = prefetch_level_q;
+    for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+      for (int unsigned slot = 0; slot < PREFETCH_DEPTH; slot++) begin
+        if (head_taken[port] && second_taken[port]) begin
+          if (slot + 2 < PREFETCH_DEPTH) begin
+            prefetch_cell_d[port][slot] = prefetch_cell_q[port][slot+2];
+          end
+        end else if (head_taken[port] || (second_taken[port] && slot > 0)) begin
+          if (slot + 1 < PREFETCH_DEPTH) begin
+            prefetch_cell_d[port][slot] = prefetch_cell_q[port][slot+1];
+          end
+        end
+      end
+
+      prefetch_level_d[port] = prefetch_level_q[port] - LEVEL_W'(head_taken[port]) -
+          LEVEL_W'(second_taken[port]);
+      if (prefetch_push[port]) begin
+        for (int unsigned slot = 0; slot < PREFETCH_DEPTH; slot++) begin
+          if (prefetch_level_d[port] == LEVEL_W'(slot)) begin
+            prefetch_cell_d[port][slot] = refill_cell;
+          end
+        end
+        prefetch_level_d[port] = prefetch_level_d[port] + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prefetch_level_q <= '0;
+    end else begin
+      prefetch_level_q <= prefetch_level_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    prefetch_cell_q <= prefetch_cell_d;
+  end
 
   // Refill target
   logic refill_wanted;
@@ -140,7 +204,7 @@ module bby_cellmgr_free
 
   assign refill_wanted = |(~prefetch_full);
   assign refill_port = !prefetch_full[1] &&
-      (prefetch_full[0] || prefetch_level[1] < prefetch_level[0]);
+      (prefetch_full[0] || prefetch_level_q[1] < prefetch_level_q[0]);
 
   // A prefetch queue that runs low lets pops and splices go ahead of joins.
   // The flag is a cycle late, which the queue depth covers.
@@ -152,7 +216,7 @@ module bby_cellmgr_free
     end else begin
       refill_urgent_q <= 1'b0;
       for (int unsigned port = 0; port < NUM_PORTS; port++) begin
-        if (prefetch_level[port] < LEVEL_W'(URGENT_LEVEL)) begin
+        if (prefetch_level_q[port] < LEVEL_W'(URGENT_LEVEL)) begin
           refill_urgent_q <= 1'b1;
         end
       end
@@ -440,7 +504,7 @@ module bby_cellmgr_free
   always_comb begin
     free_inside = count_now[0] + count_now[1] + (cell_count_t'(CELL_COUNT) - fresh_q);
     for (int unsigned port = 0; port < NUM_PORTS; port++) begin
-      free_inside = free_inside + cell_count_t'(prefetch_level[port]);
+      free_inside = free_inside + cell_count_t'(prefetch_level_q[port]);
     end
     if (hold_valid_q) begin
       free_inside = free_inside + cell_count_t'(hold_chain_q.length);
@@ -526,11 +590,29 @@ module bby_cellmgr_free
       return_accept && returned_chain.length == CHAIN_LEN_W'(1) |->
       returned_chain.head == returned_chain.tail)
 
+  // A port is refused only when fewer cells wait in both queues than ports
+  // take, and never gets the cell that the other port takes
+  `BBY_ASSERT(a_refused_only_when_short,
+      |(alloc_ready_i & ~alloc_valid_o) |->
+      32'(prefetch_level_q[0]) + 32'(prefetch_level_q[1]) < $countones(alloc_ready_i))
+
+  `BBY_ASSERT(a_distinct_cells, &alloc_take |-> alloc_cell_o[0] != alloc_cell_o[1])
+
+  `BBY_ASSERT(a_push_room,
+      (prefetch_push & prefetch_full) == '0 && $countones(prefetch_push) <= 1)
+
 `ifndef SYNTHESIS
+  // An offer from the port's own queue stands until it is taken, unless the
+  // other port takes that cell as the last one. A borrowed offer can change.
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_alloc_handshake
     `BBY_ASSERT(a_alloc_held,
-        alloc_valid_o[port] && !alloc_ready_i[port] |=> alloc_valid_o[port]
+        !prefetch_empty[port] && !alloc_ready_i[port] &&
+        !(alloc_take[1-port] && borrow_last[1-port]) |=> alloc_valid_o[port]
         && $stable(alloc_cell_o[port]))
+
+    `BBY_ASSERT(a_head_waiting, head_taken[port] |-> !prefetch_empty[port])
+
+    `BBY_ASSERT(a_second_waiting, second_taken[port] |-> prefetch_level_q[port] >= LEVEL_W'(2))
   end
 
   for (genvar source = 0; source < RETURN_PORTS; source++) begin : g_return_handshake
@@ -545,6 +627,12 @@ module bby_cellmgr_free
   `BBY_COVER(c_urgent_return,
       |return_grant[URGENT_SOURCES-1:0] && |ret_valid_i[RETURN_PORTS-1:URGENT_SOURCES])
   `BBY_COVER(c_alloc_refused, |(alloc_ready_i & ~alloc_valid_o) && free_count_o == '0)
+
+  // Cells taken from the other port's queue
+  `BBY_COVER(c_borrow_second, |(alloc_take & borrow_second) && !(&alloc_take))
+  `BBY_COVER(c_borrow_beside_owner, |(alloc_take & borrow_second) && &alloc_take)
+  `BBY_COVER(c_borrow_last, |(alloc_take & borrow_last))
+  `BBY_COVER(c_last_cell_contested, |(alloc_ready_i & borrow_last) && &alloc_ready_i)
   // verilog_format: on
 
 endmodule

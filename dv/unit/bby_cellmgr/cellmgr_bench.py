@@ -141,6 +141,15 @@ class Bench:
         self.alloc_at = {}
         self.last_return = None
 
+        # Ports that never ask unless forced, cells handed to each port, and
+        # every refusal as (cycle, port, free count, ports asking). With
+        # check_refusals set, a port may be refused only when fewer cells are
+        # free than ports ask.
+        self.idle_ports = set()
+        self.port_cells = [0] * NUM_PORTS
+        self.refusals = []
+        self.check_refusals = False
+
         # Playout-like use of written chains: each is read once in order and
         # then returned, or discarded unread, as unpack and playout do
         self.playout = False
@@ -278,6 +287,14 @@ class Bench:
         self.measure_parser_queues(ret_ready)
 
         # Allocation
+        asking = sum(self.alloc_ready)
+        for port in range(NUM_PORTS):
+            if self.alloc_ready[port] and not (alloc_valid >> port) & 1:
+                self.refusals.append((self.cycle, port, free_count, asking))
+                if self.check_refusals:
+                    assert free_count < asking, (
+                        f"cycle {self.cycle}: port {port} refused with {free_count} cells free "
+                        f"and {asking} ports asking")
         for port in range(NUM_PORTS):
             if self.alloc_ready[port] and (alloc_valid >> port) & 1:
                 cell = known_field(alloc_cells, port * CELL_W, CELL_W, f"cell allocated to port {port}")
@@ -285,6 +302,7 @@ class Bench:
                 self.owned.add(cell)
                 self.pool[port].append(cell)
                 self.allocated_cells += 1
+                self.port_cells[port] += 1
                 self.alloc_wait[port] = 0
                 progress = True
 
@@ -489,7 +507,8 @@ class Bench:
         forced = self.alloc_at.pop(self.cycle + 1, set())
         for port in range(NUM_PORTS):
             room = self.pool_limit is None or len(self.pool[port]) < self.pool_limit
-            self.alloc_ready[port] = (len(self.owned) < self.held_limit and room
+            self.alloc_ready[port] = (port not in self.idle_ports
+                                      and len(self.owned) < self.held_limit and room
                                       and rng.random() < self.alloc_chance)
             if port in forced:
                 self.alloc_ready[port] = True
@@ -701,6 +720,14 @@ class Bench:
                 self.chains.remove(chain)
                 return chain.cells
         return None
+
+    def take_cells(self, count, group=None):
+        """Remove and return exactly the given number of cells from an idle written chain."""
+        cells = self.take_chain(count, group)
+        assert cells is not None, "no written chain left to reuse"
+        if len(cells) > count:
+            self.chains.append(Chain(cells[count:]))
+        return cells[:count]
 
     async def wait_for(self, condition, limit=20000):
         for _ in range(limit):

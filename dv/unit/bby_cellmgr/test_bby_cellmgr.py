@@ -290,6 +290,156 @@ async def exhaustion_and_recovery(dut):
     report(dut, bench)
 
 
+async def exhaust(bench):
+    """Take every cell with both ports, then settle with nothing outstanding."""
+    bench.held_limit = CELL_COUNT
+    bench.alloc_chance = 1.0
+    await with_timeout(bench.wait_for(lambda: len(bench.owned) == CELL_COUNT, 12000), 1, "ms")
+    await with_timeout(bench.drain(), 1, "ms")
+
+
+def hold_unwritten(bench):
+    """Keep the allocated cells that were never written as one-cell chains, to be returned unread."""
+    for port in range(2):
+        bench.chains.extend(Chain([cell]) for cell in bench.pool[port])
+        bench.pool[port].clear()
+
+
+async def fill_both_queues(bench):
+    """Return eight held cells with both ports idle, so that both prefetch queues fill."""
+    bench.alloc_chance = 0.0
+    bench.give_back(2, bench.take_cells(8))
+    await bench.wait_for(lambda: bench.dut.u_free.prefetch_full.value.to_unsigned() == 3, 100)
+    assert bench.dut.free_count_o.value.to_unsigned() == 8
+
+
+@cocotb.test()
+async def idle_port_strands_no_cell(dut):
+    """With one port idle, the other is handed every one of the 8,192 cells before a refusal.
+
+    The idle port's prefetch queue fills and stays full. The busy port takes a
+    cell in every cycle, first from the first-use range and later from the
+    free lists, and must not be refused while a free cell waits in either
+    queue. Both ports then allocate again once cells come back.
+    """
+    bench = Bench(dut, seed() + 50, held_limit=CELL_COUNT + 1)
+    bench.alloc_chance = 0.0
+    bench.write_chance = 1.0
+    bench.write_gap = 3
+    bench.read_chance = 0.05
+    bench.return_chance = 0.0
+    bench.single_return_chance = 0.0
+    bench.idle_ports = {1}
+    bench.check_refusals = True
+    await bench.start()
+    await bench.run(20)
+
+    # Every cell from the first-use range
+    bench.alloc_chance = 1.0
+    await with_timeout(bench.wait_for(lambda: bench.refusals, 12000), 1, "ms")
+    assert bench.port_cells == [CELL_COUNT, 0]
+    assert bench.refusals[0][2] == 0
+    await bench.run(4)
+    assert dut.free_count_o.value.to_unsigned() == 0
+    assert dut.high_water_o.value.to_unsigned() == CELL_COUNT
+    assert dut.alloc_valid_o.value.to_unsigned() == 0
+
+    # The last eight cells again, from the free lists, with the other port idle.
+    # Cells not yet written stay with the bench until the last phase.
+    bench.auto_messages = False
+    await with_timeout(bench.drain(), 1, "ms")
+    await fill_both_queues(bench)
+    bench.idle_ports = {0}
+    bench.held_limit = CELL_COUNT + 1
+    bench.alloc_chance = 1.0
+    taken = list(bench.port_cells)
+    refusals = len(bench.refusals)
+    await bench.wait_for(lambda: len(bench.refusals) > refusals, 100)
+    assert bench.port_cells == [taken[0], taken[1] + 8]
+    assert len(bench.owned) == CELL_COUNT
+    await bench.run(4)
+    assert dut.free_count_o.value.to_unsigned() == 0
+    assert dut.high_water_o.value.to_unsigned() == CELL_COUNT
+
+    # Cells come back and both ports allocate again
+    hold_unwritten(bench)
+    bench.auto_messages = True
+    bench.idle_ports = set()
+    bench.check_refusals = False
+    bench.held_limit = CELL_COUNT
+    bench.alloc_chance = 0.6
+    bench.return_chance = 0.5
+    bench.single_return_chance = 0.05
+    bench.read_chance = 0.0
+    taken = list(bench.port_cells)
+    await with_timeout(bench.run(3000), 1, "ms")
+    assert all(bench.port_cells[port] > taken[port] + 200 for port in range(2)), bench.port_cells
+    await with_timeout(bench.drain(), 1, "ms")
+    report(dut, bench)
+
+
+@cocotb.test()
+async def both_ports_take_the_last_cells(dut):
+    """Both ports ask in the same cycles while only one prefetch queue holds the last cells.
+
+    From an exhausted buffer eight cells come back and fill both queues. One
+    port then takes cells alone until its own queue is empty and one to four
+    cells wait in the other's. From there both ports ask in every cycle, and
+    a port may be refused only when fewer cells are free than ports ask.
+    """
+    bench = Bench(dut, seed() + 51, held_limit=CELL_COUNT)
+    bench.write_chance = 1.0
+    bench.write_gap = 3
+    bench.read_chance = 0.0
+    bench.return_chance = 0.0
+    bench.single_return_chance = 0.0
+    await bench.start()
+    await exhaust(bench)
+    bench.auto_messages = False
+    bench.check_refusals = True
+
+    for busy in range(2):
+        for left in range(1, 5):
+            await fill_both_queues(bench)
+
+            # The busy port alone down to the cells left in the idle port's queue
+            bench.idle_ports = {1 - busy}
+            bench.held_limit = CELL_COUNT - left
+            bench.alloc_chance = 1.0
+            await bench.wait_for(lambda: len(bench.owned) == CELL_COUNT - left, 50)
+            bench.alloc_chance = 0.0
+            await bench.run(3)
+            assert dut.free_count_o.value.to_unsigned() == left
+
+            # Both ports in every cycle until both are refused
+            bench.idle_ports = set()
+            bench.held_limit = CELL_COUNT
+            taken = list(bench.port_cells)
+            refusals = len(bench.refusals)
+            first = bench.cycle + 1
+            for cycle in range(first, first + left // 2 + 3):
+                bench.alloc_at[cycle] = {0, 1}
+            await bench.run(left // 2 + 4)
+            assert len(bench.owned) == CELL_COUNT
+            gained = [bench.port_cells[port] - taken[port] for port in range(2)]
+            assert sum(gained) == left and min(gained) == left // 2, gained
+            late = [entry for entry in bench.refusals[refusals:] if entry[0] >= first + 2]
+            assert late and all(entry[2] == 0 for entry in late)
+
+            # Cells for the next round
+            hold_unwritten(bench)
+            dut._log.info("busy port %d, %d left: cells taken %s", busy, left, gained)
+
+    # Both ports carry on with returns
+    bench.auto_messages = True
+    bench.check_refusals = False
+    bench.return_chance = 0.5
+    bench.alloc_chance = 0.8
+    await with_timeout(bench.run(2000), 1, "ms")
+    await with_timeout(bench.drain(), 1, "ms")
+    report(dut, bench)
+
+
 # Frames at one beat per cycle, untagged: sample bytes, beats, and the cycles
 # after the first beat at which the parser queues each cell write. Word k of
 # the payload leaves the realigner with beat 4 + k, and a cell is written with
@@ -637,13 +787,6 @@ async def dropped_chain_with_queued_link(dut):
     bench.read_gap = 0
     bench.read_request_chance = 1.0
 
-    def held_cells(count, group=None):
-        cells = bench.take_chain(count, group)
-        assert cells is not None, "no written chain left to reuse"
-        if len(cells) > count:
-            bench.chains.append(Chain(cells[count:]))
-        return cells[:count]
-
     # In every other attempt the allocation comes in the cycle in which the
     # return is first offered or up to three cycles later. The others have no
     # allocation, because popping the tail while it is the last cell of its
@@ -671,29 +814,29 @@ async def dropped_chain_with_queued_link(dut):
         bench.alloc_chance = 1.0
         await bench.wait_for(lambda: len(bench.owned) == CELL_COUNT and not bench.busy(), 300)
         bench.alloc_chance = 0.0
-        bench.give_back(2, held_cells(8))
+        bench.give_back(2, bench.take_cells(8))
         await bench.run(60)
         assert dut.u_free.prefetch_full.value.to_unsigned() == 3
         assert dut.u_free.empty_q.value.to_unsigned() == 3
 
         # The pair is linked against its old order, so the head's old link
         # points to the held third cell, and so does the tail's new one
-        first_cell, second_cell, third_cell = held_cells(3, group=0)
+        first_cell, second_cell, third_cell = bench.take_cells(3, group=0)
         bench.chains.append(Chain([third_cell]))
         pair = [second_cell, first_cell]
         offset = attempt // 2 % 4 if attempt % 2 == 0 else None
-        state = {"pair": pair, "extra": held_cells(1, group=1), "offset": offset,
+        state = {"pair": pair, "extra": bench.take_cells(1, group=1), "offset": offset,
                  "offered": False, "queued": None}
         bench.schedule = watch(state)
 
         # Both ports back to back and a read stream, with the pair last on port 0
         first = bench.cycle + 2
-        bench.start_message(0, held_cells(4, group=0), due=list(range(first, first + 4)))
+        bench.start_message(0, bench.take_cells(4, group=0), due=list(range(first, first + 4)))
         bench.start_message(0, pair, due=[first + 4, first + 5], drop=True)
         tail_write = bench.message[0][-1]
         bench.message[0][-1] = (tail_write[0], True, third_cell, tail_write[3])
-        bench.start_message(1, held_cells(24, group=1), due=list(range(first, first + 24)))
-        reads = held_cells(24, group=1)
+        bench.start_message(1, bench.take_cells(24, group=1), due=list(range(first, first + 24)))
+        reads = bench.take_cells(24, group=1)
         read_chain = Chain(reads)
         bench.chains.append(read_chain)
         bench.read_cells(read_chain, reads)
