@@ -117,6 +117,11 @@ and a simulation check in ``bby_cdc`` reports a shorter low.
 Crossing paths
 --------------
 
+Every crossing ends at a flop of the receiving clock, either inside
+``bby_cdc`` or in the unit that reads it. The table gives each one, where it
+ends, the delay it may take from the clock pin of its source flop to that
+flop, and the runs that measure it.
+
 .. list-table::
    :header-rows: 1
 
@@ -125,87 +130,159 @@ Crossing paths
      - Width
      - Kind
      - Reason it is safe
+     - Ends in
+     - Limit
+     - Measured by
    * - FIFO write pointer
      - pkt to radio
      - 5 per stream
      - Gray
-     - Moves by one word per packet cycle or returns to zero while the radio side is blocked
+     - Moves by one word per packet cycle or returns to zero while the radio
+       side is blocked
+     - ``bby_cdc``
+     - one radio period
+     - full-size synthesis, layout of ``bby_cdc``
    * - FIFO read pointer
      - radio to pkt
      - 5 per stream
      - Gray
-     - Moves by one word per radio cycle, also during a flush, or returns to zero while the packet side is blocked
+     - Moves by one word per radio cycle, also during a flush, or returns to
+       zero while the packet side is blocked
+     - ``bby_cdc``
+     - one packet period
+     - full-size synthesis, layout of ``bby_cdc``
    * - FIFO storage
      - pkt to radio
      - 136 x 16 per stream
      - Held
-     - A word is read only after its write pointer step has been synchronized, and is not written again before the read pointer step has come back
+     - A word is read only after its write pointer step has been synchronized,
+       and is not written again before the read pointer step has come back
+     - ``bby_src``
+     - one radio period, 0.30 of it in ``bby_cdc``
+     - full-size synthesis, layouts of ``bby_cdc`` and ``bby_src``
    * - Radio cycle count
      - radio to pkt
      - 40
      - Gray
      - Steps by one per radio cycle
+     - ``bby_cdc``
+     - one packet period
+     - full-size synthesis, layout of ``bby_cdc``
    * - Epoch, period and ToD
      - radio to pkt
      - 160
      - Handshake
      - Held in the source register from request until the acknowledge returns
+     - ``bby_cdc``
+     - one packet period
+     - full-size synthesis, layout of ``bby_cdc``
    * - Period
      - pkt to radio
      - 24
      - Handshake
      - Held in the source register from request until the acknowledge returns
+     - ``bby_cdc``
+     - one radio period
+     - full-size synthesis, layout of ``bby_cdc``
    * - Frame load
      - pkt to radio
      - 16
      - Handshake
      - Held in the source register from request until the acknowledge returns
+     - ``bby_cdc``
+     - one radio period
+     - full-size synthesis, layout of ``bby_cdc``
    * - Request and acknowledge toggles
      - both
      - 1 each
      - Bit
      - Single bits, three-stage synchronizers
-   * - Run level, run acknowledge
-     - both
+     - ``bby_cdc``
+     - one period of the receiving clock
+     - full-size synthesis, layout of ``bby_cdc``
+   * - Run level
+     - pkt to radio
      - 1 per stream
      - Bit
-     - Single levels, two-stage synchronizers
+     - Single level, two-stage synchronizer
+     - ``bby_cdc``
+     - one radio period, 0.30 of it in ``bby_playout``
+     - full-size synthesis, layouts of ``bby_playout`` and ``bby_cdc``
+   * - Run acknowledge
+     - radio to pkt
+     - 1 per stream
+     - Bit
+     - Single level, two-stage synchronizer
+     - ``bby_cdc``
+     - one packet period, 0.30 of it in ``bby_align``
+     - full-size synthesis, layouts of ``bby_align`` and ``bby_cdc``
    * - Switch arm level
      - pkt to radio
      - 1 per stream
      - Bit
-     - Single level, two-stage synchronizer, low for at least eight packet cycles between two arms
+     - Single level, two-stage synchronizer, low for at least eight packet
+       cycles between two arms
+     - ``bby_cdc``
+     - one radio period, 0.30 of it in ``bby_csr``
+     - full-size synthesis, layouts of ``bby_csr`` and ``bby_cdc``
    * - Radio events
      - radio to pkt
      - 3 per event bit
      - Gray
-     - Steps by at most one per radio cycle, and the faster packet clock keeps up
+     - Steps by at most one per radio cycle, and the faster packet clock keeps
+       up
+     - ``bby_cdc``
+     - one packet period
+     - full-size synthesis, layout of ``bby_cdc``
    * - Peer reset
      - both
      - 1 each
      - Bit
      - Single levels, held for eight cycles beyond the reset itself
+     - ``bby_cdc``
+     - one period of the receiving clock
+     - full-size synthesis, layout of ``bby_cdc``
    * - Stream configuration
      - pkt to radio
      - 127 per stream
      - Quasi-static
-     - Writes are refused unless the stream is stopped, and the aligner captures it when the synchronized run level rises
+     - Writes are refused unless the stream is stopped, and the aligner
+       captures it when the synchronized run level rises
+     - ``bby_align``
+     - one radio period, 0.30 of it in ``bby_csr``
+     - full-size synthesis, layouts of ``bby_csr`` and ``bby_align``
    * - Coefficients and tap counts
      - pkt to radio
      - 18 x 48 x 8
      - Quasi-static
-     - Writes are refused while a stream that uses the set is not stopped, or while an armed switch names it
+     - Writes are refused while a stream that uses the set is not stopped, or
+       while an armed switch names it
+     - ``bby_src``
+     - one radio period, 0.30 of it in ``bby_csr``
+     - full-size synthesis, layouts of ``bby_csr`` and ``bby_src``
    * - Switch values and frame
      - pkt to radio
      - 47 per stream
      - Quasi-static
-     - Writes are refused while the switch is armed, and the aligner captures them when the synchronized arm rises
+     - Writes are refused while the switch is armed, and the aligner captures
+       them when the synchronized arm rises
+     - ``bby_align``
+     - one radio period, 0.30 of it in ``bby_csr``
+     - full-size synthesis, layouts of ``bby_csr`` and ``bby_align``
 
-The Gray buses and the FIFO storage need a maximum delay constraint of one
-destination clock period, with clock skew excluded, so that the bits of one
-value arrive within a cycle of each other. All other crossings only need
-their synchronizer input flop excluded from timing. The quasi-static
-configuration paths can be treated as false paths.
+The limit of one period of the receiving clock keeps the bits of a Gray count
+or of a stored word within one cycle of each other, and it is measured with
+the clock trees left out, because the two trees have no relation. The
+synchronized bits and the quasi-static values would need no bound at all, but
+they take the same one, so that one rule covers every path between the
+clocks. Hold is not checked between the clocks.
+
+A crossing that ends in another unit is timed whole only when the design is
+synthesized at full size. When the units are laid out one by one, the sending
+unit may use 0.30 of the receiving period and the receiving unit the rest,
+for example 610.4 ps from a storage flop of ``bby_cdc`` to ``fifo_rd_word_o``
+and 1,424.2 ps from ``fifo_word_i`` to the flop in ``bby_src``, setup
+included.
 
 Resets
 ------

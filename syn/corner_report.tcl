@@ -36,28 +36,34 @@ foreach corner $::env(CORNERS) {
     puts $report "$corner $check worst $worst total [format %.1f $total]"
   }
 }
-# Crossings are untimed under the clock groups. For this report only, the
-# groups give way to a limit of one period of the receiving clock from clock
-# pin to data pin, which is what doc/cdc.rst asks of the Gray counts and the
-# FIFO storage, and the longest path each way is written out.
-if {[llength [get_clocks -quiet clk_pkt]] && [llength [get_clocks -quiet clk_radio]]} {
-  unset_clock_groups -asynchronous -all
-  foreach {from to} {clk_pkt clk_radio clk_radio clk_pkt} {
-    set period [get_property [get_clocks $to] period]
-    set_max_delay $period -ignore_clock_latency -from [get_clocks $from] -to [get_clocks $to]
-    set_false_path -hold -from [get_clocks $from] -to [get_clocks $to]
-  }
+
+# Crossings, under the limits of the constraints. For each direction we write
+# the path with the least slack, its required time as the limit, and how many
+# endpoints fail, whether the crossing ends at a flop or at a port of the unit.
+set clocks {}
+foreach clock [all_clocks] {
+  lappend clocks [get_name $clock]
+}
+puts $report "clocks [lsort $clocks]"
+if {[lsearch $clocks clk_pkt] >= 0 && [lsearch $clocks clk_radio] >= 0} {
   foreach {from to} {clk_pkt clk_radio clk_radio clk_pkt} {
     set ends [find_timing_paths -from [get_clocks $from] -to [get_clocks $to] -path_delay max \
-      -group_path_count 1 -sort_by_slack]
-    set line "crossing $from $to longest none"
-    foreach end $ends {
-      set arrival [expr {[$end data_arrival_time] * 1e12}]
-      set slack [expr {[$end slack] * 1e12}]
-      set line [format "crossing %s %s longest %.1f slack %.1f end %s" $from $to $arrival $slack \
-        [get_full_name [[$end path] pin]]]
+      -group_path_count 1 -endpoint_path_count 1 -sort_by_slack]
+    if {[llength $ends] == 0} {
+      puts $report "crossing $from $to none"
+      continue
     }
-    puts $report $line
+    set end [lindex $ends 0]
+    set failing 0
+    foreach path [find_timing_paths -from [get_clocks $from] -to [get_clocks $to] -path_delay max \
+      -group_path_count 1000000 -endpoint_path_count 1 -slack_max 0] {
+      if {[$path slack] < 0} {
+        incr failing
+      }
+    }
+    puts $report [format "crossing %s %s arrival %.1f limit %.1f slack %.1f failing %d end %s" \
+      $from $to [expr {[$end data_arrival_time] * 1e12}] [expr {[$end data_required_time] * 1e12}] \
+      [expr {[$end slack] * 1e12}] $failing [get_full_name [[$end path] pin]]]
   }
 }
 close $report
