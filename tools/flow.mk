@@ -12,7 +12,7 @@ elab:
 
 # One unit alone, for an area and timing figure (its radio or packet clock by name)
 UNIT ?= bby_src
-UNIT_PERIOD ?= $(if $(filter bby_src bby_align bby_timebase,$(UNIT)),2.035,1.667)
+UNIT_PERIOD ?= $(if $(filter bby_src bby_align bby_timebase,$(UNIT)),2.0345052,1.6666667)
 .PHONY: synth-unit
 synth-unit:
 	bash $(TOOLS_DIR)/synth_unit.sh $(UNIT) dv/unit/$(UNIT)/files.f $(FLOW_BUILD)/synth_unit/$(UNIT) $(UNIT_PERIOD)

@@ -5,9 +5,10 @@
 # The unit's module is taken out of the netlist and laid out from
 # syn/config.mk and syn/bby_top.sdc. The flow runs to FLOW_TARGET (finish
 # by default), and the result is checked for unrouted nets, router DRC
-# violations and negative setup or hold slack at both corners. With -k the
-# modules kept inside the unit keep their ports through layout, and the
-# routed netlist must still hold each of them.
+# violations, negative setup or hold slack at both corners and crossings
+# between the clocks over their limit. With -k the modules kept inside the
+# unit keep their ports through layout, and the routed netlist must still
+# hold each of them.
 set -euo pipefail
 
 keep_modules=0
@@ -162,6 +163,29 @@ for corner in WC BC; do
     esac
   done
 done
+
+# Crossings. Where the constraints name both clocks, the report must hold one
+# line each way, and no crossing may be over its limit.
+final_sdc=$work/results/asap7/$unit/base/6_final.sdc
+[ -f "$final_sdc" ] || { echo "pnr: $unit has no final constraints"; exit 1; }
+sdc_clocks=$(sed -n -E 's/^create_clock .*-name \{?([A-Za-z_0-9]+)\}?( .*)?$/\1/p' "$final_sdc" | sort -u | xargs)
+[ -n "$sdc_clocks" ] || { echo "pnr: $unit has no clock in $final_sdc"; exit 1; }
+report_clocks=$(awk '$1 == "clocks" { $1 = ""; print }' "$corners" | xargs -n 1 | sort -u | xargs)
+[ "$report_clocks" = "$sdc_clocks" ] ||
+  { echo "pnr: $unit reports clocks '$report_clocks' against '$sdc_clocks' in its constraints"; exit 1; }
+if [ "$(wc -w <<<"$sdc_clocks")" -gt 1 ]; then
+  for pair in "clk_pkt clk_radio" "clk_radio clk_pkt"; do
+    lines=$(awk -v pair="$pair" '$1 == "crossing" && $2 " " $3 == pair' "$corners")
+    [ "$(grep -c . <<<"$lines")" -eq 1 ] || { echo "pnr: $unit has no single crossing line $pair"; exit 1; }
+    [ "$lines" != "crossing $pair none" ] || continue
+    grep -q -E '^crossing [a-z_]+ [a-z_]+ arrival -?[0-9.]+ limit -?[0-9.]+ slack -?[0-9.]+ failing [0-9]+ end [^ ]+$' \
+      <<<"$lines" || { echo "pnr: $unit crossing line not understood: $lines"; exit 1; }
+    if awk '{ exit !($5 > $7 || $9 < 0 || $11 > 0) }' <<<"$lines"; then
+      verdict=fail
+    fi
+  done
+fi
+
 echo "$inputs" >"$work/inputs.md5"
 echo "$verdict" >"$work/verdict"
 echo "pnr: $unit $verdict"

@@ -79,8 +79,8 @@ wait
 table=$build/summary.txt
 [ "$#" -gt 1 ] || table=$build/$1.summary.txt
 {
-  printf '%-14s %6s %6s %10s %8s %4s %9s %9s %9s %9s %-12s %s\n' unit pnr_s eq_s instances unrouted drc \
-    wc_setup wc_hold bc_setup bc_hold equivalence verdict
+  printf '%-14s %6s %6s %10s %8s %4s %9s %9s %9s %9s %9s %-12s %s\n' unit pnr_s eq_s instances unrouted drc \
+    wc_setup wc_hold bc_setup bc_hold crossing equivalence verdict
   for unit in "$@"; do
     jobs_file=$build/eqcheck/$unit/jobs.txt
     [ -f "$jobs_file" ] || jobs_file=/dev/null
@@ -91,6 +91,10 @@ table=$build/summary.txt
         $1 == "unrouted_nets" { unrouted = $2 }
         $1 == "drc_violations" { drc = $2 }
         ($1 == "WC" || $1 == "BC") && ($2 == "setup" || $2 == "hold") { slack[$1 " " $2] = $4 }
+        $1 == "crossing" && $4 == "arrival" {
+          if (crossing == "" || $9 + 0 < crossing + 0) crossing = $9
+          if ($9 + 0 < 0 || $11 + 0 > 0) crossing_failed = 1
+        }
         $1 == "layout_exit" { layout = $2 }
         $1 == "equivalence_exit" { equivalence = $2 }
         $1 == "equivalence_seconds" { eq_seconds = $2 }
@@ -100,17 +104,18 @@ table=$build/summary.txt
             total++
             if (words[2] == "equivalent") proved++
           }
-          ok = (layout == "0" && unrouted == "0" && drc == "0" && equivalence == "0" && total > 0 && proved == total)
+          ok = (layout == "0" && unrouted == "0" && drc == "0" && equivalence == "0" && total > 0 && proved == total &&
+            !crossing_failed)
           split("WC setup,WC hold,BC setup,BC hold", checks, ",")
           for (i = 1; i <= 4; i++) {
             value = slack[checks[i]]
             if (value == "") { slack[checks[i]] = "-"; ok = 0 }
             else if (value != "none" && value + 0 < 0) ok = 0
           }
-          printf "%-14s %6s %6s %10s %8s %4s %9s %9s %9s %9s %-12s %s\n", unit,
+          printf "%-14s %6s %6s %10s %8s %4s %9s %9s %9s %9s %9s %-12s %s\n", unit,
             pnr == "" ? "-" : pnr, eq_seconds == "" ? "-" : eq_seconds,
             instances == "" ? "-" : instances, unrouted == "" ? "-" : unrouted, drc == "" ? "-" : drc,
-            slack["WC setup"], slack["WC hold"], slack["BC setup"], slack["BC hold"],
+            slack["WC setup"], slack["WC hold"], slack["BC setup"], slack["BC hold"], crossing == "" ? "-" : crossing,
             (total > 0 ? proved + 0 "/" total " jobs" : "none"), ok ? "pass" : "FAIL"
         }
       '

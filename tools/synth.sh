@@ -26,6 +26,7 @@ for file in "$list" "$sdc"; do
 done
 mkdir -p "$build"
 build=$(realpath "$build")
+rm -f "$build"/crossing_*.txt
 
 # Sources, each counted from the list's folder
 list_dir=$(dirname "$list")
@@ -126,6 +127,13 @@ foreach clock [all_clocks] {
   report_checks -to \$clock -digits 1 > $build/timing_\$name.txt
 }
 report_checks -path_count 1000000 -slack_max 0 -format end -digits 1 > $build/failing.txt
+
+# Crossings between the two clocks, timed whole under the limits of the SDC
+foreach {from to} {clk_pkt clk_radio clk_radio clk_pkt} {
+  if {[llength [get_clocks -quiet \$from]] && [llength [get_clocks -quiet \$to]]} {
+    report_checks -from [get_clocks \$from] -to [get_clocks \$to] -digits 1 > $build/crossing_\${from}_\${to}.txt
+  }
+}
 TCL
 
 log=$build/synth.log
@@ -189,6 +197,16 @@ summary=$build/summary.txt
     [ -n "$line" ] || fail "no timed path to clock $clock"
     echo "$clock $period $(sed -E 's/^Endpoint (.*), slack ([-0-9.e+]+).*/\2 \1/' <<<"$line")"
   done <"$build/timing.txt"
+  echo
+  echo "crossing worst_slack endpoint"
+  if [ "$(grep -c -E '^clock clk_(pkt|radio) ' "$build/timing.txt")" -eq 2 ]; then
+    for pair in "clk_pkt clk_radio" "clk_radio clk_pkt"; do
+      report=$build/crossing_${pair/ /_}.txt
+      line=$(grep -s -m 1 -E '^Endpoint .*, slack ' "$report" || true)
+      [ -n "$line" ] || fail "no timed crossing $pair"
+      echo "$pair $(sed -E 's/^Endpoint (.*), slack ([-0-9.e+]+).*/\2 \1/' <<<"$line")"
+    done
+  fi
   echo
   echo "failing endpoints $(grep -c '^Endpoint ' "$build/failing.txt" || true)"
 } >"$summary"

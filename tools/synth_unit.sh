@@ -8,7 +8,7 @@ set -euo pipefail
 top=$1
 list=$(realpath "$2")
 build=$3
-period_ns=${4:-2.035}
+period_ns=${4:-2.0345052}
 clock=${5:-clk_i}
 
 command -v gatesyn >/dev/null || { echo "synth_unit: gatesyn not found"; exit 1; }
@@ -44,7 +44,7 @@ while read -r line; do
 done <"$list"
 
 # The ASAP7 libraries count time in picoseconds
-period_ps=$(awk -v ns="$period_ns" 'BEGIN { printf "%.0f", ns * 1000 }')
+period_ps=$(awk -v ns="$period_ns" 'BEGIN { printf "%.3f", ns * 1000 }')
 sdc=$build/$top.sdc
 cat >"$sdc" <<SDC
 create_clock -name clk -period $period_ps [get_ports $clock]
