@@ -80,6 +80,19 @@ back onto the shorter list with one link write. Splices only write a tail's
 link and a list with one cell is popped without reading its link, so a pop
 and a splice never touch one entry.
 
+Popped cells wait in a prefetch queue of four for each port, and a refill
+goes to the queue with fewer cells. Once the free lists are empty, the last
+cells can all sit in the queue of a port that has gone quiet. A port whose
+own queue is empty therefore takes a cell from the other port's queue: the
+second cell while that queue holds two or more, so that both ports can take
+in one cycle, or the last cell in a cycle in which its owner takes none. The
+queues are shift registers with the head in slot 0, so the second cell can
+leave before the head. Only the last-cell case makes one port's valid depend
+on the other port's ready, and the parser's ready does not depend on its
+valid, so no loop forms. A frame is then dropped as no cell only when fewer
+cells wait in the two queues than ports take in that cycle. When both ports
+want the last cell, the port whose queue holds it gets it.
+
 Each bank group has a round-robin arbiter for the two port writers and the
 unpack reader. Both ports' writes are registered whole every cycle, and the
 grant is registered as a select with one copy per bank, which then steers the
@@ -878,7 +891,7 @@ high and ready is low.
    * - cellmgr
      - rx_parse
      - Free cell per port
-     - A prefetch queue per port. No cell, no valid
+     - A prefetch queue per port, and a port with an empty queue takes from the other. No cell in either, no valid
    * - rx_parse
      - cellmgr
      - Cell write with link
