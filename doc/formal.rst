@@ -2,7 +2,8 @@ Formal proofs
 =============
 
 We prove with SymbiYosys the properties that random simulation is most likely
-to miss: that the free lists never lose or duplicate a cell, that the sample
+to miss: that the free lists never lose or duplicate a cell, that the two
+ports share their prefetch queues without taking a cell twice, that the sample
 FIFO keeps order across its two clocks, that reorder runs one operation
 per stream and answers each request once, that the 48-bit counters carry,
 wrap and latch their high word correctly, and that the payload code corrects
@@ -20,7 +21,7 @@ Running
 ``make -C formal formal`` runs every proof and every cover task and fails
 unless each one ends in PASS. An undecided induction or an unreached cover is
 a failure. ``make -C formal sim`` runs the
-four cocotb tests through ``dv/run_test.py``. Results go to ``BUILD``
+five cocotb tests through ``dv/run_test.py``. Results go to ``BUILD``
 (``build/formal`` by default).
 
 Each proof has a cover task beside it. The cover task shows that the events
@@ -47,6 +48,14 @@ tracked cell exactly when the cell is next in line on that list, and any
 other cell otherwise. The client returns only chains whose head and tail agree
 with where the tracked cell is, and never more cells than it holds.
 
+The harness works out on its own which queue slot each port is offered. A
+port with cells in its own queue gets that queue's head. A port whose queue is
+empty gets the second cell of the other queue while that queue holds two or
+more, or its only cell while the other port does not ask for one. For example,
+with levels of 0 and 3 and both ports asking, port 0 gets slot 1 of queue 1
+and port 1 gets slot 0, and the tracked cell moves from slot 2 to slot 0. The
+ready inputs are free in every cycle.
+
 Results
 -------
 
@@ -63,11 +72,11 @@ harnesses.
      - Time
      - Cover depth
      - Time
-   * - ``bby_cellmgr_free``: 8,192 cells, 5 return sources, prefetch depth 4, link latency 3
+   * - ``bby_cellmgr_free``: 8,192 cells, 6 return sources, prefetch depth 4, link latency 3
      - k-induction of depth 3 (bitwuzla), unbounded
-     - 53 s
+     - 61 s
      - 20 cycles
-     - 9 s
+     - 4 s
    * - ``bby_cdc_fifo``: 4 words, 3-stage synchronizers, both clocks free
      - abc pdr, unbounded
      - 143 s
@@ -109,8 +118,18 @@ Free lists
      - A cell enters a prefetch queue only from the first-use range or from
        the head of the list being popped, so no cell is handed out twice
    * - ``p_alloc``
-     - A port offers the tracked cell exactly when it is at the head of that
-       port's queue
+     - A port offers the tracked cell exactly when the port is due an offer and
+       the cell sits in the slot that the port is offered
+   * - ``p_offer``
+     - A port is offered a cell exactly when its own queue holds one, the other
+       queue holds two or more, or the other queue holds one and the other
+       port does not ask
+   * - ``p_refuse``
+     - A port that asks is refused only when fewer cells wait in both queues
+       than ports ask in that cycle
+   * - ``p_distinct``
+     - Two ports that take in the same cycle never both get the tracked cell,
+       so no cell goes to both ports (the simulation checks every cell)
    * - ``p_head``, ``p_tail``, ``p_position``
      - A list's head and tail registers name the tracked cell exactly when it
        is first or last on that list, so no cell sits on a list twice or on
@@ -304,8 +323,12 @@ Simulation of the harnesses
      - Stimulus
    * - ``test_cellmgr_free_formal``
      - A client with a link RAM model fills all 8,192 cells, then returns and
-       allocates at random. A second phase trades single cells with almost
-       every cell held until a one-cell pop meets a splice (at least once)
+       allocates at random. Rests of both ports alternate with bursts on one
+       port, which borrows from the other queue. A second phase trades single
+       cells with almost every cell held until a one-cell pop meets a splice
+       (at least once). The first run fails unless a port took the other
+       queue's second cell, once beside its owner, and its last cell, and the
+       second run fails unless a port took the other queue's last cell
    * - ``test_cdc_fifo_formal``
      - Random writes, reads and flushes with the writer clock faster, then
        the reader clock faster

@@ -103,7 +103,7 @@ module bby_cellmgr_free_formal
   cell_t refill_cell;
   logic refill_port;
   logic [NUM_PORTS-1:0][2:0] prefetch_level;
-  logic [NUM_PORTS-1:0] alloc_take;
+  cell_t [NUM_PORTS-1:0][3:0] prefetch_cell;
   cell_count_t held;
 
   assign fresh = u_free.fresh_q;
@@ -125,9 +125,43 @@ module bby_cellmgr_free_formal
   assign refill_fire = u_free.refill_fire;
   assign refill_cell = u_free.refill_cell;
   assign refill_port = u_free.refill_port;
-  assign prefetch_level = u_free.prefetch_level;
-  assign alloc_take = u_free.alloc_take;
+  assign prefetch_level = u_free.prefetch_level_q;
+  assign prefetch_cell = u_free.prefetch_cell_q;
   assign held = u_free.held_now;
+
+  // Queue slot that each port is offered
+  // A port with cells of its own takes its own head. Otherwise it takes the
+  // second cell of the other queue, or that queue's last cell while the other
+  // port does not ask for one.
+  logic [NUM_PORTS-1:0] own_waiting;
+  logic [NUM_PORTS-1:0] source_queue;
+  logic [NUM_PORTS-1:0] source_second;
+  logic [NUM_PORTS-1:0] offer_due;
+  logic [NUM_PORTS-1:0] alloc_take;
+  logic [NUM_PORTS-1:0] head_taken;
+  logic [NUM_PORTS-1:0] second_taken;
+
+  always_comb begin
+    for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+      own_waiting[port] = prefetch_level[port] != '0;
+      source_queue[port] = own_waiting[port] ? port[0] : !port[0];
+      source_second[port] = !own_waiting[port] && prefetch_level[1-port] >= 3'd2;
+      offer_due[port] = own_waiting[port] || prefetch_level[1-port] >= 3'd2 ||
+          (prefetch_level[1-port] == 3'd1 && !alloc_ready_i[1-port]);
+    end
+    alloc_take   = alloc_valid_o & alloc_ready_i;
+    head_taken   = '0;
+    second_taken = '0;
+    for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+      if (alloc_take[port]) begin
+        if (source_second[port]) begin
+          second_taken[source_queue[port]] = 1'b1;
+        end else begin
+          head_taken[source_queue[port]] = 1'b1;
+        end
+      end
+    end
+  end
 
   // Tracked cell, fixed from reset on
   cell_t tracked;
@@ -168,6 +202,11 @@ module bby_cellmgr_free_formal
   cell_count_t position_q, position_d;
   logic returned_tracked;
   cell_count_t returned_position;
+  cell_count_t refill_position;
+
+  // A refill lands behind the cells that stay in its queue
+  assign refill_position = cell_count_t'(prefetch_level[refill_port]) -
+      cell_count_t'(head_taken[refill_port]) - cell_count_t'(second_taken[refill_port]);
 
   always_comb begin
     returned_tracked  = 1'b0;
@@ -189,17 +228,16 @@ module bby_cellmgr_free_formal
         if (refill_fire && fresh == cell_count_t'(tracked)) begin
           place_d = PLACE_QUEUE;
           which_d = refill_port;
-          position_d = cell_count_t'(prefetch_level[refill_port]) -
-              cell_count_t'(alloc_take[refill_port]);
+          position_d = refill_position;
         end
       end
       PLACE_QUEUE: begin
-        if (alloc_take[which_q]) begin
-          if (position_q == '0) begin
-            place_d = PLACE_CLIENT;
-          end else begin
-            position_d = position_q - 1'b1;
-          end
+        if ((head_taken[which_q] && position_q == '0) ||
+            (second_taken[which_q] && position_q == cell_count_t'(1))) begin
+          place_d = PLACE_CLIENT;
+        end else begin
+          position_d = position_q - cell_count_t'(head_taken[which_q]) -
+              cell_count_t'(second_taken[which_q] && position_q >= cell_count_t'(2));
         end
       end
       PLACE_CLIENT: begin
@@ -221,8 +259,7 @@ module bby_cellmgr_free_formal
           if (position_q == '0) begin
             place_d = PLACE_QUEUE;
             which_d = refill_port;
-            position_d = cell_count_t'(prefetch_level[refill_port]) -
-              cell_count_t'(alloc_take[refill_port]);
+            position_d = refill_position;
           end else begin
             position_d = position_q - 1'b1;
           end
@@ -278,18 +315,6 @@ module bby_cellmgr_free_formal
     end
   end
 
-  // Queue contents
-  logic [NUM_PORTS-1:0][3:0][CELL_W-1:0] queue_entry;
-  logic [NUM_PORTS-1:0][1:0] queue_read;
-  logic [NUM_PORTS-1:0][1:0] queue_write;
-
-  assign queue_entry[0] = u_free.g_prefetch[0].u_queue.entry_q;
-  assign queue_entry[1] = u_free.g_prefetch[1].u_queue.entry_q;
-  assign queue_read[0]  = u_free.g_prefetch[0].u_queue.read_index_q;
-  assign queue_read[1]  = u_free.g_prefetch[1].u_queue.read_index_q;
-  assign queue_write[0] = u_free.g_prefetch[0].u_queue.write_index_q;
-  assign queue_write[1] = u_free.g_prefetch[1].u_queue.write_index_q;
-
   // Link reads in flight per list
   logic [1:0][1:0] flights;
 
@@ -309,6 +334,9 @@ module bby_cellmgr_free_formal
   logic fresh_right;
   logic handout_right;
   logic [NUM_PORTS-1:0] alloc_right;
+  logic offer_right;
+  logic refuse_right;
+  logic distinct_right;
   logic [1:0] head_right;
   logic [1:0] tail_right;
   logic position_right;
@@ -337,7 +365,8 @@ module bby_cellmgr_free_formal
   always_comb begin
     for (int unsigned port = 0; port < NUM_PORTS; port++) begin
       alloc_right[port] = (alloc_valid_o[port] && alloc_cell_o[port] == tracked) ==
-          (place_q == PLACE_QUEUE && which_q == port[0] && position_q == '0);
+          (offer_due[port] && place_q == PLACE_QUEUE && which_q == source_queue[port] &&
+           position_q == cell_count_t'(source_second[port]));
     end
     for (int unsigned list = 0; list < 2; list++) begin
       head_right[list] = count[list] == '0 || pending[list] ||
@@ -348,15 +377,22 @@ module bby_cellmgr_free_formal
     end
   end
 
+  assign offer_right = alloc_valid_o == offer_due;
+  assign refuse_right = (alloc_ready_i & ~alloc_valid_o) == '0 ||
+      4'(prefetch_level[0]) + 4'(prefetch_level[1]) < 4'($countones(
+      alloc_ready_i
+  ));
+  assign distinct_right = alloc_take != '1 || alloc_cell_o[0] != tracked ||
+      alloc_cell_o[1] != tracked;
+
   // Relations the induction needs besides the properties
   always_comb begin
     for (int unsigned port = 0; port < NUM_PORTS; port++) begin
-      queue_right[port] = prefetch_level[port] <= 3'd4 &&
-          queue_write[port] == queue_read[port] + prefetch_level[port][1:0];
+      queue_right[port] = prefetch_level[port] <= 3'd4;
       for (int unsigned slot = 0; slot < 4; slot++) begin
         if (slot < 32'(prefetch_level[port])) begin
           queue_right[port] = queue_right[port] &&
-              ((queue_entry[port][2'(queue_read[port] + 2'(slot))] == tracked) ==
+              ((prefetch_cell[port][slot] == tracked) ==
                (place_q == PLACE_QUEUE && which_q == port[0] &&
                 position_q == cell_count_t'(slot)));
         end
@@ -409,6 +445,9 @@ module bby_cellmgr_free_formal
       p_fresh : assert (fresh_right);
       p_handout : assert (handout_right);
       p_alloc : assert (alloc_right == '1);
+      p_offer : assert (offer_right);
+      p_refuse : assert (refuse_right);
+      p_distinct : assert (distinct_right);
       p_head : assert (head_right == '1);
       p_tail : assert (tail_right == '1);
       p_position : assert (position_right);
@@ -501,6 +540,14 @@ module bby_cellmgr_free_formal
       c_client : cover (place_q == PLACE_CLIENT);
       c_list : cover (on_list && position_q != '0);
       c_splice : cover (splice_request_o && splice_grant_i);
+      c_borrow_second :
+      cover (place_q == PLACE_QUEUE && position_q == cell_count_t'(1) && second_taken[which_q]);
+      c_borrow_last :
+      cover (place_q == PLACE_QUEUE && alloc_take[!which_q] &&
+                             !own_waiting[!which_q] && head_taken[which_q] &&
+                             position_q == '0);
+      c_both_borrow : cover (alloc_take == '1 && (own_waiting != '1));
+      c_refused : cover ((alloc_ready_i & ~alloc_valid_o) != '0 && own_waiting != '0);
     end
   end
 `else
@@ -570,13 +617,29 @@ module bby_cellmgr_free_formal
     p_alloc_sva :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         alloc_valid_o[port] && alloc_cell_o[port] == tracked |->
-        place_q == PLACE_QUEUE && which_q == port && position_q == '0);
+        place_q == PLACE_QUEUE && which_q == source_queue[port] &&
+        position_q == cell_count_t'(source_second[port]));
 
     p_alloc_ready_sva :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        place_q == PLACE_QUEUE && which_q == port && position_q == '0 |->
+        offer_due[port] && place_q == PLACE_QUEUE && which_q == source_queue[port] &&
+        position_q == cell_count_t'(source_second[port]) |->
         alloc_valid_o[port] && alloc_cell_o[port] == tracked);
+
+    p_offer_sva :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_valid_o[port] == offer_due[port]);
+
+    p_refuse_sva :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        alloc_ready_i[port] && !alloc_valid_o[port] |->
+        4'(prefetch_level[0]) + 4'(prefetch_level[1]) < 4'($countones(
+        alloc_ready_i
+    )));
   end
+
+  p_distinct_sva :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      alloc_take == '1 |-> alloc_cell_o[0] != alloc_cell_o[1]);
 
   for (genvar list = 0; list < 2; list++) begin : g_list
     p_head_sva :

@@ -16,13 +16,12 @@ cover: depth 20
 smtbmc bitwuzla
 
 [script]
-read_slang -D FORMAL -D SYNTHESIS --top bby_cellmgr_free_formal bby_pkg.sv bby_fifo.sv bby_arbiter.sv bby_cellmgr_free.sv bby_cellmgr_free_formal.sv
+read_slang -D FORMAL -D SYNTHESIS --top bby_cellmgr_free_formal bby_pkg.sv bby_arbiter.sv bby_cellmgr_free.sv bby_cellmgr_free_formal.sv
 prep -top bby_cellmgr_free_formal
 
 [files]
 ../../rtl/bby_assert.svh
 ../../rtl/bby_pkg.sv
-../../rtl/bby_fifo.sv
 ../../rtl/bby_arbiter.sv
 ../../rtl/bby_cellmgr_free.sv
 bby_cellmgr_free_formal.sv

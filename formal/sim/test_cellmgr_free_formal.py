@@ -38,7 +38,7 @@ class FreeBench:
         self.link = {}
         self.offers = [None] * RETURN_PORTS
         self.pops = [None] * (LINK_LATENCY + 1)
-        self.alloc_chance = 0.9
+        self.alloc_chance = [0.9, 0.9]
         self.return_chance = 0.1
         self.single_chance = 0.3
         self.grant_chance = 0.8
@@ -47,6 +47,9 @@ class FreeBench:
         self.allocated = 0
         self.returned = 0
         self.tracked_returns = 0
+        self.borrowed_second = 0
+        self.borrowed_last = 0
+        self.borrowed_beside_owner = 0
         self.errors = []
 
     async def start(self):
@@ -94,7 +97,7 @@ class FreeBench:
         dut = self.dut
         rng = self.rng
 
-        dut.alloc_ready_i.value = sum(int(rng.random() < self.alloc_chance) << p for p in range(2))
+        dut.alloc_ready_i.value = sum(int(rng.random() < self.alloc_chance[p]) << p for p in range(2))
 
         valid = chains = tracked = positions = 0
         for source in range(RETURN_PORTS):
@@ -145,8 +148,18 @@ class FreeBench:
         valid = int(dut.alloc_valid_o.value)
         ready = int(dut.alloc_ready_i.value)
         cells = resolved(dut.alloc_cell_o)
+        own = int(dut.own_waiting.value)
+        second = int(dut.source_second.value)
+        taken = valid & ready
         for port in range(2):
-            if (valid >> port) & 1 and (ready >> port) & 1:
+            if (taken >> port) & 1 and not (own >> port) & 1:
+                if (second >> port) & 1:
+                    self.borrowed_second += 1
+                    self.borrowed_beside_owner += int(taken == 3)
+                else:
+                    self.borrowed_last += 1
+        for port in range(2):
+            if (taken >> port) & 1:
                 cell = bits(cells, port, CELL_W)
                 if cell in self.held_set:
                     self.errors.append(f"cell {cell} allocated while the client holds it")
@@ -195,9 +208,19 @@ async def churn(dut):
     await with_timeout(bench.run(4500), 1, "ms")
     bench.return_chance = 0.08
     await with_timeout(bench.run(5000), 1, "ms")
+    # Both queues fill while the ports rest, then one busy port drains its own
+    # queue and borrows from the other port's queue
+    for _ in range(60):
+        bench.alloc_chance = [0.0, 0.0]
+        await with_timeout(bench.run(bench.rng.randrange(8, 20)), 1, "ms")
+        bench.alloc_chance = bench.rng.choice([[1.0, 0.2], [0.2, 1.0]])
+        await with_timeout(bench.run(bench.rng.randrange(10, 30)), 1, "ms")
     dut._log.info("%d allocated, %d returned, tracked cell %d returned %d times",
                   bench.allocated, bench.returned, bench.tracked, bench.tracked_returns)
+    dut._log.info("borrowed: %d second cells (%d beside the owner), %d last cells",
+                  bench.borrowed_second, bench.borrowed_beside_owner, bench.borrowed_last)
     assert bench.tracked_returns > 0
+    assert bench.borrowed_second > 0 and bench.borrowed_beside_owner > 0 and bench.borrowed_last > 0
 
 
 @cocotb.test()
@@ -207,21 +230,25 @@ async def nearly_empty(dut):
     bench = FreeBench(dut, seed, random.Random(seed).randrange(CELL_COUNT))
     await bench.start()
     bench.return_chance = 0.0
-    bench.alloc_chance = 1.0
+    bench.alloc_chance = [1.0, 1.0]
     await with_timeout(bench.run(8400), 1, "ms")
     assert int(dut.free_count_o.value) == 0
     bench.return_chance = 0.3
     bench.single_chance = 1.0
     # Eight returned cells refill the prefetch queues, the next ones stay on the lists
     for _ in range(40):
-        bench.alloc_chance = 0.0
+        bench.alloc_chance = [0.0, 0.0]
         bench.grant_chance = bench.rng.choice([0.0, 0.5])
         bench.return_budget = bench.rng.randrange(9, 13)
         await with_timeout(bench.run(bench.rng.randrange(50, 70)), 1, "ms")
-        bench.alloc_chance = 1.0
+        # With one port asking, the other port's last cell is taken
+        bench.alloc_chance = bench.rng.choice([[1.0, 1.0], [1.0, 0.3], [0.3, 1.0]])
         bench.grant_chance = 0.8
         bench.return_budget = 0
         await with_timeout(bench.run(bench.rng.randrange(4, 12)), 1, "ms")
     meets = int(dut.u_free.pop_meets_splice.value)
     dut._log.info("%d allocated, %d returned, %d pops met a splice", bench.allocated, bench.returned, meets)
+    dut._log.info("borrowed: %d second cells (%d beside the owner), %d last cells",
+                  bench.borrowed_second, bench.borrowed_beside_owner, bench.borrowed_last)
     assert meets > 0
+    assert bench.borrowed_last > 0
