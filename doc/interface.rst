@@ -75,7 +75,7 @@ Ports
      - out
      - 1
      - pkt
-     - High from the fourth ``clk_pkt_i`` cycle after ``rst_pkt_ni`` is released until the next packet reset
+     - High from the fourth or fifth rising edge of ``clk_pkt_i`` after ``rst_pkt_ni`` rises until the next packet reset
    * - ``psel_i`` ... ``pslverr_o``
      - 
      - 
@@ -187,7 +187,7 @@ and the section header of this radio.
    * - 18
      - 1
      - Packing
-     - 0 for 16-bit, 1 for BFP9, 2 for BFP12. Must equal the stream's configured packing
+     - 0 for 16-bit, 1 for BFP9, 2 for BFP12. Must equal the stream's configured packing. A code above 2 is malformed, whatever the PC_ID
    * - 19
      - 5
      - Reserved
@@ -641,8 +641,10 @@ bits of a Hsiao single-error-correcting, double-error-detecting code. Word w
 of a cell holds cell bytes 16 x w to 16 x w + 15, and bit 8 x b + i of the
 word's data is bit i of cell byte 16 x w + b. Cell byte 0 is the first sample
 byte of the message's first cell, byte 64 is the first of its second cell,
-and so on. A fragment's sample bytes start at byte 0 of a cell of their own. The 137-bit code word holds the data in bits 127:0 and check bit r
-in bit 128 + r. Check bit r is the XOR of every data bit whose column below
+and so on. A fragment's sample bytes start at byte 0 of a cell of their own.
+A message, and each fragment, holds one cell for every 64 sample bytes or
+part of them, and no other cell. The 137-bit code word holds the data in bits
+127:0 and check bit r in bit 128 + r. Check bit r is the XOR of every data bit whose column below
 has bit r set. Every column has an odd weight of three or five, and every
 column differs from the others and from the nine unit columns of the check
 bits.
@@ -976,13 +978,16 @@ zero. The strobes of a stream between cycles x and y inclusive, taken from the
 cadence under Radio side and output timing, are written S(x, y) below.
 
 Early pulse
-    A pulse is early when it comes before the previous frame has had its N_out
-    strobes. The previous frame (the cut frame) is cut at the new frame's first
+    A pulse is early when it comes less than P cycles after the previous
+    pulse, and late when it comes more than P cycles after it. Either counts
+    one alignment error in every running stream. After an early pulse the
+    previous frame (the cut frame) is cut at the new frame's first
     strobe S0 = pulse + TA + D_align. Every strobe of the cut frame before S0
     comes at its normal cycle and carries the same output as it would without
     the early pulse, and the strobes of the cut frame from S0 on do not occur.
     Let C be the number of outputs of the cut frame that are never strobed,
-    N_out minus its strobes before S0. An alignment error is counted.
+    N_out minus its strobes before S0, which is 0 for a pulse only a few
+    cycles early.
 
 Early pulse, exact case
     Let B = 32 - 2 x L - ceil(32 x L / (M x cps)). If the stream has sent no
@@ -996,11 +1001,23 @@ Early pulse, exact case
 
 Early pulse, other cases
     Otherwise the new frame's strobes from S0 on carry last-guard zeros until
-    its samples reach the buffer. While the stream's FIFO keeps inputs ready
-    for the resampler, every strobe after cycle
-    E = S0 + 2 x (M + 1) x ceil(C / L) + 160 carries its output. The new
-    frame's last-guard zeros are therefore at most S(S0, E). This holds at
-    full engine load as well as with spare engine cycles.
+    its samples reach the buffer. The inputs of the cut frame that the C
+    outputs would have used are decided only at their gates, so they cannot
+    be in the FIFO before those gates, and they still have to pass the FIFO
+    to be skipped. Let S1 be the later of S0 and the gate of the cut frame's
+    last input. Every strobe after cycle
+
+        E = R + 2 x (M + 1) x ceil(C / L) + 160
+
+    carries its output, so the new frame's last-guard zeros are at most
+    S(S0, E). R is S1 when the stream is the only one running. Otherwise
+    every cut stream refills through unpack at once, at one cell every T
+    packet cycles (see Short fragments), and R is the first cycle by which
+    T x n packet cycles have passed since S1. Here n counts the stream's
+    cells that hold the cut frame's inputs from the first one that the C
+    outputs need, together with those of the new frame up to the input that
+    the strobe at R needs, with cells counted as under Payload buffer
+    protection.
 
 Underrun
     If the stream's FIFO offers the resampler no input from cycle a to cycle
@@ -1012,10 +1029,13 @@ Underrun
     so their number is at most S(a, E). Every strobe after E carries its
     output, at full engine load as well as with spare engine cycles. A stream
     that is the only one running takes no skip. The cycles a and b are those
-    of the FIFO's read side and are not seen at the ports. While both clocks
-    run, no traffic at the ports makes a FIFO run dry, because playout decides
-    every position well before the resampler needs it (see Decision time), so
-    the underrun rule is a last guard against a fault on the packet side.
+    of the FIFO's read side and are not seen at the ports. No traffic at the
+    ports makes a FIFO run dry, except fragments that break the rule under
+    Short fragments, because playout decides every position well before the
+    resampler needs it (see Decision time). For a stream that receives such
+    fragments the ports show neither a nor b, so only its strobes before the
+    gate of the first position of a message that breaks the rule are
+    bounded.
 
 The FIFO is refilled across the clock crossing in two or three radio cycles,
 depending on the phase of the two clocks, so identical traffic can give
@@ -1023,9 +1043,9 @@ last-guard counts that differ by one for every refill after an underrun or a
 flush. Exact counts are stated only where the inputs are already in the FIFO,
 and a check of the bounds above takes S one strobe longer for every refill.
 
-If a pulse comes late, the valid strobe stays low after N_out samples until the
-first strobe of the new frame, and an alignment error is counted. Only samples
-that are sent are checked for saturation.
+After a late pulse the valid strobe stays low after N_out samples until the
+first strobe of the new frame. Only samples that are sent are checked for
+saturation.
 
 Resampler
 ---------
@@ -1076,9 +1096,10 @@ configuration and is refused with PSLVERR when any of these holds:
 * The phase φ is not below M, or T + φ exceeds 48 (the shifted set must fit
   the 48 taps of the engine).
 * L > M x cps (more than one output per radio cycle).
-* The block rates of all running streams plus this one exceed 491.52 MHz,
-  where a stream with an armed switch counts at its largest rate (see Engine
-  budget).
+* The block rates of all streams that are not stopped (a stopping stream
+  counts until STREAM_STOPPED shows it stopped), plus this one, exceed
+  491.52 MHz, where a stream with an armed switch counts at its largest rate
+  (see Engine budget).
 * P is not a multiple of cps x M.
 * The late limit is below LATE_MIN = 2,048 cycles, or the early limit is not above the late limit.
 * The late limit is below LATE_MIN + K x M x cps / L, so the delay drop K would
@@ -1097,7 +1118,9 @@ microseconds. Configuration writes and a new enable are refused until then.
 
 If the radio side receives the enable after the arm frame's pulse has passed,
 the stream never starts. The arm-missed status bit and interrupt are set, and
-the stream is stopped as if ENABLE had been cleared.
+the stream is stopped as if ENABLE had been cleared. A pulse that comes 4 or
+more radio cycles after the enabling write completes is seen. One that comes
+earlier may be missed.
 
 A stop also cancels an armed switch (see Hitless switching).
 
@@ -1165,11 +1188,12 @@ from new blocks at the old strobe spacing. In blocks per radio cycle these are
     r_junction = L_old / (M_old x cps_old x L_new)
 
 A running stream with an armed switch counts at max(r_old, r_new,
-r_junction) in every budget check, and any other running stream at its own
-block rate. The arm is refused when the sum over all running streams, with the
-arming stream at its largest rate, exceeds one block per radio cycle
-(491.52 MHz). An enable is refused when the sum over the running streams,
-counted the same way, plus the new stream's block rate exceeds it. The sum
+r_junction) in every budget check, and any other stream that is not stopped
+at its own block rate. The arm is refused when the sum over all streams that
+are not stopped, with the arming stream at its largest rate, exceeds one block
+per radio cycle (491.52 MHz). An enable is refused when the sum over all
+streams that are not stopped, counted the same way, plus the new stream's
+block rate exceeds it. The sum
 follows a take or a cancel within eight packet cycles, and a stream counts
 at its largest rate until then. For
 example, a switch of the coefficient set or of the phase alone, or a switch
@@ -1302,7 +1326,8 @@ A radio reset clears the time base, the sample FIFOs and the resampler and
 aligner. ``duc_valid_o`` is low while it is asserted. The packet side sees it
 through a synchronizer, stops every running stream, frees their cells and sets
 the radio-reset interrupt status. ``STATUS.BUSY`` is set and enables are
-refused while the radio side is in reset and until every stream has stopped.
+refused from the fourth packet cycle after ``rst_radio_ni`` falls, while the
+radio side is in reset and until every stream has stopped.
 This holds also when the packet side is reset during a radio reset. Because
 the packet side takes the radio side to be in reset until its synchronizer has
 seen otherwise, ``STATUS.BUSY`` can read 1 in the first four packet cycles
@@ -1311,7 +1336,11 @@ A radio reset that is already asserted when the packet reset ends is not
 reported, so a reset of both domains together raises no interrupt. Until the first pulse after the radio
 reset the packet side keeps its last epoch. The packet side sends the current
 ``FRAME_PERIOD`` again when the radio side leaves reset, and any frame number
-load that was pending is lost.
+load that was pending is lost. This resend also follows a packet reset and
+power-up. It sets STATUS.UPDATE within 11 radio cycles plus 4 packet cycles
+after the later reset ends (18 packet cycles at the nominal clocks), and
+firmware waits for STATUS to read 0 after that before it writes
+FRAME_PERIOD or FRAME_LOAD.
 
 Registers
 ---------
@@ -1470,6 +1499,15 @@ Global registers
      - REASSEMBLY_DROP
      - Any stream dropped a reassembly entry
 
+Each status bit is set within 8 packet cycles of its event, and ``irq_o``
+follows one packet cycle later when the bit is enabled. A frame's event is
+the cycle in which its last beat is accepted, and RADIO_RESET's is the fall
+of ``rst_radio_ni``. An event of the radio side is counted from the end of
+its radio cycle, which is the strobe of the sample for SATURATION and
+LAST_GUARD and the first strobe of the frame for ALIGN_ERROR. ARM_MISSED
+comes at most 6 radio cycles after the enabling write completes, and
+SWITCH_DONE follows the bound under Hitless switching.
+
 Reading TOD_SEC_LO latches bits 47:32 of the seconds it returns and the
 nanoseconds of the same capture, and TOD_SEC_HI and TOD_NSEC return the
 latched values from then on. Software reads TOD_SEC_LO first, so the three
@@ -1607,10 +1645,14 @@ at 0x2908.
 Requests that meet
 ------------------
 
-* Both ports can end a frame on the same cycle. Their descriptors are
-  classified one per cycle in an order that is not specified. Two copies of
-  one message, one on each port, give one on-time and one duplicate, and which
-  copy is stored is not specified.
+* Messages are classed in the order in which their last beats are
+  accepted, except that two on different ports within 4 packet cycles of
+  each other may be classed in either order. A reassembled message is placed
+  by the last beat of its completing fragment, but it waits for its joins, so
+  its order against messages whose last beats come after that is not
+  specified. The order decides which message anchors a stream. Two copies of
+  one message, one on each port, give one on-time and one duplicate, and
+  which copy is stored follows the same rule.
 * A register write and a counter event in the same cycle never lose the event.
 * An arrival whose last beat is accepted after the cycle in which ENABLE is
   cleared is classed disabled, or dropped if it is a fragment. One that ends

@@ -103,11 +103,14 @@ Verification gaps
        last-guard zeros after an early pulse are checked against their
        ranges.
    * - Quantities the specification leaves open
-     - The specification gives no latency from an event to ``irq_o`` (the
-       tests allow 256 cycles), none from an enable to the radio side (the
-       arm-missed test assumes at least two radio cycles), and no cells per
-       message, so NO_CELL counts and HIGH_WATER are checked by relation
-       only. HIGH_WATER follows the cell count two cycles late.
+     - The specification bounds the last-guard zeros of a stream whose
+       fragments break the rule under Short fragments only before the gate of
+       the first such message, and leaves the class order of a reassembled
+       message against later arrivals free, without a bound on its join
+       wait. HIGH_WATER follows the cell count two cycles late, which the
+       specification does not state. The tests allow 256 cycles from an
+       event to ``irq_o``, far more than the specification's 9, and check
+       NO_CELL counts and HIGH_WATER by relation only.
    * - Counter wrap
      - The 48-bit carry, wrap and read latch are proved at full width
        (``formal/csr_counter``) and not simulated, because a wrap needs about
