@@ -381,6 +381,7 @@ module bby_csr
       .read_word_o           (global_word),
       .running_i             (not_stopped),
       .busy_i                (busy),
+      .radio_in_reset_i      (radio_in_reset_i),
       .frame_now_i           (epoch_i.frame),
       .tod_sec_i             (tod_sec_i),
       .tod_nsec_i            (tod_nsec_i),

@@ -22,6 +22,7 @@ module bby_csr_global
     // Register views
     input  logic    [    NUM_STREAMS-1:0] running_i,
     input  logic                          busy_i,
+    input  logic                          radio_in_reset_i,
     input  frame_t                        frame_now_i,
     input  logic    [      TOD_SEC_W-1:0] tod_sec_i,
     input  logic    [     TOD_NSEC_W-1:0] tod_nsec_i,
@@ -159,7 +160,11 @@ module bby_csr_global
       REG_FRAME_PERIOD: begin
         refuse_o = (|running_i) || update_active || (data_i < PERIOD_W'(PERIOD_MIN));
       end
-      REG_FRAME_LOAD: refuse_o = (|running_i) || update_active;
+      // A load sent while the radio side is in reset would be lost there, so
+      // it is refused until the reset has been seen to end and busy clears.
+      REG_FRAME_LOAD: begin
+        refuse_o = (|running_i) || update_active || busy_i || radio_in_reset_i;
+      end
       REG_ECC_INJECT: refuse_o = ecc_inject_refuse_i;
       REG_REASSEMBLY: refuse_o = |running_i;
       REG_REASSEMBLY_TIMEOUT: begin

@@ -498,7 +498,8 @@ class CsrModel:
                 self.update_pending = True
                 effects.add("period")
             elif reg == FRAME_LOAD:
-                if self.any_not_stopped() or self.update_active():
+                if (self.any_not_stopped() or self.update_active() or self.busy
+                        or self.env.radio_in_reset):
                     return True, effects
                 self.frame_load = data & 0xFFFF
                 self.update_pending = True

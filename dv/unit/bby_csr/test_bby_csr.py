@@ -1115,13 +1115,16 @@ async def write_across_release(bench, addr, data, start, release):
     """A raw write begun in cycle start of a radio reset that ends in cycle release.
 
     Returns PSLVERR, the cycle of pready counted from the first cycle out of reset,
-    and STATUS.UPDATE as the model has it in each cycle of the access.
+    and whether the write is blocked in each cycle of the access: STATUS.UPDATE as
+    the model has it, and for FRAME_LOAD also the radio reset or STATUS.BUSY,
+    which clears two cycles after the reset ends because no stream runs.
     """
     dut = bench.dut
     task = None
     done = None
     update = []
     cycle = 0
+    in_reset = [True, True]
     while cycle < release or task is None or not task.done():
         await RisingEdge(dut.clk_i)
         cycle += 1
@@ -1131,9 +1134,13 @@ async def write_across_release(bench, addr, data, start, release):
             task = cocotb.start_soon(bench.raw_write(addr, data))
         await FallingEdge(dut.clk_i)
         if task is not None and done is None and int(dut.psel_i.value):
-            update.append(bench.model.update_active())
+            blocked = bench.model.update_active()
+            if addr == m.FRAME_LOAD:
+                blocked = blocked or any(in_reset) or bench.env.radio_in_reset
+            update.append(blocked)
             if int(dut.pready_o.value):
                 done = cycle
+        in_reset = [in_reset[1], bench.env.radio_in_reset]
     return await task, done - release, update
 
 
@@ -1163,11 +1170,11 @@ async def sweep_over_release(bench, addr, power_up):
         error, offset, update = await write_across_release(bench, addr, data, hold + lead, hold)
         offsets.add(offset)
 
-        # Refused while STATUS.UPDATE is set, taken while it is clear, either when they meet
+        # Refused while blocked, taken while clear, either when the two meet
         if all(update):
-            assert error, f"write {offset} cycles after the reset taken while UPDATE was set"
+            assert error, f"write {offset} cycles after the reset taken while blocked"
         elif not any(update):
-            assert not error, f"write {offset} cycles after the reset refused with UPDATE clear"
+            assert not error, f"write {offset} cycles after the reset refused while clear"
         else:
             met += 1
         await bench.settle()
