@@ -1336,11 +1336,15 @@ A radio reset that is already asserted when the packet reset ends is not
 reported, so a reset of both domains together raises no interrupt. Until the first pulse after the radio
 reset the packet side keeps its last epoch. The packet side sends the current
 ``FRAME_PERIOD`` again when the radio side leaves reset, and any frame number
-load that was pending is lost. This resend also follows a packet reset and
+load that was pending is lost. A FRAME_LOAD write is refused from the
+packet side's first sight of a radio reset until STATUS.BUSY clears, so a
+load that is taken always reaches the radio side unless a later radio reset
+meets it. A FRAME_PERIOD write in that time is taken unless STATUS.UPDATE
+is set, and the radio side gets its value with the resend or after it. This resend also follows a packet reset and
 power-up. It sets STATUS.UPDATE within 11 radio cycles plus 4 packet cycles
-after the later reset ends (18 packet cycles at the nominal clocks), and
-firmware waits for STATUS to read 0 after that before it writes
-FRAME_PERIOD or FRAME_LOAD.
+after the later reset ends (18 packet cycles at the nominal clocks).
+Firmware that waits for STATUS to read 0 after that has neither write
+refused.
 
 Registers
 ---------
@@ -1379,7 +1383,7 @@ Global registers
      - FRAME_LOAD
      - RW
      - 0
-     - Bits 15:0: frame number given to the next pulse. Refused while any stream is not stopped or while STATUS.UPDATE is set
+     - Bits 15:0: frame number given to the next pulse. Refused while any stream is not stopped, while STATUS.UPDATE or STATUS.BUSY is set, or while the packet side sees the radio side in reset
    * - 0x000C
      - FRAME_NOW
      - RO
