@@ -114,6 +114,58 @@ they are captured. After a fall the registers keep the arm low for at least
 eight packet cycles, so the radio side sees every cancel before the next arm,
 and a simulation check in ``bby_cdc`` reports a shorter low.
 
+Sources of the crossings
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every signal that enters a synchronizer, a Gray count or a held value comes
+straight from a flop of the sending clock. Logic in front of a synchronizer
+can glitch as its inputs change at different times, and a glitch caught by
+the first stage looks like a real change. The aligner's run acknowledge is
+therefore a flop of its own, loaded from the next state, and the ready levels
+of both resets are synchronized from their flops and inverted only on the
+receiving side. The period and load strobes of the register block start a
+handshake on the packet side and never cross themselves.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Source flop
+     - Enters
+   * - Run level, per stream
+     - ``radio_run_q`` (``bby_playout``)
+     - ``u_sync_run``
+   * - Run acknowledge, per stream
+     - ``run_ack_q`` (``bby_align_cadence``)
+     - ``u_sync_run_ack``
+   * - Ready level of each reset
+     - settle flops of ``bby_cdc``
+     - ``u_sync_radio_reset``, ``u_sync_pkt_reset``
+   * - Switch arm, per stream
+     - ``armed_q`` (``bby_csr_switch``)
+     - ``u_sync_switch_arm``
+   * - FIFO write and read pointers
+     - ``wr_gray_q``, ``rd_gray_q`` (``bby_cdc_fifo``)
+     - ``bby_cdc_gray``
+   * - FIFO storage
+     - ``mem_q`` (``bby_cdc_fifo``)
+     - radio-side read, after the pointer step
+   * - Radio cycle count
+     - ``cycle_gray_q`` (``bby_cdc``)
+     - ``u_sync_cycle``
+   * - Epoch, period and frame load
+     - ``send_q``, ``req_q``, ``ack_q`` (``bby_cdc_hold``)
+     - the handshake's synchronizers
+   * - Radio events
+     - ``gray_q`` (``bby_cdc_event``)
+     - ``bby_cdc_gray``
+   * - Stream configuration, switch values and frame
+     - ``cfg_q``, ``pending_q``, ``frame_q`` (``bby_csr_streams``, ``bby_csr_switch``)
+     - aligner capture, quasi-static
+   * - Coefficients and tap counts
+     - ``coef_q``, ``tap_count_q`` (``bby_csr_coef``)
+     - resampler, quasi-static
+
 Crossing paths
 --------------
 
