@@ -152,16 +152,10 @@ module bby_rx_parse_header
                 beat_data_i, 1
             )});
             pc_id_q <= {beat_byte(beat_data_i, 2), beat_byte(beat_data_i, 3)};
-            seq_q <= beat_byte(beat_data_i, 4);
-            subsequence_q <= beat_byte(beat_data_i, 5);
-            frame_q <= {beat_byte(beat_data_i, 6), beat_byte(beat_data_i, 7)};
           end
         end
         BEAT_W'(3): begin
           if (vlan_q) begin
-            seq_q          <= beat_byte(beat_data_i, 0);
-            subsequence_q  <= beat_byte(beat_data_i, 1);
-            frame_q        <= {beat_byte(beat_data_i, 2), beat_byte(beat_data_i, 3)};
             index_q[31:16] <= {beat_byte(beat_data_i, 6), beat_byte(beat_data_i, 7)};
           end else begin
             index_q <= {
@@ -184,6 +178,21 @@ module bby_rx_parse_header
         end
         default: ;
       endcase
+    end
+  end
+
+  // The sequence number, subsequence and frame load on the beat marks, which
+  // are flops of their own, and not on the decode of the beat index that
+  // drives every other field register.
+  always_ff @(posedge clk_i) begin
+    if (beat_two_i && !vlan_q) begin
+      seq_q         <= beat_byte(beat_data_i, 4);
+      subsequence_q <= beat_byte(beat_data_i, 5);
+      frame_q       <= {beat_byte(beat_data_i, 6), beat_byte(beat_data_i, 7)};
+    end else if (beat_three_i && vlan_q) begin
+      seq_q         <= beat_byte(beat_data_i, 0);
+      subsequence_q <= beat_byte(beat_data_i, 1);
+      frame_q       <= {beat_byte(beat_data_i, 2), beat_byte(beat_data_i, 3)};
     end
   end
 

@@ -36,6 +36,8 @@ module bby_rx_parse_release #(
   logic [COUNT_W-1:0] count_q, count_d;
   logic valid_q, valid_d;
   logic [WIDTH-1:0] head_q, head_d;
+  logic [WIDTH-1:0] head_kept, head_next;
+  logic [PTR_W-1:0] read_next;
   logic pop;
 
   function automatic logic [PTR_W-1:0] advance(logic [PTR_W-1:0] pointer);
@@ -59,10 +61,16 @@ module bby_rx_parse_release #(
       wait_d[write_q] = push_wait_i;
     end
     write_d = push_i ? advance(write_q) : write_q;
-    read_d  = pop ? advance(read_q) : read_q;
+    read_next = advance(read_q);
+    read_d  = pop ? read_next : read_q;
     count_d = count_q + COUNT_W'(push_i) - COUNT_W'(pop);
     valid_d = count_d != '0 && wait_d[read_d] == '0;
-    head_d  = (push_i && write_q == read_d) ? push_data_i : data_q[read_d];
+
+    // The ready comes late from the next unit, so both heads are formed
+    // without it and it only picks one.
+    head_kept = (push_i && write_q == read_q) ? push_data_i : data_q[read_q];
+    head_next = (push_i && write_q == read_next) ? push_data_i : data_q[read_next];
+    head_d    = pop ? head_next : head_kept;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
