@@ -155,33 +155,52 @@ module bby_cellmgr_free
     end
   end
 
-  // Shift out the taken cells, then append the refill
-  always_comb begin
-    prefetch_cell_d  = prefetch_cell_q;
-    prefetch_level_d = prefetch_level_q;
-    for (int unsigned port = 0; port < NUM_PORTS; port++) begin
-      for (int unsigned slot = 0; slot < PREFETCH_DEPTH; slot++) begin
-        if (head_taken[port] && second_taken[port]) begin
-          if (slot + 2 < PREFETCH_DEPTH) begin
-            prefetch_cell_d[port][slot] = prefetch_cell_q[port][slot+2];
-          end
-        end else if (head_taken[port] || (second_taken[port] && slot > 0)) begin
-          if (slot + 1 < PREFETCH_DEPTH) begin
-            prefetch_cell_d[port][slot] = prefetch_cell_q[port][slot+1];
-          end
-        end
-      end
+  // Queue after each way of taking, refill appended
+  //
+  // A port's ready arrives late from the parser, so each queue is worked out
+  // for no take, the head, the second cell and both, and the takes only pick
+  // one of the four. Index 0 is no take, 1 the head, 2 the second cell and 3
+  // both.
+  localparam int unsigned TAKE_KINDS = 4;
 
-      prefetch_level_d[port] = prefetch_level_q[port] - LEVEL_W'(head_taken[port]) -
-          LEVEL_W'(second_taken[port]);
-      if (prefetch_push[port]) begin
+  cell_t [NUM_PORTS-1:0][TAKE_KINDS-1:0][PREFETCH_DEPTH-1:0] after_cell;
+  logic [NUM_PORTS-1:0][TAKE_KINDS-1:0][LEVEL_W-1:0] after_level;
+  logic [NUM_PORTS-1:0][1:0] take_kind;
+
+  always_comb begin
+    for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+      for (int unsigned kind = 0; kind < TAKE_KINDS; kind++) begin
+        after_cell[port][kind]  = prefetch_cell_q[port];
+        after_level[port][kind] = prefetch_level_q[port] - LEVEL_W'(kind[0]) - LEVEL_W'(kind[1]);
         for (int unsigned slot = 0; slot < PREFETCH_DEPTH; slot++) begin
-          if (prefetch_level_d[port] == LEVEL_W'(slot)) begin
-            prefetch_cell_d[port][slot] = refill_cell;
+          if (kind == 3) begin
+            if (slot + 2 < PREFETCH_DEPTH) begin
+              after_cell[port][kind][slot] = prefetch_cell_q[port][slot+2];
+            end
+          end else if (kind == 1 || (kind == 2 && slot > 0)) begin
+            if (slot + 1 < PREFETCH_DEPTH) begin
+              after_cell[port][kind][slot] = prefetch_cell_q[port][slot+1];
+            end
           end
         end
-        prefetch_level_d[port] = prefetch_level_d[port] + 1'b1;
+
+        if (prefetch_push[port]) begin
+          for (int unsigned slot = 0; slot < PREFETCH_DEPTH; slot++) begin
+            if (after_level[port][kind] == LEVEL_W'(slot)) begin
+              after_cell[port][kind][slot] = refill_cell;
+            end
+          end
+          after_level[port][kind] = after_level[port][kind] + 1'b1;
+        end
       end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+      take_kind[port] = {second_taken[port], head_taken[port]};
+      prefetch_cell_d[port]  = after_cell[port][take_kind[port]];
+      prefetch_level_d[port] = after_level[port][take_kind[port]];
     end
   end
 
