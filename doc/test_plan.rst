@@ -702,3 +702,41 @@ Corner cases and review findings
        otherwise valid enable is refused while the radio side is held, no
        interrupt is raised, every register reads its reset value after both
        resets, and two streams set up again play bit-exact.
+   * - The last free cells sitting in the prefetch queue of an idle port
+     - ``bby_cellmgr_free``: ``c_borrow_second``, ``c_borrow_beside_owner``,
+       ``c_borrow_last``, ``c_last_cell_contested``
+     - ``test_buffer_fill.test_one_port_uses_every_cell``: port 0 alone fills
+       the buffer with 24-cell messages and then one-cell messages, and the
+       outcome counters, FREE_CELLS 0 and HIGH_WATER 8,192 are compared with
+       a count of the cells each message takes. In the cell manager's bench,
+       ``idle_port_strands_no_cell`` takes all 8,192 cells from one port
+       before its first refusal, from the first-use range and again from the
+       free lists, and ``both_ports_take_the_last_cells`` has both ports ask
+       with 1 to 4 cells left in one queue.
+   * - A result that rounds to -32,768, ties at both ends of the range
+     - None at the top level
+     - ``test_rounding.test_round_then_saturate``: three taps (131071, 4, 1)
+       at unity gain give -32,768.4, ties, neighbours 2^-17 away and
+       32,767.3 and 32,767.5, with every strobe, SATURATED and
+       IRQ_STATUS.SATURATION against the rounding rule and the model. The
+       aligner's ``test_saturation_bounds`` drives products around both
+       bounds and the half-way points with eight gains against exact
+       fractions.
+   * - A FRAME_PERIOD or FRAME_LOAD write that meets the end of a radio reset
+       or of power-up and the period resend
+     - ``bby_csr_global``: ``c_write_behind_crossing``
+     - ``test_period_resend``: a write completes on each packet cycle 0 to 20
+       after a radio reset or power-up, at two clock phases, with assertions
+       on, and is either refused or applied, as FRAME_NOW and an idle stream
+       strobing on the period in force show. The register bench's
+       ``test_timebase_write_meets_resend`` sweeps the same over its crossing
+       stand-in and counts a load as blocked until STATUS.BUSY clears.
+   * - The run acknowledge through every move of the stop sequence
+     - None
+     - ``test_bby_align.test_run_acknowledge_stop_sequence`` checks the
+       acknowledge, the resampler's run level and the flush at every clock
+       against a cycle model, through stops from run, armed and missed, a
+       run that comes back during the clear and a packet reset. A glitch of
+       a decode cannot be seen in a simulation without delays, so that the
+       acknowledge leaves from a flop is shown by the RTL and by
+       ``a_ack_register``.
