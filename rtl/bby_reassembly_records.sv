@@ -220,14 +220,20 @@ module bby_reassembly_records
   assign join_accept_o = join_valid_o && join_ready_i;
 
   // Joins decided and not yet written
+  //
+  // The link port's ready comes late from the cell manager, so the count is
+  // formed with and without a written join and the ready only picks one.
   logic [JOIN_COUNT_W-1:0] owed_q;
+  logic [JOIN_COUNT_W-1:0] owed_added;
+
+  assign owed_added = owed_q + JOIN_COUNT_W'(write_valid_i && low_i) +
+      JOIN_COUNT_W'(write_valid_i && high_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       owed_q <= '0;
     end else begin
-      owed_q <= owed_q - JOIN_COUNT_W'(join_accept_o) +
-          JOIN_COUNT_W'(write_valid_i && low_i) + JOIN_COUNT_W'(write_valid_i && high_i);
+      owed_q <= join_accept_o ? owed_added - 1'b1 : owed_added;
     end
   end
 
