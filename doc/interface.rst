@@ -246,6 +246,14 @@ port. Where several apply, the first in this list wins.
      - Accepted
      - The message goes on to classification
 
+A frame is counted as no cell only when no free cell is left for it. Free
+cells wait for the ports in two queues of four, filled from the free lists,
+and a port whose own queue is empty takes from the other one. When both ports
+need a cell in the same cycle and only one is left, the port whose queue holds
+it gets it. FREE_CELLS counts a returned cell from its return, but when the
+buffer had no free cell, the returned cells reach the queues a few cycles
+later, and a frame that needs a cell in those cycles is counted as no cell.
+
 The eAxC table of a port has 16 entries. The lowest-numbered valid entry whose
 eAxC ID equals the PC_ID gives the stream. A packing that differs from the
 stream's configured packing is malformed.
