@@ -134,21 +134,30 @@ Verification gaps
        the prefetch queues are shown by directed tests at the worst legal
        traffic (``test_stress.test_back_to_back`` and the line-rate unit
        tests), not by a proof.
-   * - Mutant M62
-     - Waived: the reset value of the register block's eAxC write flag is
-       never read, because the flag is loaded in the check state of every
-       access before the answer state that uses it, but no equivalence tool
-       decided it (``dv/mutants/README.rst``).
+   * - Mutant M14
+     - Waived, the one waived row: the fault changes STATUS.UPDATE only in
+       the cycle after an update that the crossing drops during a radio
+       reset, which the specification leaves open, so a test could only copy
+       the design's answer (``dv/mutants/waivers.txt``). The proofs of M53
+       and M62 assume reset in the first two cycles and equal contents of
+       the flops without reset in both copies, and M53 is proved on one
+       stream of the aligner.
    * - Aligner recovery at the ports
-     - No traffic at the ports makes one stream's FIFO run dry while both
-       clocks run, so the top-level underrun tests hold stream 3's writes
+     - Only fragments that break the rule under Short fragments make a
+       stream's FIFO run dry from the ports, so the top-level underrun tests
+       hold stream 3's writes
        into its sample FIFO from the testbench (a force on unpack's view of
        that FIFO's room) for about 90 and 400 radio cycles after its first
        zero. The underrun bound counts from cycles of the FIFO's read side,
        which the ports do not show, so the tests take the start of the hold
        as a and the release plus 64 cycles as b. The exact early-pulse case
        needs the inputs to be in the FIFO already, which the top-level tests
-       assume for a pulse a few samples early in steady state.
+       assume for a pulse a few samples early in steady state. The early-pulse
+       bound E is now stated from the ports (from the later of S0 and the
+       gate of the cut frame's last input, with the refill rate), but the
+       top-level tests still check the bound they were written for, and the
+       interrupt tests still allow 256 packet cycles where the specification
+       now gives 9.
    * - Short underrun on a spare engine at the ports
      - ``test_alignment.test_short_underrun_spare_engine`` searches for the
        shortest hold of stream 0 that gives a last-guard zero with two 3/2
@@ -252,6 +261,30 @@ Verification gaps
        complete entry out at once. It names chains by their place in the
        table, not by cells, and has no liveness property, because rumur's
        proof of one did not finish.
+
+   * - Writes around the period resend
+     - ``test_period_resend`` samples two radio clock phases for each packet
+       cycle of the sweep. A FRAME_PERIOD write that meets the resend is
+       seen at the ports only through the assertions of the register block
+       (``a_request_value_held``, ``a_write_checked_clear``), because the
+       resend carries the new value either way.
+   * - Run acknowledge from a flop
+     - A decode glitch does not show in a simulation without delays, so the
+       aligner's stop-sequence test passes on the old decode too. That every
+       level into a synchronizer leaves a flop rests on reading the RTL
+       (Banbury-JB crossing notes, section Sources of the crossings) and on
+       ``a_ack_register``.
+   * - Shared prefetch queues in the proof
+     - The free-list proof covers the borrowed second and last cells and the
+       refusal rule, but reads the refill's target queue from the design and
+       says nothing about a borrowed offer staying stable while a port
+       waits, which only a simulation assertion checks.
+   * - Random initial state of the register bench
+     - Run alone as the first test with ``--random-init`` and seed 2,
+       ``test_radio_reset`` and ``test_timebase_write_meets_resend`` fail in
+       the bench's start-up check, which reads ``pready_o`` on the first edge
+       before the asynchronous reset has taken effect. The whole bench line
+       passes, because its first test passes on seed 1.
 
 Design weaknesses
 -----------------
@@ -366,6 +399,26 @@ Design weaknesses
        live entry is evicted instead, and with none left the new fragment is
        dropped alone. The specification states both, and they are seen only
        after a stop or a burst of drops.
+   * - Last free cells after exhaustion
+     - When the buffer has been empty and both ports ask for a cell in every
+       cycle, single returned cells go mostly to port 0, because the refill
+       breaks ties towards port 0 and a queue's owner wins its last cell. In
+       the cell manager's bench that was 1,150 cells against 26. The
+       specification allows it. A returned cell reaches a queue some cycles
+       after FREE_CELLS counts it, and the specification gives no figure for
+       that span.
+   * - Crossing limits
+     - Every path between the clocks is held to one receiving period, the
+       quasi-static configuration paths too, which is stricter than they
+       need. A crossing port that leaves a unit gives the sender 0.30 of the
+       receiving period. Inputs of a unit laid out alone are taken to change
+       right at its clock and outputs hold 0.02 of the period, which allows
+       33.3 ps of clock skew between units on the packet clock and 40.7 ps on
+       the radio clock. The layout verdict passes a crossing line of none,
+       which a unit with crossing ports should never give.
+   * - Clear length of a stop
+     - The aligner's stop sequence clears for 16 radio cycles
+       (``CLEAR_CYCLES``), which the specification does not state.
    * - File sizes
      - ``bby_align_stream.sv`` holds 674 lines that are neither blank nor
        comments, declarations and assertions included, after the timing
