@@ -15,6 +15,15 @@ split at the eCPRI layer are joined again in a table of 16 messages in
 progress and then classed and played like any other. The ID register reads
 0x42424A14 (BBJ and 1.4).
 
+This tree also holds the corrections to release 1.4. A port whose prefetch
+queue is empty now takes free cells from the other port's queue, so every
+one of the 8,192 cells is used before a frame is dropped as no cell. A result
+that rounds to -32,768 is no longer counted as saturated. FRAME_LOAD is
+refused while the radio side is in reset, where it used to be taken and
+lost. Every level that crosses the clocks leaves a flop, and the constraints
+hold every crossing to one period of the receiving clock and time the stated
+clocks exactly. The design was synthesized and every unit laid out again.
+
 ```
  MAC0 AXIS ─► rx_parse ─┐                         ┌─► cellmgr (8 banks, link RAM, free lists)
  MAC1 AXIS ─► rx_parse ─┼── cell writes ──────────┘        ▲ reads, joins, chain returns
@@ -97,7 +106,7 @@ coverage and the test plan's cover points under Verilator, from every unit
 run and the top-level lines chosen in `dv/coverage/top_runs.txt` (the others
 add no line, branch or cover point, which `--all-top` checks). `make formal` runs
 the SymbiYosys proofs. `make mutants` applies the deliberate one-line faults of
-`dv/mutants/mutants.tsv` (30, and 26 more drawn for later features and
+`dv/mutants/mutants.tsv` (30, and 37 more drawn for later features and
 corrections) to copies of the RTL and runs each against its unit test.
 
 `make test` also runs the performance point, and `make perf` runs it alone.
@@ -115,8 +124,8 @@ of one hour (`doc/known_issues.rst`).
 
 ## Measured results
 
-Each figure was measured on the RTL of release 1.4 by the make target beside
-it, except where a row names an earlier release. A target that was not met
+Each figure was measured on the RTL of release 1.4 with its corrections by
+the make target beside it, except where a row names an earlier release. A target that was not met
 says so.
 
 | Target | Required | Measured | Make target |
@@ -130,16 +139,18 @@ says so.
 | Sub-sample timing advance against the model | bit-exact, every first sample on the model's cycle, counters exact | bit-exact with phase 1 beside phase 0 on the same input, a switch of the phase alone on a full engine with no last-guard zero, every refusal of the phase at enable and at arm | `make test` (`test_phase`, `test_switch_phase_full_engine`) |
 | Both ports at 25GbE line rate, 1,500-byte frames, eight uncompressed 122.88 Msps streams, arrivals jittered uniformly across 75 us | no on-time message discarded | 75.38 us of jitter, none discarded, 0.644 beats per cycle per port | `make test` (`test_perf`) |
 | Peak buffer occupancy at that point | reported | 4,400 of 8,192 cells (275 KB) | `make test` (`test_perf`) |
-| Line and branch coverage of the RTL | 90% of lines and of branches, every exclusion with a reason | 99.5% of lines (5,543 of 5,570), 98.8% of branches (1,785 of 1,807), 6 exclusions, each with a reason | `make coverage` |
-| Cover points of the test plan | every one hit | 120 of 120 | `make coverage` |
-| Deliberate one-line faults | 30, each killed or proved equivalent, at most two waived | 56 rows (30, and 26 more drawn for the later features and corrections): 50 killed, 4 proved equivalent (M23, M26, M61, M66), 2 waived (M53, M62) | `make mutants` |
+| Every cell used before a frame is dropped as no cell, one port idle | 8,192 cells, free plus held always 8,192 | FREE_CELLS 0 and HIGH_WATER 8,192 at the first no-cell drop, every outcome counter exact | `make test` (`test_buffer_fill`) |
+| Line and branch coverage of the RTL | 90% of lines and of branches, every exclusion with a reason | 99.5% of lines (5,598 of 5,625), 98.8% of branches (1,810 of 1,832), 6 exclusions, each with a reason | `make coverage` |
+| Cover points of the test plan | every one hit | 125 of 125 | `make coverage` |
+| Deliberate one-line faults | 30, each killed or proved equivalent, at most two waived | 67 rows (30, and 37 more drawn for the later features and corrections): 60 killed, 6 proved equivalent (M23, M26, M53, M61, M62, M66), 1 waived (M14) | `make mutants` |
 | Formal proofs (free lists, sample FIFO, reorder, 48-bit counters, payload code) | proved | all five proved, unbounded (k-induction and PDR), and every cover task reached | `make formal` |
-| Layout unit by unit: routing | every net routed, no router DRC violation | the 9 units that changed for release 1.4 (`bby_reassembly`, `bby_rx_parse`, `bby_cellmgr`, `bby_csr`, `bby_unpack`, `bby_window`, `bby_reorder`, `bby_playout`, `bby_align`) laid out again, no unrouted net and no DRC violation; `bby_src` from release 1.3, `bby_cdc` from release 1.2 and `bby_timebase` from release 1.1, likewise | `make pnr` |
-| Layout unit by unit: timing at the slow and fast corners | no negative setup or hold slack | all 12 units; among the new layouts worst setup +33.8 ps (`bby_cellmgr`, slow corner) and worst hold +12.4 ps (`bby_reassembly`, fast corner); the three kept layouts as they passed for their releases | `make pnr` |
-| Each routed netlist against its RTL | proved equal | 18 of 18 checks on the 9 new layouts (`bby_csr` one submodule at a time), and the earlier checks of the other 3 | `make pnr` |
-| Synthesized netlist, one top-level test | passes | passes (`test_bring_up` at a 1,344-cycle frame, 1,512 strobes compared, none differ, 51 minutes with four threads beside layout and CI; the test sends whole messages only) | `make gate-test` |
+| Layout unit by unit: routing | every net routed, no router DRC violation | all 12 units laid out again from the final netlist, no unrouted net and no DRC violation | `make pnr` |
+| Layout unit by unit: timing at the slow and fast corners | no negative setup or hold slack | all 12 units; worst setup +63.9 ps (`bby_cdc`, slow corner), worst hold +7.5 ps (`bby_reorder`, fast corner) | `make pnr` |
+| Each routed netlist against its RTL | proved equal | 35 of 35 checks (`bby_src` and `bby_csr` one submodule at a time) | `make pnr` |
+| Synthesized netlist, one top-level test | passes | passes (`test_bring_up` at a 1,344-cycle frame, 1,512 strobes compared, none differ, 47 minutes with four threads beside layout and CI; the test sends whole messages only) | `make gate-test` |
 | Synthesized netlist from X | every control output known after reset | every control output known | `make reset-check` |
-| Full-size synthesis at the slow corner | timed at 600 and 491.52 MHz | met: 639,082 cells, no failing endpoint, worst slack +70.6 ps (packet) and +138.0 ps (radio) | `make synth` |
+| Full-size synthesis at the slow corner | timed at 600 and 491.52 MHz | met: 639,846 cells, no failing endpoint, worst slack +44.6 ps (packet) and +163.4 ps (radio) | `make synth` |
+| Paths between the clocks | within one period of the receiving clock | worst +373.5 ps into the radio clock and +1,463.7 ps into the packet clock in full-size synthesis; within each unit's share in every layout (worst +221.5 ps, `bby_cdc`) | `make synth`, `make pnr` |
 
 The design is laid out unit by unit from one configuration and one SDC,
 because it is far over 40,000 cells. Synthesis and layout details are in
