@@ -21,64 +21,46 @@ Targets and sign-off
    * - Item
      - State and reason
    * - Full-size synthesis (``make synth``)
-     - Met. The whole design synthesizes to 639,082 cells and 337,626 um2
-       with macros, and both clocks meet at the slow corner with no failing
-       endpoint (+70.6 ps on ``clk_pkt``, +138.0 ps on ``clk_radio``). The
-       builds on the way failed first in the reassembly unit's table stage
-       (-497 ps), which was split into a lookup and a decision stage, and
-       then, one or two at a time, on paths of twelve places that each build
-       moved by tens of picoseconds: the reassembly output into the window,
-       the window's epoch, rate choice and air time, the aligner's search
-       and empty flag, the register block's switch time and stream writes,
-       unpack's return queue and step size, and the parser's later-fragment
-       flag and injection count. Each was mended in the RTL (Synthesis
-       spread below, and ``syn/README.rst``). One build, on an RTL between
-       two of these changes, failed a round trip from the parser's write
-       queue through the cell manager's write ready back into the parser's
-       dropped-chain queue by -5.3 ps. The final build meets it, so the
-       change that takes the write ready from a register (the write held in
-       a register of the cell manager) was made and tested but not taken,
-       because the sign-off had started on the final RTL. It is the first
-       candidate if that path fails again.
+     - Met. The whole design synthesizes to 639,846 cells and 337,555 um2
+       with macros, both clocks meet at the slow corner with no failing
+       endpoint (+44.6 ps on ``clk_pkt``, +163.4 ps on ``clk_radio``), and
+       every crossing meets one receiving period. Four builds on the way to
+       the final RTL failed on paths that the corrections moved (the
+       parser's descriptor queue head, the cell manager's prefetch queues,
+       the parser's header fields, and reassembly's joins owed with the
+       window's not-expired flags), and each was mended in the RTL
+       (``syn/README.rst``). The window's flags at +44.6 ps are still inside
+       the spread of about 200 ps between builds.
    * - Layout (``make pnr``)
-     - The nine units whose RTL changed for release 1.4 (``bby_reassembly``,
-       ``bby_rx_parse``, ``bby_cellmgr``, ``bby_csr``, ``bby_unpack``,
-       ``bby_window``, ``bby_reorder``, ``bby_playout`` and ``bby_align``)
-       were laid out from the release netlist, and each routes with no
-       unrouted net and no router DRC violation, meets setup and hold at the
-       slow and fast corners (worst setup +33.8 ps in ``bby_cellmgr``, worst
-       hold +12.4 ps in ``bby_reassembly``) and is proved equal to its RTL in
-       18 checks. ``bby_src`` keeps its layout of release 1.3, ``bby_cdc``
-       of release 1.2 and ``bby_timebase`` of release 1.1. Paths between
-       units are checked by layout only against the port budgets, and by
-       full-size synthesis. Only the first parser instance is laid out.
+     - All twelve units were laid out again from the final netlist under the
+       new constraints. Each routes with no unrouted net and no router DRC
+       violation, meets setup and hold at the slow and fast corners (worst
+       setup +63.9 ps in ``bby_cdc``, worst hold +7.5 ps in ``bby_reorder``),
+       keeps every crossing within its share, and is proved equal to its RTL
+       in 35 checks. Paths between units are checked by layout only against
+       the port budgets, and by full-size synthesis. Only the first parser
+       instance is laid out.
    * - CI time
-     - Not measured on two cores. ``.ci/run`` on a clean clone of the final
-       commit passed in 11.9 minutes on eight otherwise quiet cores, and an
-       earlier commit with the same RTL in 13.3 minutes while the gate-level
-       test used four of them. An earlier run of the same stages on the
-       release RTL took 16.4 minutes with 76 minutes of processor time, so
-       two cores would need at least 38 minutes plus the stages that run on
-       one core. Release 1.3 took 70.7 minutes held to two cores beside the
-       gate-level test, against the aim of one hour, and the test stage has
-       grown by twelve top-level lines since. Whether release 1.4 meets the
-       hour on two cores is therefore open.
+     - Met. ``.ci/run`` on a clean clone with an empty ``HOME``, held to two
+       cores with ``taskset``, passed in 48.3 minutes (746 tests, coverage,
+       formal and the 67 mutant rows), beside the gate-level test for its
+       first 35 minutes. Release 1.3 took 70.7 minutes in the same way.
    * - Gate-level top-level test
      - Passed. ``make gate-test`` (``test_bring_up`` at a frame period of
        1,344 radio cycles, four threads, the shipped budget of 9,000 s)
-       passed on the netlist of release 1.4 in 51 minutes, comparing 1,512
-       strobes of stream 3 with none differing, beside layout and CI. The
-       test sends whole messages only, so no fragment is joined at gate
-       level. The full 13,440-cycle frame of ``make test`` was not run on the
-       netlist, and only the synthesized netlist is simulated, not the
-       routed netlists.
+       passed on the final netlist in 47 minutes, comparing 1,512 strobes of
+       stream 3 with none differing, beside layout and CI. The test sends
+       whole messages only, so no fragment is joined at gate level. The full
+       13,440-cycle frame of ``make test`` was not run on the netlist, and
+       only the synthesized netlist is simulated, not the routed netlists.
    * - Paths between units
      - Layout unit by unit times no path that crosses a unit border, and
        full-size synthesis times them without the buffers that layout adds.
        The weakest is a round trip from a parser's write queue through the
        cell manager's write ready into the first parser's dropped-chain
-       queue: +12.2 ps in a timing run of the final netlist as written, which
-       counts its 192-load net unbuffered. A change that takes the write
+       queue: +12.2 ps in a timing run of the release 1.4 netlist as written,
+       which counts its 192-load net unbuffered. No such run was made on the
+       final netlist. A change that takes the write
        ready from a register of the cell manager was made and tested but not
        taken, because the sign-off had started.
 

@@ -115,12 +115,10 @@ Outside CI, `make model` runs the protocol models, `make synth` and
 `make gate-test` the synthesized netlist in the simulator. The
 tools behind each target and their versions are listed in `tools/README.rst`.
 Python packages are pinned in `dv/requirements.txt`, and `.ci/run` installs
-them and the eCPRI dissector. For release 1.4, `.ci/run` passed on a clean
-clone of the final commit with an empty `HOME` in 11.9 minutes on eight
-otherwise quiet cores (732 tests, coverage, formal and the 56 mutant rows),
-and in 13.3 minutes beside the gate-level test. It was not run held to two cores this time. Release 1.3 took
-70.7 minutes on two cores beside the gate-level test, which missed the aim
-of one hour (`doc/known_issues.rst`).
+them and the eCPRI dissector. On the final commit `.ci/run` passed on a clean
+clone with an empty `HOME`, held to two cores, in 48.3 minutes (746 tests,
+coverage, formal and the 67 mutant rows), beside the gate-level test for its
+first 35 minutes.
 
 ## Measured results
 
