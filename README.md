@@ -115,7 +115,7 @@ Outside CI, `make model` runs the protocol models, `make synth` and
 `make gate-test` the synthesized netlist in the simulator. The
 tools behind each target and their versions are listed in `tools/README.rst`.
 Python packages are pinned in `dv/requirements.txt`, and `.ci/run` installs
-them and the eCPRI dissector. On the final commit `.ci/run` passed on a clean
+them and the eCPRI dissector. On the final RTL and tests `.ci/run` passed on a clean
 clone with an empty `HOME`, held to two cores, in 48.3 minutes (746 tests,
 coverage, formal and the 67 mutant rows), beside the gate-level test for its
 first 35 minutes.
