@@ -54,6 +54,20 @@ def frame_span(bench, stream, frame):
     return start, start + bench.period - 1
 
 
+async def run_gain_streams(dut, seed, rng, gains, sums_for, period, frames):
+    """One stream at 2/4 per gain, with sums_for(stream, gain) building its sums, run to the end."""
+    bench = AlignBench(dut, seed, period)
+    for s, gain in enumerate(gains):
+        bench.add_stream(make_source(rng, s, 2, 4, 1, 0, 5 * s, period, frames, gain=gain,
+                                     sums=sums_for(s, gain)))
+    bench.max_cycles = FIRST_PULSE + (frames + 2) * period + 500
+    await bench.start()
+    await start_streams(bench, frames)
+    await bench.run_until(FIRST_PULSE + (frames + 1) * period + 200)
+    assert not bench.violations, bench.violations[0]
+    return bench
+
+
 @cocotb.test()
 async def test_rounding(dut):
     """Single rounding at gains around unity against the integer rule and float64."""
@@ -86,15 +100,8 @@ async def test_rounding(dut):
             return values, [-v if v != -(1 << 39) else v for v in values]
         return build
 
-    bench = AlignBench(dut, 11, period)
-    for s, gain in enumerate(gains):
-        bench.add_stream(make_source(rng, s, 2, 4, 1, 0, 5 * s, period, frames, gain=gain,
-                                     sums=sums_for(gain)))
-    bench.max_cycles = FIRST_PULSE + (frames + 2) * period + 500
-    await bench.start()
-    await start_streams(bench, frames)
-    await bench.run_until(FIRST_PULSE + (frames + 1) * period + 200)
-    assert not bench.violations, bench.violations[0]
+    bench = await run_gain_streams(dut, 11, rng, gains, lambda s, gain: sums_for(gain), period,
+                                   frames)
 
     for s, gain in enumerate(gains):
         bench.check_stream(s, [2, 3], frame_span(bench, s, 2)[0], frame_span(bench, s, 3)[1],
@@ -180,15 +187,7 @@ async def test_saturation_bounds(dut):
             return (values, small) if stream % 2 == 0 else (small, values)
         return build
 
-    bench = AlignBench(dut, 25, period)
-    for s, gain in enumerate(gains):
-        bench.add_stream(make_source(rng, s, 2, 4, 1, 0, 5 * s, period, frames, gain=gain,
-                                     sums=sums_for(s, gain)))
-    bench.max_cycles = FIRST_PULSE + (frames + 2) * period + 500
-    await bench.start()
-    await start_streams(bench, frames)
-    await bench.run_until(FIRST_PULSE + (frames + 1) * period + 200)
-    assert not bench.violations, bench.violations[0]
+    bench = await run_gain_streams(dut, 25, rng, gains, sums_for, period, frames)
 
     errors = []
     in_range_below = 0
